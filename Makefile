@@ -1,0 +1,63 @@
+# Cretonne-TAM
+
+SHELL := bash
+export CTM_ROOT := $(CURDIR)
+BUILD := $(CURDIR)/build
+PIN_F := rtl/ctm_top_pin.f
+
+# Tests, and those listed as known issues whose failure does not fail the run
+TESTS := $(sort $(notdir $(patsubst %/files.f,%,$(wildcard dv/tb_*/files.f))))
+KNOWN_FAIL := $(shell sed -n 's/^:\(tb_[a-z0-9_]*\): .*/\1/p' doc/known_issues.rst 2>/dev/null)
+
+LINT_WAIVERS := rtl/lint_waivers.vlt
+
+.PHONY: all lint test elab model mutants clean $(addprefix test-,$(TESTS))
+
+all: lint test elab
+
+lint:
+	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(PIN_F) --top-module ctm_top_pin
+	slang -f $(PIN_F) --top ctm_top_pin -Weverything -Wno-unused -Wno-padding -Wno-implicit-conv \
+	  -Wno-sign-conversion -Wno-width-trunc -Wno-width-expand -Wno-arith-op-mismatch \
+	  -Wno-bitwise-op-mismatch -Wno-comparison-mismatch -Wno-sign-compare -Wno-case-default \
+	  -Wno-missing-top -Wno-unused-def -Wno-float-int-conv -Wno-int-float-conv
+
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log syn/elab.ys
+
+test:
+	@pass=0; fail=0; known=0; \
+	for t in $(TESTS); do \
+	  if scripts/run_test.sh $$t; then pass=$$((pass+1)); \
+	  elif [[ " $(KNOWN_FAIL) " == *" $$t "* ]]; then known=$$((known+1)); echo "[$$t] known issue, listed"; \
+	  else fail=$$((fail+1)); echo "[$$t] unexpected failure"; fi; \
+	done; \
+	echo "known issues failing: $$known"; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+$(addprefix test-,$(TESTS)): test-%:
+	scripts/run_test.sh $*
+
+model:
+	scripts/run_models.sh
+
+mutants:
+	scripts/run_mutants.sh
+
+clean:
+	rm -rf $(BUILD)
+
+# Mutants of the units whose own tests pass, run by CI
+mutants-ci:
+	scripts/run_mutants.sh $(MUTANT_UNITS)
+
+# Synthesis and layout of the layout configuration, outside CI
+FLOW_HOME ?= /opt/orfs/flow
+FLOW_WORK := $(BUILD)/flow
+
+synth pnr:
+	mkdir -p $(FLOW_WORK)
+	$(MAKE) -C $(FLOW_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(FLOW_WORK) $(if $(filter synth,$@),synth,)

@@ -1,0 +1,27 @@
+// Reset synchronizer
+
+module ctm_reset_sync (
+  input  logic clk_i,
+  input  logic rst_ni,
+  input  logic test_mode_i,
+  output logic rst_no
+);
+
+  logic meta_q;
+  logic sync_q;
+
+  // Assert at once, release after two edges
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meta_q <= 1'b0;
+      sync_q <= 1'b0;
+    end else begin
+      meta_q <= 1'b1;
+      sync_q <= meta_q;
+    end
+  end
+
+  // Hand reset control to the pin in scan test
+  assign rst_no = test_mode_i ? rst_ni : sync_q;
+
+endmodule
