@@ -1,0 +1,334 @@
+// Async FIFO test harness
+
+`timescale 1ns / 1ps
+
+module tb_async_fifo_harness #(
+    parameter int unsigned DEPTH = 16,
+    parameter string NAME = "fifo",
+    parameter real WRITE_HALF = 1.667,
+    parameter real READ_HALF = 0.833
+) (
+    output logic done_o,
+    output int   passed_o,
+    output int   failed_o
+);
+
+  localparam int unsigned WIDTH = 32;
+  localparam int unsigned LEVEL_W = $clog2(DEPTH) + 1;
+  localparam int unsigned STREAM_WORDS = 3000;
+  localparam int unsigned RESET_ROUNDS = 12;
+  localparam int unsigned UP_LATENCY_MAX = 3;
+  localparam int unsigned SETTLE_CYCLES = 12;
+
+  logic               wr_clk = 1'b0;
+  logic               rd_clk = 1'b0;
+  logic               wr_rst_n = 1'b1;
+  logic               rd_rst_n = 1'b1;
+  logic               wr_valid;
+  logic [  WIDTH-1:0] wr_data;
+  logic               wr_ready;
+  logic [LEVEL_W-1:0] wr_free;
+  logic               wr_up;
+  logic               rd_valid;
+  logic [  WIDTH-1:0] rd_data;
+  logic               rd_ready;
+  logic [LEVEL_W-1:0] rd_fill;
+  logic               rd_up;
+
+  ctm_async_fifo #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) dut (
+      .wr_clk_i  (wr_clk),
+      .wr_rst_ni (wr_rst_n),
+      .wr_valid_i(wr_valid),
+      .wr_data_i (wr_data),
+      .wr_ready_o(wr_ready),
+      .wr_free_o (wr_free),
+      .wr_up_o   (wr_up),
+      .rd_clk_i  (rd_clk),
+      .rd_rst_ni (rd_rst_n),
+      .rd_valid_o(rd_valid),
+      .rd_data_o (rd_data),
+      .rd_ready_i(rd_ready),
+      .rd_fill_o (rd_fill),
+      .rd_up_o   (rd_up)
+  );
+
+  // Clocks with adjustable periods
+  real write_half = WRITE_HALF;
+  real read_half = READ_HALF;
+
+  always #(write_half) wr_clk = ~wr_clk;
+  always #(read_half) rd_clk = ~rd_clk;
+
+  // Stimulus settings
+  int unsigned             write_rate = 100;
+  int unsigned             read_rate = 100;
+  bit                      hold_read = 1'b0;
+  bit                      producing = 1'b0;
+
+  // Reference model: words accepted and not yet read or flushed
+  logic        [WIDTH-1:0] model              [$];
+  int unsigned             next_seq = 0;
+  int unsigned             pushes = 0;
+  int unsigned             pops = 0;
+  int unsigned             flushed = 0;
+  int unsigned             mismatches = 0;
+  int unsigned             spurious = 0;
+  int unsigned             blocked_errors = 0;
+  int unsigned             level_errors = 0;
+  int unsigned             write_cycles = 0;
+  int unsigned             read_cycles = 0;
+
+  int                      passed = 0;
+  int                      failed = 0;
+
+  assign passed_o = passed;
+  assign failed_o = failed;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+      $display("[%s] pass: %s", NAME, what);
+    end else begin
+      failed++;
+      $display("[%s] FAIL: %s", NAME, what);
+    end
+  endfunction
+
+  // Drive the write side, holding each word until it is taken
+  initial begin
+    wr_valid = 1'b0;
+    wr_data  = '0;
+    forever begin
+      @(posedge wr_clk);
+      write_cycles++;
+      if (!wr_rst_n || !rd_rst_n) begin
+        if (wr_ready) blocked_errors++;
+      end
+      if (wr_valid && wr_ready) begin
+        model.push_back(wr_data);
+        pushes++;
+        next_seq++;
+        if (!(wr_free <= LEVEL_W'(DEPTH - model.size() + 1))) begin
+          level_errors++;
+          if (level_errors < 5) begin
+            $display("[%s] %t free %0d with %0d words held", NAME, $time, wr_free, model.size());
+          end
+        end
+        wr_valid <= 1'b0;
+      end
+      if (producing && ($urandom_range(99) < write_rate)) begin
+        wr_valid <= 1'b1;
+        wr_data  <= next_seq;
+      end else if (!(wr_valid && !wr_ready)) begin
+        wr_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Drive the read side and check every word against the model
+  initial begin
+    rd_ready = 1'b0;
+    forever begin
+      @(posedge rd_clk);
+      read_cycles++;
+      if (!wr_rst_n || !rd_rst_n) begin
+        if (rd_valid) blocked_errors++;
+      end
+      if (rd_up && rd_fill > LEVEL_W'(model.size())) begin
+        level_errors++;
+        if (level_errors < 5) begin
+          $display("[%s] %t fill %0d with %0d words held", NAME, $time, rd_fill, model.size());
+        end
+      end
+      if (rd_valid && rd_ready) begin
+        if (model.size() == 0) begin
+          spurious++;
+          if (spurious < 5) $display("[%s] word %0d read from an empty model", NAME, rd_data);
+        end else begin
+          if (rd_data !== model[0]) begin
+            mismatches++;
+            if (mismatches < 5) begin
+              $display("[%s] read %0d, expected %0d", NAME, rd_data, model[0]);
+            end
+          end
+          void'(model.pop_front());
+          pops++;
+        end
+      end
+      rd_ready <= !hold_read && ($urandom_range(99) < read_rate);
+    end
+  end
+
+  // Flush the model when either reset asserts
+  always @(negedge wr_rst_n or negedge rd_rst_n) begin
+    flushed += model.size();
+    model.delete();
+  end
+
+  task automatic write_cycles_wait(input int unsigned n);
+    repeat (n) @(posedge wr_clk);
+  endtask
+
+  task automatic read_cycles_wait(input int unsigned n);
+    repeat (n) @(posedge rd_clk);
+  endtask
+
+  // Assert a reset off the clock edges and release it just after an edge of its own clock
+  task automatic pulse_write_reset(input int unsigned cycles);
+    #($urandom_range(900, 100) * 0.001 * write_half);
+    wr_rst_n = 1'b0;
+    write_cycles_wait(cycles);
+    #0.05 wr_rst_n = 1'b1;
+  endtask
+
+  task automatic pulse_read_reset(input int unsigned cycles);
+    #($urandom_range(900, 100) * 0.001 * read_half);
+    rd_rst_n = 1'b0;
+    read_cycles_wait(cycles);
+    #0.05 rd_rst_n = 1'b1;
+  endtask
+
+  // Wait until every accepted word has been read
+  task automatic drain(input int unsigned limit);
+    int unsigned waited = 0;
+    hold_read = 1'b0;
+    read_rate = 100;
+    while ((model.size() != 0 || wr_valid) && waited < limit) begin
+      @(posedge rd_clk);
+      waited++;
+    end
+    read_cycles_wait(SETTLE_CYCLES);
+  endtask
+
+  // Check the first push after a reset ends, with the word offered from the first cycle
+  task automatic first_push_after_reset(input string what);
+    int unsigned latency = 0;
+    int unsigned start_count = pushes;
+    while (pushes == start_count && latency < 20) begin
+      @(posedge wr_clk);
+      latency++;
+    end
+    check(pushes > start_count && latency <= UP_LATENCY_MAX + 1, $sformatf(
+          "%s: first push accepted %0d cycles after release", what, latency));
+  endtask
+
+  task automatic run_stream(input int unsigned words, input int unsigned wrate,
+                            input int unsigned rrate);
+    int unsigned target = pushes + words;
+    write_rate = wrate;
+    read_rate  = rrate;
+    producing  = 1'b1;
+    while (pushes < target) @(posedge wr_clk);
+    producing = 1'b0;
+  endtask
+
+  // Phases
+  initial begin
+    int unsigned accepted;
+    int unsigned before_mismatch;
+    done_o = 1'b0;
+
+    // Start with both sides in reset and a word offered from the first cycle
+    #0.01;
+    wr_rst_n   = 1'b0;
+    rd_rst_n   = 1'b0;
+    producing  = 1'b1;
+    write_rate = 100;
+    write_cycles_wait(4);
+    check(!wr_ready && !rd_valid, "nothing accepted or offered while both sides are in reset");
+    @(posedge wr_clk);
+    #0.05 wr_rst_n = 1'b1;
+    read_cycles_wait(3);
+    #0.05 rd_rst_n = 1'b1;
+    first_push_after_reset("power-up");
+
+    // Stream at full rate, then at random rates
+    $display("[%s] streaming", NAME);
+    run_stream(STREAM_WORDS, 100, 100);
+    run_stream(STREAM_WORDS, 70, 40);
+    run_stream(STREAM_WORDS, 30, 90);
+    drain(20000);
+    check(mismatches == 0 && spurious == 0 && model.size() == 0, $sformatf(
+          "%0d words in order, none lost or duplicated", pops));
+    check(!rd_valid && rd_fill == 0 && wr_free == LEVEL_W'(DEPTH), "empty flags after the drain");
+
+    // Fill to the limit with the reader held
+    $display("[%s] full and empty limits", NAME);
+    hold_read = 1'b1;
+    read_cycles_wait(4);
+    accepted   = pushes;
+    producing  = 1'b1;
+    write_rate = 100;
+    write_cycles_wait(4 * DEPTH);
+    producing = 1'b0;
+    accepted  = pushes - accepted;
+    check(accepted == DEPTH, $sformatf("%0d words accepted into a %0d-entry FIFO", accepted, DEPTH
+          ));
+    check(!wr_ready && wr_free == 0, "write side reports full");
+    check(rd_fill == LEVEL_W'(DEPTH) && rd_valid, "read side sees every entry");
+    drain(4 * DEPTH + 20);
+    check(model.size() == 0 && !rd_valid && rd_fill == 0, "read side empty after the limit");
+    write_cycles_wait(SETTLE_CYCLES);
+    check(wr_free == LEVEL_W'(DEPTH) && wr_ready, "write side sees the space again");
+
+    // Reset each side alone in mid-traffic
+    $display("[%s] resets of one side in mid-traffic", NAME);
+    before_mismatch = mismatches;
+    for (int round = 0; round < RESET_ROUNDS; round++) begin
+      write_rate = 60 + $urandom_range(40);
+      read_rate  = 30 + $urandom_range(70);
+      producing  = 1'b1;
+      write_cycles_wait(20 + $urandom_range(60));
+      write_rate = 100;
+      if (round % 2 == 0) begin
+        pulse_write_reset(1 + $urandom_range(5));
+        first_push_after_reset($sformatf("write reset %0d", round / 2));
+      end else begin
+        pulse_read_reset(1 + $urandom_range(5));
+        check(!rd_valid, $sformatf("read reset %0d: nothing offered in the first cycle", round / 2
+              ));
+        first_push_after_reset($sformatf("read reset %0d", round / 2));
+      end
+      write_cycles_wait(30);
+    end
+    producing = 1'b0;
+    drain(20000);
+    check(mismatches == before_mismatch && spurious == 0 && model.size() == 0,
+          "words around resets in order, only flushed words missing");
+    check(blocked_errors == 0, "no transfer while either side was in reset");
+
+    // Swap the clock relation and repeat with overlapping resets
+    $display("[%s] swapped clock ratio", NAME);
+    write_half = READ_HALF * 0.87;
+    read_half  = WRITE_HALF * 1.13;
+    read_cycles_wait(4);
+    run_stream(STREAM_WORDS, 100, 100);
+    run_stream(STREAM_WORDS / 2, 50, 50);
+    producing = 1'b1;
+    fork
+      pulse_write_reset(3);
+      pulse_read_reset(2);
+    join
+    first_push_after_reset("overlapping resets");
+    run_stream(STREAM_WORDS / 2, 90, 60);
+    drain(20000);
+    check(mismatches == 0 && spurious == 0 && model.size() == 0, $sformatf(
+          "%0d words read, %0d flushed, in order", pops, flushed));
+    check(blocked_errors == 0 && level_errors == 0, "levels and reset blocking");
+    check(pushes == pops + flushed, "every accepted word read or flushed");
+
+    done_o = 1'b1;
+  end
+
+  // Reset blocking, also as properties
+  a_write_blocked :
+  assert property (@(posedge wr_clk) !(wr_rst_n && rd_rst_n) |-> !wr_ready)
+  else $error("[%s] write accepted in reset", NAME);
+  a_read_blocked :
+  assert property (@(posedge rd_clk) !(wr_rst_n && rd_rst_n) |-> !rd_valid)
+  else $error("[%s] read offered in reset", NAME);
+
+endmodule
