@@ -1,0 +1,596 @@
+// Tester port testbench
+
+`timescale 1ns / 1ps
+
+module tb_tp_port;
+
+  import ctm_pkg::*;
+
+  localparam real TP_HALF = 1.666;
+  localparam real NET_HALF = 0.833;
+  localparam int unsigned SKID_WORDS = 4;
+  localparam int unsigned WINDOW_CYCLES = 2000;
+  localparam int unsigned WARMUP_CYCLES = 200;
+  localparam int unsigned DRAIN_CYCLES = 400;
+  localparam int unsigned RESPONSE_MIN = 3;
+  localparam int unsigned RESPONSE_MAX = 8;
+  localparam int unsigned WATCHDOG_NET_CYCLES = 3_000_000;
+  localparam int unsigned REPORT_LIMIT = 8;
+
+  // Clocks and resets
+  logic tp_clk = 1'b0;
+  logic net_clk = 1'b0;
+  logic tp_rst_n = 1'b1;
+  logic net_rst_n = 1'b1;
+  logic tam_en = 1'b0;
+  real  tp_half = TP_HALF;
+  bit   tp_pause = 1'b0;
+
+  always begin
+    #(tp_half);
+    if (!tp_clk && tp_pause) wait (!tp_pause);
+    tp_clk = ~tp_clk;
+  end
+
+  always #(NET_HALF) net_clk = ~net_clk;
+
+  // Ingress
+  logic tp_valid = 1'b0;
+  tp_word_t tp_data = '0;
+  logic tp_stop;
+  logic in_valid;
+  word_t in_data;
+  logic in_ready = 1'b0;
+  logic in_cut;
+  logic [15:0] overflow_count;
+
+  ctm_tp_ingress u_ingress (
+      .tp_clk_i        (tp_clk),
+      .tp_rst_ni       (tp_rst_n),
+      .tp_valid_i      (tp_valid),
+      .tp_data_i       (tp_data),
+      .tp_stop_o       (tp_stop),
+      .net_clk_i       (net_clk),
+      .net_rst_ni      (net_rst_n),
+      .tam_en_i        (tam_en),
+      .out_valid_o     (in_valid),
+      .out_data_o      (in_data),
+      .out_ready_i     (in_ready),
+      .out_cut_o       (in_cut),
+      .overflow_count_o(overflow_count)
+  );
+
+  // Egress
+  logic eg_valid = 1'b0;
+  word_t eg_data = '0;
+  logic eg_last = 1'b0;
+  logic eg_ready;
+  logic tp_out_valid;
+  tp_word_t tp_out_data;
+  logic [15:0] lost_count;
+
+  ctm_tp_egress u_egress (
+      .net_clk_i     (net_clk),
+      .net_rst_ni    (net_rst_n),
+      .in_valid_i    (eg_valid),
+      .in_data_i     (eg_data),
+      .in_last_i     (eg_last),
+      .in_ready_o    (eg_ready),
+      .tp_clk_i      (tp_clk),
+      .tp_rst_ni     (tp_rst_n),
+      .tp_out_valid_o(tp_out_valid),
+      .tp_out_data_o (tp_out_data),
+      .lost_count_o  (lost_count)
+  );
+
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+      $display("[tp_port] pass: %s", what);
+    end else begin
+      failed++;
+      $display("[tp_port] FAIL: %s", what);
+    end
+  endfunction
+
+  // Tester model for the ingress: word n carries 2n in its low half and 2n+1 in its high half.
+  // It follows the skid rule exactly, or ignores tp_stop_o when told to.
+
+  bit tester_on = 1'b0;
+  bit ignore_stop = 1'b0;
+  bit probe_after_reset = 1'b0;
+  int unsigned tester_rate = 100;
+  bit stop_run = 1'b1;
+  int unsigned budget = 0;
+  int unsigned next_word = 0;
+  int unsigned presented = 0;
+  bit waiting_guaranteed = 1'b0;
+  int dropped_probe = -1;
+  int first_guaranteed = -1;
+  int unsigned skid_used_max = 0;
+  int unsigned skid_used = 0;
+
+  always @(negedge tp_clk or negedge tp_rst_n) begin
+    if (!tp_rst_n) begin
+      tp_valid <= 1'b0;
+      stop_run = 1'b1;
+      budget = SKID_WORDS;
+      skid_used = 0;
+    end else begin
+      bit allowed;
+      bit offer;
+      allowed = ignore_stop || !stop_run || (budget > 0);
+      offer   = probe_after_reset || (tester_on && allowed && ($urandom_range(99) < tester_rate));
+      if (offer) begin
+        tp_valid <= 1'b1;
+        tp_data  <= {32'(2 * next_word + 1), 32'(2 * next_word)};
+        if (!stop_run && waiting_guaranteed) begin
+          first_guaranteed   = int'(next_word);
+          waiting_guaranteed = 1'b0;
+        end
+        if (stop_run && budget > 0) begin
+          budget--;
+          skid_used++;
+          if (skid_used > skid_used_max) skid_used_max = skid_used;
+        end
+        next_word++;
+        presented++;
+        probe_after_reset = 1'b0;
+      end else begin
+        tp_valid <= 1'b0;
+      end
+
+      // Sample the stop that the tester will see at the coming edge
+      if (tp_stop && !stop_run) begin
+        stop_run = 1'b1;
+        budget = SKID_WORDS;
+        skid_used = 0;
+      end else if (!tp_stop) begin
+        stop_run = 1'b0;
+      end
+    end
+  end
+
+  // Framer side of the ingress
+
+  int unsigned ingress_ready_rate = 100;
+  longint expect_next = 0;
+  bit disrupted = 1'b0;
+  bit gaps_allowed = 1'b0;
+  int unsigned restore_word = 0;
+  int unsigned delivered = 0;
+  int unsigned ingress_errors = 0;
+  int unsigned cuts = 0;
+  int unsigned window_words = 0;
+
+  function automatic void ingress_error(input string what);
+    ingress_errors++;
+    if (ingress_errors <= REPORT_LIMIT) $display("[tp_port] ingress: %s at %t", what, $realtime);
+  endfunction
+
+  always @(posedge net_clk) begin
+    if (in_cut) cuts++;
+    if (in_cut) disrupted = 1'b1;
+    if (in_valid && in_ready) begin
+      longint value;
+      value = longint'(in_data);
+      delivered++;
+      if (dropped_probe >= 0 && value / 2 == dropped_probe) begin
+        ingress_error($sformatf(
+                      "word %0d from the first cycle after a tester reset delivered", value));
+      end
+      if (disrupted) begin
+        if (value % 2 != 0)
+          ingress_error($sformatf("first word %0d after a cut is a high half", value));
+        if (value / 2 < restore_word) begin
+          ingress_error($sformatf(
+                        "stale word %0d after a cut, restored at word %0d", value, restore_word));
+        end
+        if (first_guaranteed >= 0 && value / 2 > first_guaranteed) begin
+          ingress_error($sformatf(
+                        "words from %0d to %0d lost after restoring", first_guaranteed, value / 2));
+        end
+        disrupted = 1'b0;
+      end else if (value != expect_next) begin
+        if (!(gaps_allowed && value > expect_next)) begin
+          ingress_error($sformatf("word %0d, expected %0d", value, expect_next));
+        end
+      end
+      expect_next = value + 1;
+    end
+    if (in_cut && in_valid) ingress_error("word offered with the cut");
+    in_ready <= $urandom_range(99) < ingress_ready_rate;
+  end
+
+  // Response source for the egress: header, the response id, more payload, and a closing word
+
+  typedef word_t response_t[$];
+
+  bit source_on = 1'b0;
+  bit even_only = 1'b0;
+  int unsigned source_rate = 100;
+  int unsigned next_response = 1;
+  word_t current[$];
+  int unsigned current_index = 0;
+  response_t expected[$];
+  int unsigned accepted = 0;
+  int unsigned ready_low_cycles = 0;
+  int unsigned window_not_ready = 0;
+
+  function automatic void build_response();
+    int unsigned length;
+    int unsigned payload;
+    length = RESPONSE_MIN + $urandom_range(RESPONSE_MAX - RESPONSE_MIN);
+    if (even_only && length % 2 != 0) length++;
+    if (length > RESPONSE_MAX) length = RESPONSE_MAX;
+    payload = length - 2;
+    current.delete();
+    current.push_back(make_hdr(PKT_STATUS_RSP, 4'h0, 16'(payload)));
+    current.push_back(word_t'(next_response));
+    for (int i = 1; i < payload; i++) current.push_back({8'(i), 24'(next_response)});
+    current.push_back(~word_t'(next_response));
+    next_response++;
+    current_index = 0;
+  endfunction
+
+  always @(posedge net_clk or negedge net_rst_n) begin
+    if (!net_rst_n) begin
+      // The upstream is reset too, so its response is gone; offer a new one at once
+      if (source_on) begin
+        build_response();
+        eg_valid <= 1'b1;
+        eg_data  <= current[0];
+        eg_last  <= 1'b0;
+      end
+    end else begin
+      if (!eg_ready) ready_low_cycles++;
+      if (eg_valid && eg_ready) begin
+        current_index++;
+        if (current_index == current.size()) begin
+          expected.push_back(current);
+          accepted++;
+          current.delete();
+        end
+      end
+      if (current.size() == 0 && source_on) build_response();
+      if (current.size() != 0 && (eg_valid && !eg_ready || $urandom_range(99) < source_rate)) begin
+        eg_valid <= 1'b1;
+        eg_data  <= current[current_index];
+        eg_last  <= current_index == current.size() - 1;
+      end else begin
+        eg_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Tester side of the egress, sampled mid-cycle
+
+  word_t parse[$];
+  int parse_length = -1;
+  bit skips_allowed = 1'b0;
+  bit resync_pending = 1'b0;
+  int unsigned received = 0;
+  int unsigned skipped = 0;
+  int unsigned egress_errors = 0;
+  int unsigned tp_window_valid = 0;
+  int unsigned first_after_reset = 0;
+
+  function automatic void egress_error(input string what);
+    egress_errors++;
+    if (egress_errors <= REPORT_LIMIT) $display("[tp_port] egress: %s at %t", what, $realtime);
+  endfunction
+
+  function automatic void parser_reset();
+    parse.delete();
+    parse_length = -1;
+  endfunction
+
+  function automatic void finish_response();
+    word_t id;
+    id = parse[1];
+    while (expected.size() != 0 && expected[0][1] < id) begin
+      if (!skips_allowed) egress_error($sformatf("response %0d lost", expected[0][1]));
+      skipped++;
+      void'(expected.pop_front());
+    end
+    if (expected.size() == 0 || expected[0][1] != id) begin
+      egress_error($sformatf("response %0d not expected", id));
+    end else begin
+      if (expected[0] != parse) egress_error($sformatf("response %0d corrupted", id));
+      void'(expected.pop_front());
+      received++;
+    end
+    parser_reset();
+  endfunction
+
+  function automatic void take_half(input word_t half, input bit low);
+    if (parse_length < 0) begin
+      if (!low) begin
+        if (half != '0) egress_error($sformatf("pad word %h is not zero", half));
+        return;
+      end
+      if (!hdr_ok(half) || half[31:28] != PKT_STATUS_RSP) begin
+        egress_error($sformatf("word %h at a response start is not a header", half));
+        return;
+      end
+      parse.push_back(half);
+      parse_length = 2 + int'(half[15:0]);
+    end else begin
+      parse.push_back(half);
+    end
+    if (parse.size() == parse_length) finish_response();
+  endfunction
+
+  always @(posedge tp_clk) begin
+    if (resync_pending) begin
+      parser_reset();
+      expected.delete();
+      accepted = 0;
+      received = 0;
+      skipped = 0;
+      resync_pending = 1'b0;
+    end
+  end
+
+  always @(negedge tp_clk) begin
+    if (tp_out_valid) begin
+      if (first_after_reset == 1) begin
+        if (!hdr_ok(tp_out_data[31:0])) egress_error("first word after the tester reset");
+        first_after_reset = 2;
+      end
+      take_half(tp_out_data[31:0], 1'b1);
+      take_half(tp_out_data[63:32], 1'b0);
+    end else if (tp_out_data != '0) begin
+      egress_error("data without valid is not idle");
+    end
+  end
+
+  always @(negedge tp_rst_n) parser_reset();
+
+  // Phase helpers
+
+  task automatic net_cycles(input int unsigned n);
+    repeat (n) @(posedge net_clk);
+  endtask
+
+  task automatic tp_cycles(input int unsigned n);
+    repeat (n) @(posedge tp_clk);
+  endtask
+
+  task automatic mark_restored();
+    restore_word = next_word;
+    first_guaranteed = -1;
+    waiting_guaranteed = 1'b1;
+  endtask
+
+  // Stop both sources and let everything drain
+  task automatic drain();
+    tester_on = 1'b0;
+    source_on = 1'b0;
+    ingress_ready_rate = 100;
+    tp_cycles(4);
+    wait (current.size() == 0);
+    net_cycles(DRAIN_CYCLES);
+  endtask
+
+  task automatic tester_reset(input int unsigned cycles, input bit probe);
+    @(negedge tp_clk);
+    #(tp_half * 0.5);
+    tp_rst_n = 1'b0;
+    skips_allowed = 1'b1;
+    tp_cycles(cycles);
+    #0.05;
+    tp_rst_n = 1'b1;
+    mark_restored();
+    first_after_reset = 1;
+    probe_after_reset = probe;
+    if (probe) dropped_probe = int'(next_word);
+  endtask
+
+  task automatic network_reset(input int unsigned cycles);
+    #($urandom_range(700, 100) * 0.001 * NET_HALF);
+    net_rst_n = 1'b0;
+    disrupted = 1'b1;
+    resync_pending = 1'b1;
+    net_cycles(cycles);
+    #0.05;
+    net_rst_n = 1'b1;
+    mark_restored();
+    probe_after_reset = 1'b1;
+  endtask
+
+  // Watchdog
+  initial begin
+    net_cycles(WATCHDOG_NET_CYCLES);
+    $display("[tp_port] watchdog expired");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+  // Phases
+
+  initial begin
+    int unsigned start_cuts;
+    int unsigned phase_presented;
+    int unsigned phase_delivered;
+    int unsigned stop_seen;
+
+    // Power up
+    #0.1;
+    tp_rst_n  = 1'b0;
+    net_rst_n = 1'b0;
+    net_cycles(10);
+    #0.05;
+    net_rst_n = 1'b1;
+    tp_cycles(2);
+    #0.05;
+    tp_rst_n = 1'b1;
+    @(posedge net_clk);
+    tam_en <= 1'b1;
+    mark_restored();
+    disrupted = 1'b1;
+    tp_cycles(10);
+    check(!tp_stop && overflow_count == 0 && lost_count == 0, "port opens after reset");
+
+    // Full rate: a word every tester clock, exactly twice that on the network side
+    $display("[tp_port] full rate");
+    even_only = 1'b1;
+    tester_on = 1'b1;
+    source_on = 1'b1;
+    net_cycles(WARMUP_CYCLES);
+    stop_seen = 0;
+    fork
+      repeat (WINDOW_CYCLES) begin
+        @(posedge net_clk);
+        if (tp_stop) stop_seen++;
+        if (in_valid && in_ready) window_words++;
+        if (!eg_ready) window_not_ready++;
+      end
+      repeat (WINDOW_CYCLES / 2) begin
+        @(negedge tp_clk);
+        if (tp_out_valid) tp_window_valid++;
+      end
+    join
+    check(window_words == WINDOW_CYCLES, $sformatf(
+          "ingress delivers %0d words in %0d network cycles", window_words, WINDOW_CYCLES));
+    check(stop_seen == 0, "tp_stop_o stays low at full rate");
+    check(window_not_ready == 0, $sformatf(
+          "egress ready in every cycle (%0d not ready)", window_not_ready));
+    check(tp_window_valid == WINDOW_CYCLES / 2, $sformatf(
+          "egress presents %0d words in %0d tester clocks", tp_window_valid, WINDOW_CYCLES / 2));
+    even_only = 1'b0;
+
+    // A faster tester and a stalling framer: stop with the exact skid
+    $display("[tp_port] stop and skid");
+    tp_half = 1.55;
+    ingress_ready_rate = 35;
+    source_rate = 70;
+    net_cycles(20000);
+    ingress_ready_rate = 100;
+    net_cycles(3000);
+    ingress_ready_rate = 10;
+    net_cycles(6000);
+    drain();
+    check(skid_used_max == SKID_WORDS, $sformatf(
+          "tester used %0d skid words after a stop", skid_used_max));
+    check(overflow_count == 0, "no overflow with the skid allowance");
+    check(ingress_errors == 0 && delivered == 2 * presented, $sformatf(
+          "ingress delivered all %0d words in order", delivered));
+    check(egress_errors == 0 && expected.size() == 0 && lost_count == 0, $sformatf(
+          "egress delivered %0d responses intact", received));
+
+    // Tester clock paused mid-stream
+    $display("[tp_port] tester clock pause");
+    tp_half = 1.72;
+    tester_on = 1'b1;
+    source_on = 1'b1;
+    ingress_ready_rate = 80;
+    net_cycles(1500);
+    ready_low_cycles = 0;
+    tp_pause = 1'b1;
+    net_cycles(600);
+    check(ready_low_cycles > 500, "egress backpressures while the tester clock is paused");
+    tp_pause = 1'b0;
+    net_cycles(1500);
+    drain();
+    check(ingress_errors == 0 && delivered == 2 * presented,
+          "ingress loses nothing across a pause");
+    check(egress_errors == 0 && expected.size() == 0 && lost_count == 0,
+          "egress loses nothing across a pause");
+
+    // TAM disable mid-stream
+    $display("[tp_port] TAM disable");
+    tp_half = TP_HALF * 1.013;
+    start_cuts = cuts;
+    tester_on = 1'b1;
+    source_on = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      ingress_ready_rate = 50 + 15 * round;
+      net_cycles(700 + $urandom_range(300));
+      tam_en <= 1'b0;
+      net_cycles(60 + $urandom_range(40));
+      tam_en <= 1'b1;
+      mark_restored();
+    end
+    net_cycles(800);
+    drain();
+    check(cuts - start_cuts == 4, $sformatf("%0d cuts for 4 disables", cuts - start_cuts));
+    check(ingress_errors == 0 && overflow_count == 0,
+          "cut follows the delivered words, no stale word after it");
+
+    // Tester reset alone in mid-traffic, with a word offered in the first cycle after it
+    $display("[tp_port] tester reset");
+    start_cuts = cuts;
+    tester_on = 1'b1;
+    source_on = 1'b1;
+    ingress_ready_rate = 70;
+    source_rate = 100;
+    for (int round = 0; round < 6; round++) begin
+      net_cycles(400 + $urandom_range(400));
+      tester_reset(3 + $urandom_range(8), 1'b1);
+      net_cycles(200);
+      check(ingress_errors == 0, $sformatf("tester reset %0d: ingress stream", round));
+    end
+    net_cycles(600);
+    drain();
+    check(cuts - start_cuts == 6, $sformatf("%0d cuts for 6 tester resets", cuts - start_cuts));
+    check(overflow_count == 0, "dropped words are not counted as overflow");
+    check(egress_errors == 0, "egress resumes at a header after every tester reset");
+    check(lost_count == 16'(accepted - received), $sformatf(
+          "lost count %0d, %0d accepted and %0d received", lost_count, accepted, received));
+    check(skipped != 0, $sformatf("%0d responses lost to tester resets", skipped));
+    skips_allowed = 1'b0;
+
+    // Network reset alone in mid-traffic
+    $display("[tp_port] network reset");
+    tester_on = 1'b1;
+    source_on = 1'b1;
+    ingress_ready_rate = 60;
+    source_rate = 90;
+    for (int round = 0; round < 4; round++) begin
+      net_cycles(500 + $urandom_range(500));
+      network_reset(5 + $urandom_range(10));
+      check(!eg_ready, $sformatf("network reset %0d: egress not ready in the first cycle", round));
+      net_cycles(300);
+    end
+    net_cycles(600);
+    drain();
+    check(ingress_errors == 0 && overflow_count == 0, "ingress stream across network resets");
+    check(egress_errors == 0 && expected.size() == 0,
+          "egress responses across network resets, the first one held from the first cycle");
+    check(lost_count == 16'(accepted - received) && skipped == 0,
+          "no response skipped after a network reset, lost count restarts with it");
+
+    // Overflow: a tester that ignores tp_stop_o
+    $display("[tp_port] overflow");
+    phase_presented = presented;
+    phase_delivered = delivered;
+    gaps_allowed = 1'b1;
+    ignore_stop = 1'b1;
+    tester_on = 1'b1;
+    ingress_ready_rate = 20;
+    net_cycles(3000);
+    drain();
+    ignore_stop = 1'b0;
+    gaps_allowed = 1'b0;
+    phase_presented = presented - phase_presented;
+    phase_delivered = (delivered - phase_delivered) / 2;
+    check(ingress_errors == 0, "words in order through overflow");
+    check(overflow_count == 16'(phase_presented - phase_delivered) && overflow_count != 0,
+          $sformatf(
+          "overflow count %0d for %0d presented and %0d delivered",
+          overflow_count,
+          phase_presented,
+          phase_delivered
+          ));
+
+    check(ingress_errors == 0, $sformatf("%0d ingress errors", ingress_errors));
+    check(egress_errors == 0, $sformatf("%0d egress errors", egress_errors));
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,232 @@
+// Tester port egress
+
+`include "ctm_assert.svh"
+
+module ctm_tp_egress
+  import ctm_pkg::*;
+(
+    input  logic            net_clk_i,
+    input  logic            net_rst_ni,
+    input  logic            in_valid_i,
+    input  word_t           in_data_i,
+    input  logic            in_last_i,
+    output logic            in_ready_o,
+    input  logic            tp_clk_i,
+    input  logic            tp_rst_ni,
+    output logic            tp_out_valid_o,
+    output tp_word_t        tp_out_data_o,
+    output logic     [15:0] lost_count_o
+);
+
+  localparam int unsigned FIFO_DEPTH = 8;
+  localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH) + 1;
+  localparam int unsigned COUNT_W = 16;
+
+  // Every FIFO entry holds at most one last word, because responses start on an entry, so the
+  // counts of last words pushed and delivered never differ by more than the depth.
+  localparam int unsigned LAST_W = LEVEL_W;
+
+  typedef struct packed {
+    logic     last;
+    tp_word_t data;
+  } entry_t;
+
+  entry_t                 write_entry;
+  logic                   write_valid;
+  logic                   write_ready;
+  logic     [LEVEL_W-1:0] write_free;
+  logic                   write_up;
+  logic                   write_up_sync;
+  logic                   write_up_seen_q;
+  logic                   accept;
+  word_t                  low_q;
+  logic                   low_valid_q;
+  logic                   open_q;
+  logic                   discard_q;
+  logic                   discard_start;
+  logic                   fifo_back;
+  logic     [ LAST_W-1:0] pushed_lasts_q;
+  logic     [ LAST_W-1:0] pushed_lasts_d;
+  logic     [ LAST_W-1:0] delivered_gray_net;
+  logic     [ LAST_W-1:0] delivered_net;
+  logic     [ LAST_W-1:0] flushed;
+  logic     [  COUNT_W:0] lost_sum;
+  logic     [COUNT_W-1:0] lost_q;
+
+  logic                   read_valid;
+  entry_t                 read_entry;
+  logic     [LEVEL_W-1:0] read_fill;
+  logic                   read_up;
+  logic                   tp_net_rst_n;
+  logic     [ LAST_W-1:0] delivered_gray_q;
+  logic     [ LAST_W-1:0] delivered_bin;
+  logic                   tp_out_valid_q;
+  tp_word_t               tp_out_data_q;
+
+  function automatic logic [LAST_W-1:0] gray_to_bin(input logic [LAST_W-1:0] gray);
+    logic [LAST_W-1:0] bin;
+    bin[LAST_W-1] = gray[LAST_W-1];
+    for (int i = LAST_W - 2; i >= 0; i--) begin
+      bin[i] = bin[i+1] ^ gray[i];
+    end
+    return bin;
+  endfunction
+
+  function automatic logic [LAST_W-1:0] bin_to_gray(input logic [LAST_W-1:0] bin);
+    return bin ^ (bin >> 1);
+  endfunction
+
+  // Follow the FIFO state through a synchronizer, its reset asserts asynchronously
+  ctm_sync u_write_up_sync (
+      .clk_i (net_clk_i),
+      .rst_ni(net_rst_ni),
+      .d_i   (write_up),
+      .q_o   (write_up_sync)
+  );
+
+  assign fifo_back = write_up_sync && !write_up_seen_q;
+
+  // Take words while discarding, else only when an entry can be written
+  assign in_ready_o = discard_q || (write_ready && write_up_sync);
+  assign accept = in_valid_i && in_ready_o;
+
+  // Pair words low first, pad a response that ends on the low half
+  assign write_valid = accept && !discard_q && (low_valid_q || in_last_i);
+  assign write_entry.last = in_last_i;
+  assign write_entry.data = low_valid_q ? {in_data_i, low_q} : {word_t'('0), in_data_i};
+
+  // Discard the rest of a response that the tester side lost in mid-push
+  assign discard_start = !write_up_sync && open_q && !discard_q;
+
+  always_ff @(posedge net_clk_i or negedge net_rst_ni) begin
+    if (!net_rst_ni) begin
+      low_valid_q <= 1'b0;
+      open_q      <= 1'b0;
+      discard_q   <= 1'b0;
+    end else if (discard_start) begin
+      low_valid_q <= 1'b0;
+      open_q      <= 1'b0;
+      discard_q   <= 1'b1;
+    end else if (accept) begin
+      if (discard_q) begin
+        discard_q <= !in_last_i;
+      end else begin
+        low_valid_q <= !low_valid_q && !in_last_i;
+        open_q      <= !in_last_i;
+      end
+    end
+  end
+
+  always_ff @(posedge net_clk_i) begin
+    if (accept && !discard_q && !low_valid_q) begin
+      low_q <= in_data_i;
+    end
+  end
+
+  ctm_async_fifo #(
+      .WIDTH($bits(entry_t)),
+      .DEPTH(FIFO_DEPTH)
+  ) u_fifo (
+      .wr_clk_i  (net_clk_i),
+      .wr_rst_ni (net_rst_ni),
+      .wr_valid_i(write_valid),
+      .wr_data_i (write_entry),
+      .wr_ready_o(write_ready),
+      .wr_free_o (write_free),
+      .wr_up_o   (write_up),
+      .rd_clk_i  (tp_clk_i),
+      .rd_rst_ni (tp_rst_ni),
+      .rd_valid_o(read_valid),
+      .rd_data_o (read_entry),
+      .rd_ready_i(read_valid),
+      .rd_fill_o (read_fill),
+      .rd_up_o   (read_up)
+  );
+
+  // Count last words delivered on the tester side. The count belongs to the network reset, so
+  // that it survives a tester reset and tells which responses the flush took.
+  ctm_reset_sync u_tp_net_reset_sync (
+      .clk_i      (tp_clk_i),
+      .rst_ni     (net_rst_ni),
+      .test_mode_i(1'b0),
+      .rst_no     (tp_net_rst_n)
+  );
+
+  assign delivered_bin = gray_to_bin(delivered_gray_q);
+
+  always_ff @(posedge tp_clk_i or negedge tp_net_rst_n) begin
+    if (!tp_net_rst_n) begin
+      delivered_gray_q <= '0;
+    end else if (read_valid && read_entry.last) begin
+      delivered_gray_q <= bin_to_gray(delivered_bin + LAST_W'(1'b1));
+    end
+  end
+
+  // Present one word per tester clock
+  always_ff @(posedge tp_clk_i or negedge tp_rst_ni) begin
+    if (!tp_rst_ni) begin
+      tp_out_valid_q <= 1'b0;
+      tp_out_data_q  <= '0;
+    end else begin
+      tp_out_valid_q <= read_valid;
+      tp_out_data_q  <= read_valid ? read_entry.data : '0;
+    end
+  end
+
+  assign tp_out_valid_o = tp_out_valid_q;
+  assign tp_out_data_o  = tp_out_data_q;
+
+  // Bring the delivered count back
+  ctm_sync #(
+      .WIDTH(LAST_W)
+  ) u_delivered_sync (
+      .clk_i (net_clk_i),
+      .rst_ni(net_rst_ni),
+      .d_i   (delivered_gray_q),
+      .q_o   (delivered_gray_net)
+  );
+
+  assign delivered_net = gray_to_bin(delivered_gray_net);
+
+  // Charge the undelivered last words when the FIFO comes back from a flush, then realign
+  assign flushed = fifo_back ? pushed_lasts_q - delivered_net : '0;
+
+  always_comb begin
+    pushed_lasts_d = fifo_back ? delivered_net : pushed_lasts_q;
+    if (write_valid && write_entry.last) begin
+      pushed_lasts_d = pushed_lasts_d + LAST_W'(1'b1);
+    end
+  end
+
+  // Count lost responses, saturating
+  assign lost_sum = (COUNT_W + 1)'(lost_q) + (COUNT_W + 1)'(flushed) +
+      (COUNT_W + 1)'(discard_start);
+
+  always_ff @(posedge net_clk_i or negedge net_rst_ni) begin
+    if (!net_rst_ni) begin
+      write_up_seen_q <= 1'b0;
+      pushed_lasts_q  <= '0;
+      lost_q          <= '0;
+    end else begin
+      write_up_seen_q <= write_up_sync;
+      pushed_lasts_q  <= pushed_lasts_d;
+      lost_q          <= lost_sum[COUNT_W] ? '1 : lost_sum[COUNT_W-1:0];
+    end
+  end
+
+  assign lost_count_o = lost_q;
+
+  // Checks
+  `CTM_ASSERT(push_accepted, net_clk_i, net_rst_ni, write_valid |-> write_ready)
+  `CTM_ASSERT(push_only_when_up, net_clk_i, net_rst_ni, write_valid |-> write_up_sync)
+  `CTM_ASSERT(no_pair_while_discarding, net_clk_i, net_rst_ni, discard_q |-> !low_valid_q)
+  `CTM_ASSERT(lasts_within_depth, net_clk_i, net_rst_ni,
+              write_up_sync |-> (pushed_lasts_q - delivered_net) <= LAST_W'(FIFO_DEPTH))
+  `CTM_ASSERT(free_in_range, net_clk_i, net_rst_ni, write_free <= LEVEL_W'(FIFO_DEPTH))
+  `CTM_ASSERT(input_held, net_clk_i, net_rst_ni,
+              in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_data_i) && $stable(in_last_i))
+  `CTM_ASSERT(fill_matches_valid, tp_clk_i, tp_rst_ni,
+              read_up |-> (read_valid == (read_fill != '0)))
+  `CTM_ASSERT(lost_count_monotonic, net_clk_i, net_rst_ni, lost_q >= $past(lost_q))
+
+endmodule
