@@ -1,0 +1,950 @@
+// Endpoint core testbench
+
+module tb_ep_core;
+
+  import ctm_pkg::*;
+  import tb_ep_core_pkg::*;
+
+  localparam int PERIOD = 10;
+  localparam int WATCHDOG_CYCLES = 300000;
+  localparam int RSP_DEPTH = 8;
+  localparam int DRAIN_LIMIT = 30000;
+
+  typedef enum int {
+    CC_IDLE,
+    CC_WAIT,
+    CC_ACKED,
+    CC_DROP
+  } cc_state_e;
+
+  // Clocks, resets and ports
+  logic                                     clk = 1'b0;
+  logic                                     rst_n = 1'b1;
+  logic                                     flush = 1'b0;
+  logic                                     cmd_valid;
+  cmd_t                                     cmd;
+  logic                                     cmd_ready;
+  logic      [           4:0]               cmd_fill;
+  logic                                     rsp_valid;
+  rsp_t                                     rsp;
+  logic                                     rsp_ready;
+  logic                                     ack_toggle;
+  logic                                     heartbeat;
+  logic                                     scan_en;
+  logic                                     scan_clk;
+  logic      [     CHANS-1:0]               scan_in;
+  logic      [     CHANS-1:0]               scan_out;
+  logic                                     cc_req;
+  logic      [           1:0]               cc_pulses;
+  logic                                     cc_ack;
+  logic      [NUM_COMMON-1:0][COMMON_W-1:0] common;
+  logic                                     wrck;
+  logic                                     wrstn;
+  logic                                     select_wir;
+  logic                                     shift_wr;
+  logic                                     capture_wr;
+  logic                                     update_wr;
+  logic                                     transfer_dr;
+  logic                                     wsi;
+
+  ep_model                                  model = new;
+
+  // Bookkeeping
+  int                                       tests_passed = 0;
+  int                                       tests_failed = 0;
+  int                                       errors = 0;
+  string                                    test_name = "setup";
+  int                                       pattern_id = 1;
+  int                                       tag = 1;
+
+  // Command queue model
+  cmd_t                                     queue                   [    $];
+  int                                       queue_serial            [    $];
+  bit                                       producing = 0;
+  int                                       last_pushed_serial = -1;
+  int                                       last_popped_serial = -1;
+  int                                       pushed_snapshot = -1;
+  int                                       timed_push_edge = -1;
+  bit                                       timed_pending = 0;
+
+  // Response queue model
+  rsp_t                                     rsp_queue               [    $];
+  bit                                       consumer_pause = 0;
+  int                                       rsp_queue_peak = 0;
+
+  // Scan chains and clock controller
+  chain_t                                   chains                  [CHANS];
+  int                                       chain_len = 1;
+  cc_state_e                                cc_state = CC_IDLE;
+  int                                       cc_count = 0;
+  int                                       cc_delay_max = 4;
+  int                                       cc_taken = 0;
+  logic                                     scan_en_last = 1'b0;
+
+  // Observed events
+  int                                       pulses_seen = 0;
+  int                                       acks_seen = 0;
+  int                                       launches_done = 0;
+  int                                       last_pulse_edge = -1000;
+  int                                       last_pulse_load = -1;
+  int                                       stall_min = 0;
+  int                                       stall_max = 0;
+  bit                                       pulse_forbidden = 0;
+  logic                                     ack_prev = 1'b0;
+  logic                                     heartbeat_prev = 1'b0;
+  int                                       heartbeat_edge = -1;
+
+  always #(PERIOD / 2) clk = ~clk;
+
+  ctm_ep_core #(
+      .CHANS      (CHANS),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) dut (
+      .core_clk_i   (clk),
+      .core_rst_ni  (rst_n),
+      .test_mode_i  (1'b0),
+      .flush_i      (flush),
+      .cmd_valid_i  (cmd_valid),
+      .cmd_i        (cmd),
+      .cmd_ready_o  (cmd_ready),
+      .cmd_fill_i   (cmd_fill),
+      .rsp_valid_o  (rsp_valid),
+      .rsp_o        (rsp),
+      .rsp_ready_i  (rsp_ready),
+      .ack_toggle_o (ack_toggle),
+      .heartbeat_o  (heartbeat),
+      .scan_en_o    (scan_en),
+      .scan_clk_o   (scan_clk),
+      .scan_in_o    (scan_in),
+      .scan_out_i   (scan_out),
+      .cc_req_o     (cc_req),
+      .cc_pulses_o  (cc_pulses),
+      .cc_ack_i     (cc_ack),
+      .common_o     (common),
+      .wrck_o       (wrck),
+      .wrstn_o      (wrstn),
+      .select_wir_o (select_wir),
+      .shift_wr_o   (shift_wr),
+      .capture_wr_o (capture_wr),
+      .update_wr_o  (update_wr),
+      .transfer_dr_o(transfer_dr),
+      .wsi_o        (wsi),
+      .wso_i        (1'b0)
+  );
+
+  function automatic int now();
+    return int'($time / PERIOD);
+  endfunction
+
+  function automatic void error(string message);
+    errors++;
+    $display("[%0d] %s: ERROR %s", now(), test_name, message);
+  endfunction
+
+  // Feed the command queue from the stream
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue.delete();
+      queue_serial.delete();
+      cmd_valid <= 1'b0;
+      cmd_fill  <= '0;
+    end else begin
+      if (cmd_valid && cmd_ready) begin
+        void'(queue.pop_front());
+        last_popped_serial = queue_serial.pop_front();
+      end
+      if (flush) begin
+        queue.delete();
+        queue_serial.delete();
+      end else if (producing && (model.stream.size() != 0) && (queue.size() < QUEUE_DEPTH)) begin
+        if (model.stream[0].delay > 0) begin
+          model.stream[0].delay--;
+        end else begin
+          item_t item;
+          item = model.stream.pop_front();
+          queue.push_back(item.cmd);
+          queue_serial.push_back(item.serial);
+          last_pushed_serial = item.serial;
+          if (item.timed) begin
+            timed_push_edge = now();
+            timed_pending   = 1;
+          end
+        end
+      end
+      cmd_valid <= queue.size() != 0;
+      cmd_fill  <= 5'(queue.size());
+      if (queue.size() != 0) cmd <= queue[0];
+    end
+  end
+
+  always @(negedge clk) pushed_snapshot = last_pushed_serial;
+
+  // Take responses and check them in order
+  function automatic void check_response(rsp_t word);
+    rsp_exp_t expected;
+    int stalls;
+    if (model.rsps.size() == 0) begin
+      error($sformatf("unexpected response word %h", word.data));
+      return;
+    end
+    expected = model.rsps.pop_front();
+    if (word.last !== expected.word.last) begin
+      error($sformatf("response last %b, expected %b", word.last, expected.word.last));
+    end
+    if (((word.data ^ expected.word.data) & expected.care) != '0) begin
+      error($sformatf(
+            "response word %h, expected %h (care %h)", word.data, expected.word.data, expected.care
+            ));
+    end
+    if (expected.stall_field) begin
+      stalls = int'(word.data[31:16]);
+      if ((stalls < stall_min) || (stalls > stall_max)) begin
+        error($sformatf("stall count %0d outside %0d..%0d", stalls, stall_min, stall_max));
+      end
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_queue.delete();
+      rsp_ready <= 1'b0;
+    end else begin
+      if (rsp_valid && rsp_ready) begin
+        check_response(rsp);
+        rsp_queue.push_back(rsp);
+      end
+      if (rsp_queue.size() > rsp_queue_peak) rsp_queue_peak = rsp_queue.size();
+      if (flush) begin
+        rsp_queue.delete();
+      end else if (!consumer_pause && (rsp_queue.size() != 0) && ($urandom_range(3) != 0)) begin
+        void'(rsp_queue.pop_front());
+      end
+      rsp_ready <= !flush && (rsp_queue.size() < RSP_DEPTH);
+    end
+  end
+
+  // Scan chains
+  for (genvar c = 0; c < CHANS; c++) begin : g_scan_out
+    assign scan_out[c] = chains[c][chain_len-1];
+  end
+
+  function automatic void on_pulse();
+    pulse_t expected;
+    int gap;
+    int edge_now;
+    edge_now = now();
+    pulses_seen++;
+    if (pulse_forbidden) error("pulse after the synchronized flush");
+    if (!rst_n) error("pulse in reset");
+    if (cc_req || cc_ack) error("pulse during a launch");
+    if (!scan_en) error("pulse with scan enable low");
+    if (model.pulses.size() == 0) begin
+      error("pulse without a shift entry");
+      return;
+    end
+    expected = model.pulses.pop_front();
+    if (scan_in !== expected.stim) begin
+      error($sformatf("scan-in %h, expected %h", scan_in, expected.stim));
+    end
+    if (last_popped_serial < expected.entry) error("pulse before its entry left the queue");
+    if (acks_seen < expected.cfgs_before) error("pulse ahead of an earlier CFG");
+    gap = edge_now - last_pulse_edge;
+    if (gap < expected.divider) begin
+      error($sformatf("pulses %0d cycles apart with divider %0d", gap, expected.divider));
+    end
+    if (!expected.unload && (expected.index > 0) && (expected.load == last_pulse_load)) begin
+      if (expected.plain_gap) begin
+        if (gap % expected.divider != 0) begin
+          error($sformatf("gap %0d off the divider %0d grid", gap, expected.divider));
+        end
+        stall_min += gap / expected.divider - 1;
+      end
+      stall_max += gap / expected.divider - 1;
+    end
+    if ((expected.hold_level >= 0) &&
+        (pushed_snapshot - expected.start_entry < expected.hold_level)) begin
+      error($sformatf(
+            "first pulse with %0d entries queued, hold level %0d",
+            pushed_snapshot - expected.start_entry,
+            expected.hold_level
+            ));
+    end
+    last_pulse_edge = edge_now;
+    last_pulse_load = expected.unload ? -1 : expected.load;
+  endfunction
+
+  always @(posedge scan_clk) begin
+    on_pulse();
+    if (scan_en) begin
+      for (int c = 0; c < CHANS; c++) begin
+        chains[c] <= ((chains[c] << 1) | chain_t'(scan_in[c])) & length_mask(chain_len);
+      end
+    end
+  end
+
+  // Clock controller
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cc_ack   <= 1'b0;
+      cc_state <= CC_IDLE;
+    end else begin
+      case (cc_state)
+        CC_IDLE: begin
+          if (cc_req && !cc_ack) begin
+            launch_exp_t expected;
+            if (scan_en || scan_en_last) error("scan enable not low a cycle before the request");
+            if (model.launches.size() == 0) begin
+              error("unexpected launch");
+              expected.pulses = int'(cc_pulses);
+            end else begin
+              expected = model.launches.pop_front();
+              if (int'(cc_pulses) != expected.pulses) begin
+                error($sformatf("launch with %0d pulses, expected %0d", cc_pulses, expected.pulses
+                      ));
+              end
+              if (pulses_seen != expected.pulses_before) begin
+                error($sformatf(
+                      "launch after %0d pulses, expected %0d", pulses_seen, expected.pulses_before
+                      ));
+              end
+              if (acks_seen < expected.cfgs_before) error("launch ahead of an earlier CFG");
+            end
+            cc_taken = int'(cc_pulses);
+            cc_count = $urandom_range(cc_delay_max);
+            cc_state <= CC_WAIT;
+          end
+        end
+        CC_WAIT: begin
+          if (cc_count > 0) begin
+            cc_count--;
+          end else begin
+            for (int k = 0; k < cc_taken; k++) begin
+              for (int c = 0; c < CHANS; c++) chains[c] = capture(chains[c], chain_len, c, k);
+            end
+            cc_ack   <= 1'b1;
+            cc_state <= CC_ACKED;
+          end
+        end
+        CC_ACKED: begin
+          if (!cc_req) begin
+            cc_count = $urandom_range(3);
+            cc_state <= CC_DROP;
+          end
+        end
+        default: begin
+          if (cc_count > 0) begin
+            cc_count--;
+          end else begin
+            cc_ack <= 1'b0;
+            launches_done++;
+            cc_state <= CC_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) scan_en_last <= scan_en;
+
+  // Acknowledgments of common-register writes
+  function automatic void on_ack();
+    cfg_exp_t expected;
+    if (model.cfgs.size() == 0) begin
+      error("acknowledge toggle without a CFG");
+      return;
+    end
+    expected = model.cfgs.pop_front();
+    if (common !== expected.common) begin
+      error($sformatf("common registers %h, expected %h", common, expected.common));
+    end
+    if (pulses_seen < expected.pulses_before) error("CFG ahead of earlier shift cycles");
+    if (launches_done < expected.launches_before) error("CFG ahead of an earlier launch");
+    if (expected.addr == REG_CLEAR) begin
+      stall_min = 0;
+      stall_max = 0;
+    end
+    if (timed_pending) begin
+      timed_pending = 0;
+      if (now() - 1 - timed_push_edge > 4) begin
+        error($sformatf(
+              "CFG acknowledged %0d cycles after reaching the head", now() - 1 - timed_push_edge));
+      end else begin
+        $display("[%0d] %s: CFG acknowledged %0d cycles after reaching the head", now(), test_name,
+                 now() - 1 - timed_push_edge);
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ack_prev = 1'b0;
+    end else if (ack_toggle !== ack_prev) begin
+      ack_prev = ack_toggle;
+      acks_seen++;
+      on_ack();
+    end
+  end
+
+  // Heartbeat, reset and wrapper outputs
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      heartbeat_prev = 1'b0;
+      heartbeat_edge = -1;
+      if (cmd_ready || rsp_valid || scan_en || cc_req || (common != '0) || ack_toggle || heartbeat)
+      begin
+        error("outputs not idle in reset");
+      end
+    end else begin
+      if (heartbeat !== heartbeat_prev) begin
+        if ((heartbeat_edge >= 0) && (now() - heartbeat_edge != 4)) begin
+          error($sformatf("heartbeat toggled after %0d cycles", now() - heartbeat_edge));
+        end
+        heartbeat_prev = heartbeat;
+        heartbeat_edge = now();
+      end else if ((heartbeat_edge >= 0) && (now() - heartbeat_edge > 4)) begin
+        error("heartbeat stopped");
+        heartbeat_edge = now();
+      end
+    end
+    if (wrck || wrstn || select_wir || shift_wr || capture_wr || update_wr || transfer_dr || wsi)
+    begin
+      error("wrapper output not held low");
+    end
+  end
+
+  // Watchdog
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("[%0d] %s: ERROR watchdog expired", now(), test_name);
+    tests_failed++;
+    $display("%0d passed, %0d failed", tests_passed, tests_failed);
+    $finish;
+  end
+
+  // Test steps
+
+  task automatic begin_test(string name);
+    test_name = name;
+    errors = 0;
+    $display("[%0d] %s: start", now(), name);
+  endtask
+
+  task automatic end_test();
+    if (errors == 0) begin
+      tests_passed++;
+      $display("[%0d] %s: pass", now(), test_name);
+    end else begin
+      tests_failed++;
+      $display("[%0d] %s: FAIL with %0d errors", now(), test_name, errors);
+    end
+  endtask
+
+  function automatic bit drained();
+    return (model.stream.size() == 0) && (queue.size() == 0) && (model.pulses.size() == 0) &&
+           (model.rsps.size() == 0) && (model.cfgs.size() == 0) &&
+           (model.launches.size() == 0) && (cc_state == CC_IDLE) && !cc_req && !cc_ack &&
+           (rsp_queue.size() == 0);
+  endfunction
+
+  task automatic run_until_drained(int limit = DRAIN_LIMIT);
+    int waited;
+    waited = 0;
+    producing = 1;
+    while (!drained()) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) begin
+        error($sformatf(
+              {
+                "stream did not drain: %0d to push, %0d queued, %0d pulses, ",
+                "%0d response words, %0d writes, %0d launches"
+              },
+              model.stream.size(),
+              queue.size(),
+              model.pulses.size(),
+              model.rsps.size(),
+              model.cfgs.size(),
+              model.launches.size()
+              ));
+        break;
+      end
+    end
+    repeat (10) @(posedge clk);
+  endtask
+
+  // Change the chain length while nothing shifts
+  task automatic set_chain_length(int len);
+    chain_len = len;
+    model.set_length(len);
+  endtask
+
+  function automatic void build_load(int length, int divider, bit compare, int chain_count,
+                                     int packet_cycles = 0);
+    model.start(length, pattern_id, divider, compare, chain_count);
+    pattern_id++;
+    for (int i = 0; i < length; i++) begin
+      model.shift();
+      if ((packet_cycles != 0) && ((i + 1) % packet_cycles == 0) && (i + 1 < length)) begin
+        model.end_packet(1);
+      end
+    end
+    model.end_packet(1);
+  endfunction
+
+  function automatic void build_status();
+    model.status(tag);
+    tag = (tag + 1) % 256;
+  endfunction
+
+  function automatic void resync_counts();
+    model.built_pulses = pulses_seen;
+    model.built_cfgs = acks_seen;
+    model.built_launches = launches_done;
+  endfunction
+
+  task automatic test_lengths_and_dividers();
+    int lengths [3] = '{1, 2, 3};
+    int dividers[3] = '{1, 2, 5};
+    foreach (lengths[l]) begin
+      foreach (dividers[d]) begin
+        begin_test($sformatf("shift_len%0d_div%0d", lengths[l], dividers[d]));
+        set_chain_length(lengths[l]);
+        build_load(lengths[l] + $urandom_range(4), dividers[d], 0, 1 + $urandom_range(15));
+        model.launch(1 + $urandom_range(2));
+        for (int p = 0; p < 3; p++) begin
+          build_load(lengths[l] + $urandom_range(24), dividers[d], 1, 1 + $urandom_range(15),
+                     $urandom_range(5));
+          model.launch(1 + $urandom_range(2));
+        end
+        build_load(lengths[l] + 4, dividers[d], 0, 16);
+        model.launch(1);
+        build_load(lengths[l] + 18, dividers[d], 1, 16, 7);
+        model.launch(3);
+        build_status();
+        run_until_drained();
+        end_test();
+      end
+    end
+  endtask
+
+  task automatic test_stalls();
+    int dividers[3] = '{1, 2, 5};
+    foreach (dividers[d]) begin
+      int stalls_before;
+      begin_test($sformatf("stall_div%0d", dividers[d]));
+      set_chain_length(3);
+      stalls_before = stall_min;
+      model.start(40, pattern_id++, dividers[d], 1, 16);
+      for (int i = 0; i < 40; i++) begin
+        model.shift(((i == 20) || (i == 31)) ? 40 + 12 * dividers[d] : 0);
+      end
+      model.end_packet(1);
+      model.launch(2);
+      build_status();
+      run_until_drained();
+      if (stall_min == stalls_before) error("queue ran dry without a counted stall");
+      $display("[%0d] %s: %0d stalls counted so far", now(), test_name, stall_min);
+      end_test();
+    end
+  endtask
+
+  task automatic test_first_pulse_hold();
+    begin_test("first_pulse_hold");
+    set_chain_length(2);
+    model.start(100, pattern_id++, 1, 0, 4);
+    for (int i = 0; i < 100; i++) model.shift(3);
+    model.end_packet(1);
+    model.launch(1);
+    model.start(6, pattern_id++, 2, 1, 4);
+    for (int i = 0; i < 6; i++) model.shift(5);
+    model.end_packet(1);
+    model.launch(2);
+
+    run_until_drained();
+
+    // A command other than shift data still executes while the first pulse is held
+    model.start(40, pattern_id++, 1, 1, 8);
+    model.cfg(REG_COMMON2, 16'h0BAD, 10);
+    model.stream[$].timed = 1;
+    for (int i = 0; i < 40; i++) model.shift(4);
+    model.end_packet(1);
+    model.launch(1);
+    build_status();
+    run_until_drained();
+    end_test();
+  endtask
+
+  task automatic test_aborts();
+    begin_test("abort_and_chain_valid");
+    set_chain_length(3);
+    build_load(10, 1, 1, 16);
+    model.launch(2);
+
+    // Bad END in mid-pattern, then the rest of the pattern and its launch are skipped
+    model.start(12, pattern_id++, 2, 1, 8);
+    for (int i = 0; i < 6; i++) model.shift(0, 1);
+    model.end_packet(0);
+    for (int i = 0; i < 6; i++) model.shift();
+    model.end_packet(1);
+    model.launch(1);
+    build_status();
+
+    // The next load is unchecked, the one after is compared across several END markers
+    build_load(12, 1, 1, 8);
+    model.launch(1);
+    model.fail_rate = 3;
+    build_load(14, 2, 1, 12, 4);
+    model.fail_rate = 8;
+    build_status();
+    model.launch(2);
+
+    // ABORT in mid-pattern
+    model.start(12, pattern_id++, 1, 1, 16);
+    for (int i = 0; i < 5; i++) model.shift(0, 1);
+    model.abort_command();
+    for (int i = 0; i < 7; i++) model.shift();
+    model.end_packet(1);
+    model.launch(3);
+
+    // A load that was never launched, and a launch of a partly loaded pattern, leave the next
+    // load unchecked
+    build_load(10, 1, 1, 16);
+    model.launch(1);
+    build_load(10, 1, 1, 16);
+    model.start(10, pattern_id++, 1, 1, 16);
+    for (int i = 0; i < 5; i++) model.shift();
+    model.end_packet(1);
+    build_status();
+    for (int i = 0; i < 5; i++) model.shift();
+    model.end_packet(1);
+    model.launch(1);
+    model.start(10, pattern_id++, 1, 1, 16);
+    for (int i = 0; i < 6; i++) model.shift();
+    model.end_packet(1);
+    model.launch(2);
+    build_load(10, 1, 1, 16);
+    model.launch(1);
+    build_status();
+
+    // A bad END with no open pattern clears chain-valid without counting
+    build_load(10, 1, 1, 16);
+    model.launch(1);
+    model.end_packet(0);
+    build_status();
+
+    // A pattern that commits its first packet and loses its second
+    build_load(10, 1, 1, 16);
+    model.launch(1);
+    model.start(12, pattern_id++, 1, 1, 16);
+    for (int i = 0; i < 6; i++) model.shift(0, 1);
+    model.end_packet(1);
+    for (int i = 0; i < 6; i++) model.shift(0, 1);
+    model.end_packet(0);
+    model.launch(2);
+    build_status();
+    run_until_drained();
+    end_test();
+  endtask
+
+  task automatic test_launches();
+    begin_test("launch_handshake");
+    set_chain_length(2);
+    for (int pulses = 1; pulses <= 3; pulses++) begin
+      for (int delay = 0; delay <= 8; delay += 4) begin
+        cc_delay_max = delay;
+        build_load(6, 1 + $urandom_range(2), 1, 16);
+        model.launch(pulses);
+        build_status();
+        run_until_drained();
+      end
+    end
+    cc_delay_max = 4;
+    end_test();
+  endtask
+
+  task automatic test_common_registers();
+    begin_test("common_registers");
+    set_chain_length(3);
+    model.cfg(REG_TILE_CTL, 16'h026E);
+    model.stream[$].timed = 1;
+    run_until_drained();
+    for (int addr = 0; addr < NUM_COMMON; addr++) begin
+      model.cfg(addr, $urandom_range(16'hFFFF));
+      model.stream[$].timed = 1;
+      model.stream[$].delay = 12;
+    end
+    run_until_drained();
+
+    // Writes behind queued shift data and a launch land after the capture
+    build_load(30, 1, 1, 16);
+    model.launch(2);
+    model.cfg(REG_TILE_CTL, 16'h034D);
+    build_load(30, 2, 1, 16, 8);
+    model.launch(1);
+    model.cfg(REG_COMMON3, 16'h5A5A);
+    build_status();
+    run_until_drained();
+
+    // CLEAR right behind a committing END, and ignored wrapper entries
+    model.fail_rate = 2;
+    build_load(8, 1, 1, 16);
+    model.fail_rate = 8;
+    model.launch(1);
+    build_status();
+    model.fail_rate = 2;
+    build_load(8, 1, 1, 16);
+    model.fail_rate = 8;
+    model.cfg(REG_CLEAR, 0);
+    model.launch(1);
+    model.wrapper_entry(0);
+    model.wrapper_entry(1);
+    model.cfg(REG_COMMON1, 16'h1234);
+    build_status();
+    run_until_drained();
+    end_test();
+  endtask
+
+  task automatic test_answers_with_full_queue();
+    int pulses_before;
+    begin_test("status_and_unload_full_queue");
+    set_chain_length(3);
+    build_load(8, 1, 0, 16);
+    model.launch(1);
+    run_until_drained();
+    consumer_pause = 1;
+    rsp_queue_peak = 0;
+    build_status();
+    model.unload(40, 16, 1);
+    model.unload(37, 5, 2);
+    build_status();
+    model.unload(0, 4, 1);
+    model.unload(12, 16, 1);
+    model.unload(10, 16, 1);
+    model.unload(20, 16, 5);
+    model.unload(7, 0, 3);
+    model.unload(3, 20, 1);
+    model.unload(64, 1, 1);
+    model.unload(33, 1, 1);
+    model.unload(11, 3, 2);
+    build_status();
+    producing = 1;
+    repeat (300) @(posedge clk);
+    pulses_before = pulses_seen;
+    repeat (100) @(posedge clk);
+    if (rsp_queue_peak != RSP_DEPTH) error("response queue never filled");
+    if (pulses_seen != pulses_before) error("unload kept shifting into a full response queue");
+    $display("[%0d] %s: stalled with %0d response words queued, releasing", now(), test_name,
+             rsp_queue.size());
+    consumer_pause = 0;
+    run_until_drained();
+    build_load(8, 1, 1, 16);
+    model.launch(1);
+    build_status();
+    run_until_drained();
+    end_test();
+  endtask
+
+  task automatic flush_now(int hold_cycles);
+    @(negedge clk);
+    flush = 1'b1;
+    model.stream.delete();
+    producing = 0;
+    @(posedge clk);
+    @(posedge clk);
+    #1 pulse_forbidden = 1;
+    repeat (hold_cycles) @(posedge clk);
+    @(negedge clk);
+    flush = 1'b0;
+    pulse_forbidden = 0;
+    model.abort_pattern();
+    model.forget_chains();
+    model.pulses.delete();
+    resync_counts();
+    last_pulse_load = -1;
+  endtask
+
+  task automatic test_flush();
+    common_t common_before;
+    int toggles;
+    begin_test("flush_mid_shift");
+    set_chain_length(3);
+    model.cfg(REG_COMMON1, 16'hC0DE);
+    build_load(10, 1, 1, 16);
+    model.launch(1);
+    model.fail_rate = 2;
+    build_load(10, 1, 1, 16);
+    model.fail_rate = 8;
+    model.launch(2);
+    build_status();
+    run_until_drained();
+
+    // Flush with the queue full of a pattern that injects fails
+    model.start(300, pattern_id++, 1, 1, 16);
+    for (int i = 0; i < 300; i++) model.shift(0, 1);
+    producing = 1;
+    wait (pulses_seen >= model.built_pulses - 300 + 40);
+    common_before = common;
+    toggles = acks_seen;
+    flush_now(12);
+    if (common !== common_before) error("flush changed a common register");
+    if (acks_seen != toggles) error("flush toggled the acknowledge");
+    $display("[%0d] %s: flushed after %0d pulses", now(), test_name, pulses_seen);
+    repeat (4) @(posedge clk);
+
+    // Recover with an unchecked load, then a compared one
+    build_load(10, 1, 1, 16);
+    model.launch(1);
+    model.fail_rate = 2;
+    build_load(10, 5, 1, 16);
+    model.fail_rate = 8;
+    model.launch(2);
+    build_status();
+    run_until_drained();
+    end_test();
+
+    begin_test("flush_mid_launch");
+    build_load(10, 1, 1, 16);
+    cc_delay_max = 40;
+    model.launch(3);
+    producing = 1;
+    wait (cc_req);
+    cc_delay_max = 4;
+    flush_now(6);
+    if (cc_req) error("launch request survived the flush");
+    wait (cc_state == CC_IDLE);
+    repeat (4) @(posedge clk);
+    build_load(10, 1, 1, 16);
+    model.launch(1);
+    build_load(10, 1, 1, 16);
+    model.launch(1);
+    build_status();
+    run_until_drained();
+    end_test();
+  endtask
+
+  task automatic test_core_reset();
+    begin_test("core_reset_mid_traffic");
+    set_chain_length(2);
+    model.cfg(REG_TILE_CTL, 16'h0777);
+    build_load(10, 1, 1, 16);
+    model.launch(1);
+    run_until_drained();
+    model.start(300, pattern_id++, 2, 1, 16);
+    for (int i = 0; i < 300; i++) model.shift();
+    producing = 1;
+    wait (pulses_seen >= model.built_pulses - 300 + 30);
+
+    // Reset with shifting under way
+    @(negedge clk);
+    rst_n = 1'b0;
+    producing = 0;
+    model.stream.delete();
+    repeat (5) @(posedge clk);
+    model.reset_all();
+    model.forget_chains();
+    acks_seen = 0;
+    resync_counts();
+    stall_min = 0;
+    stall_max = 0;
+    last_pulse_load = -1;
+
+    // Offer a write in the first cycle after the reset ends
+    model.cfg(REG_COMMON2, 16'h2468);
+    begin
+      item_t item;
+      item = model.stream.pop_front();
+      @(negedge clk);
+      rst_n = 1'b1;
+      queue.push_back(item.cmd);
+      queue_serial.push_back(item.serial);
+      last_pushed_serial = item.serial;
+      cmd_valid <= 1'b1;
+      cmd       <= item.cmd;
+      cmd_fill  <= 5'd1;
+    end
+    build_status();
+    build_load(10, 1, 1, 16);
+    model.launch(1);
+    build_load(10, 1, 1, 16);
+    model.launch(1);
+    build_status();
+    run_until_drained();
+    end_test();
+  endtask
+
+  // Mixed traffic on a fixed seed, with control commands between patterns
+  task automatic test_random_mix();
+    for (int round = 0; round < 6; round++) begin
+      begin_test($sformatf("random_mix_%0d", round));
+      set_chain_length(1 + $urandom_range(MAX_LEN - 1));
+      for (int p = 0; p < 10; p++) begin
+        int length;
+        int divider;
+        int chain_count;
+        int packet;
+        int bad_at;
+        length = chain_len + $urandom_range(30);
+        divider = 1 + $urandom_range(5);
+        chain_count = $urandom_range(17);
+        packet = $urandom_range(9);
+        bad_at = ($urandom_range(7) == 0) ? $urandom_range(length) : -1;
+        model.start(length, pattern_id++, divider, $urandom_range(3) != 0, chain_count);
+        for (int i = 0; i < length; i++) begin
+          if (i == bad_at) begin
+            if ($urandom_range(1) == 0) model.end_packet(0);
+            else model.abort_command();
+          end
+          model.shift(($urandom_range(15) == 0) ? $urandom_range(20) : 0);
+          if ((packet != 0) && ((i + 1) % packet == 0) && (i + 1 < length)) model.end_packet(1);
+        end
+        model.end_packet($urandom_range(11) != 0);
+        model.launch(1 + $urandom_range(2));
+        case ($urandom_range(
+            5
+        ))
+          0: build_status();
+          1: model.cfg($urandom_range(NUM_COMMON), $urandom_range(16'hFFFF));
+          2: model.unload($urandom_range(12), $urandom_range(17), 1 + $urandom_range(3));
+          3: model.wrapper_entry($urandom_range(1));
+          default: ;
+        endcase
+      end
+      build_status();
+      consumer_pause = $urandom_range(1);
+      producing = 1;
+      repeat (200) @(posedge clk);
+      consumer_pause = 0;
+      run_until_drained();
+      end_test();
+    end
+  endtask
+
+  // Sequence
+  initial begin
+    for (int c = 0; c < CHANS; c++) chains[c] = chain_t'($urandom);
+    cmd_valid = 1'b0;
+    cmd_fill  = '0;
+    rsp_ready = 1'b0;
+    cc_ack    = 1'b0;
+    #1 rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+
+    test_lengths_and_dividers();
+    test_stalls();
+    test_first_pulse_hold();
+    test_aborts();
+    test_launches();
+    test_common_registers();
+    test_answers_with_full_queue();
+    test_flush();
+    test_core_reset();
+    test_random_mix();
+
+    $display("%0d passed, %0d failed", tests_passed, tests_failed);
+    $finish;
+  end
+
+endmodule

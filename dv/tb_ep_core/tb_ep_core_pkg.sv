@@ -1,0 +1,494 @@
+// Endpoint core testbench model
+
+package tb_ep_core_pkg;
+
+  import ctm_pkg::*;
+
+  localparam int unsigned MAX_LEN = 8;
+  localparam int unsigned QUEUE_DEPTH = 16;
+  localparam int unsigned HOLD_FULL = QUEUE_DEPTH - 1;
+  localparam int unsigned CHUNK_WORDS = 5;
+
+  typedef logic [MAX_LEN-1:0] chain_t;
+  typedef logic [NUM_COMMON-1:0][COMMON_W-1:0] common_t;
+
+  // One command in the stream, with the cycles to wait before it is pushed
+  typedef struct {
+    cmd_t cmd;
+    int   delay;
+    int   serial;
+    bit   timed;
+  } item_t;
+
+  // One expected scan pulse
+  typedef struct {
+    logic [CHANS-1:0] stim;
+    bit               unload;
+    int               load;
+    int               index;
+    int               divider;
+    bit               plain_gap;
+    int               entry;
+    int               cfgs_before;
+    int               hold_level;
+    int               start_entry;
+  } pulse_t;
+
+  // One expected response word, with the bits that are known
+  typedef struct {
+    rsp_t  word;
+    word_t care;
+    bit    stall_field;
+  } rsp_exp_t;
+
+  typedef struct {
+    logic [7:0]  addr;
+    logic [15:0] value;
+    common_t     common;
+    int          pulses_before;
+    int          launches_before;
+  } cfg_exp_t;
+
+  typedef struct {
+    int pulses;
+    int pulses_before;
+    int cfgs_before;
+  } launch_exp_t;
+
+  function automatic chain_t length_mask(int len);
+    return chain_t'((1 << len) - 1);
+  endfunction
+
+  // Response that the clock controller captures into one chain on capture pulse k
+  function automatic chain_t capture(chain_t cells, int len, int chain, int pulse);
+    chain_t rotated;
+    chain_t key;
+    rotated = (cells << 1) | chain_t'(cells[len-1]);
+    key = chain_t'((chain * 37 + pulse * 91 + 23) ^ (chain << 3));
+    return (rotated ^ key) & length_mask(len);
+  endfunction
+
+  function automatic int effective_chains(int chains);
+    if (chains == 0) return 1;
+    if (chains > CHANS) return CHANS;
+    return chains;
+  endfunction
+
+  function automatic logic [CHANS-1:0] chain_mask(int chains);
+    logic [CHANS-1:0] mask;
+    mask = '0;
+    for (int c = 0; c < effective_chains(chains); c++) mask[c] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic int add_saturate(int base, int addend);
+    return (base + addend > 16'hFFFF) ? 16'hFFFF : base + addend;
+  endfunction
+
+  // Transaction-level model of one endpoint core side and its scan chains
+  class ep_model;
+
+    // Scan chains
+    int          len;
+    chain_t      cells           [CHANS];
+    chain_t      known           [CHANS];
+
+    // Pattern state
+    bit          open;
+    bit          aborted;
+    bit          complete;
+    bit          chain_valid;
+    bit          check;
+    int          length;
+    int          shifted;
+    int          divider;
+    int          chains;
+    int          pattern_id;
+    int          cycle;
+
+    // Pending and committed results
+    bit          pending_fail;
+    int          pending_count;
+    int          pending_pattern;
+    int          pending_cycle;
+    int          pending_chan;
+    bit          fail;
+    int          fail_count;
+    int          first_pattern;
+    int          first_cycle;
+    int          first_chan;
+    int          unchecked;
+    int          aborts;
+    common_t     common;
+
+    // Stream and expectations
+    item_t       stream          [    $];
+    int          serial;
+    pulse_t      pulses          [    $];
+    rsp_exp_t    rsps            [    $];
+    cfg_exp_t    cfgs            [    $];
+    launch_exp_t launches        [    $];
+    int          built_pulses;
+    int          built_cfgs;
+    int          built_launches;
+    int          load;
+    bit          plain_gap;
+    bit          first_pulse;
+    int          start_entry;
+    int          fail_rate;
+
+    function new();
+      len = 1;
+      serial = 0;
+      load = 0;
+      fail_rate = 8;
+      reset_all();
+    endfunction
+
+    function void reset_all();
+      for (int c = 0; c < CHANS; c++) known[c] = '0;
+      open = 0;
+      aborted = 0;
+      complete = 0;
+      chain_valid = 0;
+      check = 0;
+      length = 0;
+      shifted = 0;
+      divider = 1;
+      chains = 1;
+      cycle = 0;
+      pattern_id = 0;
+      clear_pending();
+      clear_committed();
+      common = '0;
+      pulses.delete();
+      rsps.delete();
+      cfgs.delete();
+      launches.delete();
+    endfunction
+
+    function void clear_pending();
+      pending_fail = 0;
+      pending_count = 0;
+      pending_pattern = 0;
+      pending_cycle = 0;
+      pending_chan = 0;
+    endfunction
+
+    function void clear_committed();
+      fail = 0;
+      fail_count = 0;
+      first_pattern = 0;
+      first_cycle = 0;
+      first_chan = 0;
+      unchecked = 0;
+      aborts = 0;
+    endfunction
+
+    function void set_length(int new_len);
+      len = new_len;
+      forget_chains();
+    endfunction
+
+    function void forget_chains();
+      for (int c = 0; c < CHANS; c++) known[c] = '0;
+    endfunction
+
+    function logic [CHANS-1:0] scan_out();
+      logic [CHANS-1:0] bits;
+      for (int c = 0; c < CHANS; c++) bits[c] = cells[c][len-1];
+      return bits;
+    endfunction
+
+    function logic [CHANS-1:0] scan_out_known();
+      logic [CHANS-1:0] bits;
+      for (int c = 0; c < CHANS; c++) bits[c] = known[c][len-1];
+      return bits;
+    endfunction
+
+    function void shift_chains(logic [CHANS-1:0] stim);
+      for (int c = 0; c < CHANS; c++) begin
+        cells[c] = ((cells[c] << 1) | chain_t'(stim[c])) & length_mask(len);
+        known[c] = ((known[c] << 1) | chain_t'(1)) & length_mask(len);
+      end
+    endfunction
+
+    function void capture_chains(int pulses_count);
+      for (int k = 0; k < pulses_count; k++) begin
+        for (int c = 0; c < CHANS; c++) begin
+          cells[c] = capture(cells[c], len, c, k);
+          known[c] = ((known[c] << 1) | chain_t'(known[c][len-1])) & length_mask(len);
+        end
+      end
+    endfunction
+
+    function void push(cmd_e kind, logic [CMD_ARG_W-1:0] arg, int delay = 0);
+      item_t item;
+      item.cmd.cmd = kind;
+      item.cmd.arg = arg;
+      item.delay   = delay;
+      item.serial  = serial;
+      item.timed   = 0;
+      stream.push_back(item);
+      serial++;
+      if (kind != CMD_SHIFT) plain_gap = 0;
+    endfunction
+
+    function void abort_pattern();
+      if (open) aborts = add_saturate(aborts, 1);
+      open = 0;
+      aborted = 1;
+      complete = 0;
+      chain_valid = 0;
+      clear_pending();
+    endfunction
+
+    // Commands
+
+    function void start(int new_length, int pid, int new_divider, bit compare, int new_chains);
+      cmd_start_t arg;
+      bit valid_at_start;
+      arg = '0;
+      arg.length = 16'(new_length);
+      arg.pattern_id = 16'(pid);
+      arg.divider = 8'(new_divider);
+      arg.compare = compare;
+      arg.chains = 5'(new_chains);
+      push(CMD_START, CMD_ARG_W'(arg));
+      valid_at_start = chain_valid && !open;
+      if (compare && !valid_at_start) unchecked = add_saturate(unchecked, 1);
+      chain_valid = valid_at_start;
+      check = compare && valid_at_start;
+      open = 1;
+      aborted = 0;
+      complete = 0;
+      length = new_length;
+      shifted = 0;
+      divider = (new_divider == 0) ? 1 : new_divider;
+      chains = effective_chains(new_chains);
+      pattern_id = pid;
+      cycle = 0;
+      clear_pending();
+      load++;
+      first_pulse = 1;
+      start_entry = serial - 1;
+    endfunction
+
+    function void shift(int delay = 0, bit inject = 0);
+      cmd_shift_t arg;
+      logic [CHANS-1:0] predicted;
+      logic [CHANS-1:0] sure;
+      logic [CHANS-1:0] errors;
+      logic [CHANS-1:0] fails;
+      pulse_t pulse;
+      bit live;
+      arg.stim = CHANS'($urandom);
+      arg.mask = CHANS'($urandom);
+      arg.expect_bits = CHANS'($urandom);
+      live = open && !aborted && (shifted < length);
+      if (live) begin
+        predicted = scan_out();
+        sure = scan_out_known();
+        if (check) arg.mask &= sure;
+        errors = '0;
+        if (inject || ($urandom_range(fail_rate - 1) == 0)) begin
+          errors = CHANS'($urandom) & arg.mask & chain_mask(chains) & sure;
+        end
+        arg.expect_bits = ((predicted & sure) ^ errors) | (arg.expect_bits & ~sure);
+      end
+      push(CMD_SHIFT, CMD_ARG_W'(arg), delay);
+      if (!live) return;
+
+      // Compare the load
+      fails = (scan_out() ^ arg.expect_bits) & arg.mask & chain_mask(chains);
+      if (check && (fails != '0)) begin
+        if (!pending_fail) begin
+          pending_pattern = pattern_id;
+          pending_cycle   = cycle;
+          for (int c = CHANS - 1; c >= 0; c--) if (fails[c]) pending_chan = c;
+        end
+        pending_fail  = 1;
+        pending_count = add_saturate(pending_count, $countones(fails));
+      end
+      cycle++;
+
+      // Expect the pulse
+      pulse.stim = arg.stim;
+      pulse.unload = 0;
+      pulse.load = load;
+      pulse.index = shifted;
+      pulse.divider = divider;
+      pulse.plain_gap = plain_gap;
+      pulse.entry = serial - 1;
+      pulse.cfgs_before = built_cfgs;
+      pulse.hold_level = first_pulse ? ((length > HOLD_FULL) ? HOLD_FULL : length) : -1;
+      pulse.start_entry = start_entry;
+      pulses.push_back(pulse);
+      built_pulses++;
+      first_pulse = 0;
+      plain_gap   = 1;
+      shift_chains(arg.stim);
+      shifted++;
+    endfunction
+
+    function void end_packet(bit good);
+      push(CMD_END, CMD_ARG_W'(good));
+      if (!good) begin
+        abort_pattern();
+        return;
+      end
+      if (!fail && pending_fail) begin
+        first_pattern = pending_pattern;
+        first_cycle = pending_cycle;
+        first_chan = pending_chan;
+      end
+      fail = fail || pending_fail;
+      fail_count = add_saturate(fail_count, pending_count);
+      clear_pending();
+      if (open) complete = (shifted == length);
+    endfunction
+
+    function void abort_command();
+      push(CMD_ABORT, '0);
+      abort_pattern();
+    endfunction
+
+    function void launch(int pulses_count);
+      launch_exp_t expected;
+      push(CMD_LAUNCH, CMD_ARG_W'(pulses_count));
+      if (aborted) return;
+      expected.pulses = pulses_count;
+      expected.pulses_before = built_pulses;
+      expected.cfgs_before = built_cfgs;
+      launches.push_back(expected);
+      built_launches++;
+      chain_valid = complete;
+      open = 0;
+      complete = 0;
+      capture_chains(pulses_count);
+    endfunction
+
+    function void cfg(int addr, int value, int delay = 0);
+      cmd_cfg_t arg;
+      cfg_exp_t expected;
+      arg = '0;
+      arg.addr = 8'(addr);
+      arg.value = 16'(value);
+      arg.tag = 8'($urandom);
+      push(CMD_CFG, CMD_ARG_W'(arg), delay);
+      if (addr < NUM_COMMON) common[addr] = 16'(value);
+      if (addr == REG_CLEAR) clear_committed();
+      expected.addr = 8'(addr);
+      expected.value = 16'(value);
+      expected.common = common;
+      expected.pulses_before = built_pulses;
+      expected.launches_before = built_launches;
+      cfgs.push_back(expected);
+      built_cfgs++;
+    endfunction
+
+    function void expect_word(word_t data, bit last, word_t care = '1, bit stall_field = 0);
+      rsp_exp_t expected;
+      expected.word.data = data;
+      expected.word.last = last;
+      expected.care = care;
+      expected.stall_field = stall_field;
+      rsps.push_back(expected);
+    endfunction
+
+    function void status(int tag);
+      core_rsp_hdr_t header;
+      sts_word0_t word0;
+      sts_word1_t word1;
+      sts_word2_t word2;
+      sts_word3_t word3;
+      push(CMD_STATUS, CMD_ARG_W'(tag & 8'hFF));
+      header = '0;
+      header.ptype = PKT_STATUS_RSP;
+      header.final_chunk = 1;
+      header.tag = 8'(tag);
+      word0 = '0;
+      word0.fail_count = 16'(fail_count);
+      word0.open = open;
+      word0.chain_valid = chain_valid;
+      word0.fail = fail;
+      word1.first_cycle = 16'(first_cycle);
+      word1.first_pattern = 16'(first_pattern);
+      word2 = '0;
+      word2.first_chan = 4'(first_chan);
+      word3.unchecked = 16'(unchecked);
+      word3.aborts = 16'(aborts);
+      expect_word(word_t'(header), 0);
+      expect_word(word_t'(word0), 0);
+      expect_word(word_t'(word1), 0);
+      expect_word(word_t'(word2), 0, 32'h0000_FFFF, 1);
+      expect_word(word_t'(word3), 1);
+    endfunction
+
+    function void unload(int cycles, int unload_chains, int unload_divider);
+      cmd_unload_t arg;
+      logic [CHANS-1:0] bits;
+      logic [CHANS-1:0] sure;
+      word_t words[$];
+      word_t cares[$];
+      int position;
+      int width;
+      pulse_t pulse;
+      int total;
+      arg = '0;
+      arg.cycles = 16'(cycles);
+      arg.chains = 5'(unload_chains);
+      arg.divider = 8'(unload_divider);
+      push(CMD_UNLOAD, CMD_ARG_W'(arg));
+      width = effective_chains(unload_chains);
+      position = 0;
+      for (int i = 0; i < cycles; i++) begin
+        bits = scan_out();
+        sure = scan_out_known();
+        for (int c = 0; c < width; c++) begin
+          if (position % 32 == 0) begin
+            words.push_back('0);
+            cares.push_back('0);
+          end
+          words[$][position%32] = bits[c];
+          cares[$][position%32] = sure[c];
+          position++;
+        end
+        pulse = '{default: 0};
+        pulse.stim = '0;
+        pulse.unload = 1;
+        pulse.load = -1;
+        pulse.divider = (unload_divider == 0) ? 1 : unload_divider;
+        pulse.entry = serial - 1;
+        pulse.cfgs_before = built_cfgs;
+        pulse.hold_level = -1;
+        pulses.push_back(pulse);
+        built_pulses++;
+        shift_chains('0);
+      end
+      if (cycles > 0) chain_valid = 0;
+
+      // Expect the chunks
+      total = words.size();
+      for (int first = 0; first == 0 || first < total; first += CHUNK_WORDS) begin
+        core_rsp_hdr_t header;
+        int count;
+        count = (total - first > CHUNK_WORDS) ? CHUNK_WORDS : total - first;
+        header = '0;
+        header.ptype = PKT_UNLOAD_DATA;
+        header.final_chunk = (first + count >= total);
+        expect_word(word_t'(header), count == 0);
+        for (int w = 0; w < count; w++) begin
+          expect_word(words[first+w], w == count - 1, cares[first+w]);
+        end
+        if (total == 0) break;
+      end
+    endfunction
+
+    function void wrapper_entry(bit data_word);
+      push(data_word ? CMD_WDATA : CMD_WRAP, CMD_ARG_W'($urandom));
+    endfunction
+
+  endclass
+
+endpackage

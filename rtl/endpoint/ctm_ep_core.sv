@@ -1,0 +1,656 @@
+// Endpoint core side
+
+`include "ctm_assert.svh"
+
+module ctm_ep_core
+  import ctm_pkg::cmd_t;
+  import ctm_pkg::rsp_t;
+  import ctm_pkg::NUM_COMMON;
+  import ctm_pkg::COMMON_W;
+#(
+    parameter int unsigned CHANS = ctm_pkg::CHANS,
+    parameter int unsigned QUEUE_DEPTH = 16
+) (
+    input logic core_clk_i,
+    input logic core_rst_ni,
+    input logic test_mode_i,
+    input logic flush_i,
+
+    // Command queue, read side
+    input  logic       cmd_valid_i,
+    input  cmd_t       cmd_i,
+    output logic       cmd_ready_o,
+    input  logic [4:0] cmd_fill_i,
+
+    // Response queue, write side
+    output logic rsp_valid_o,
+    output rsp_t rsp_o,
+    input  logic rsp_ready_i,
+
+    output logic ack_toggle_o,
+    output logic heartbeat_o,
+
+    // Scan chains and clock controller
+    output logic             scan_en_o,
+    output logic             scan_clk_o,
+    output logic [CHANS-1:0] scan_in_o,
+    input  logic [CHANS-1:0] scan_out_i,
+    output logic             cc_req_o,
+    output logic [      1:0] cc_pulses_o,
+    input  logic             cc_ack_i,
+
+    output logic [NUM_COMMON-1:0][COMMON_W-1:0] common_o,
+
+    // Wrapper serial control
+    output logic wrck_o,
+    output logic wrstn_o,
+    output logic select_wir_o,
+    output logic shift_wr_o,
+    output logic capture_wr_o,
+    output logic update_wr_o,
+    output logic transfer_dr_o,
+    output logic wsi_o,
+    input  logic wso_i
+);
+
+  import ctm_pkg::*;
+
+  localparam int unsigned LEVEL_W = $clog2(QUEUE_DEPTH) + 2;
+  localparam int unsigned BUFFER_DEPTH = 2;
+  localparam int unsigned STATUS_WORDS = 4;
+  localparam int unsigned CHUNK_WORDS = 5;
+  localparam int unsigned WORD_DEPTH = 8;
+  localparam int unsigned WORD_PTR_W = $clog2(WORD_DEPTH);
+  localparam int unsigned WORD_COUNT_W = WORD_PTR_W + 1;
+  localparam int unsigned PACK_LOW_W = CHANS + 7;
+  localparam int unsigned PACK_W = PACK_LOW_W + 24;
+
+  typedef enum logic [1:0] {
+    CHUNK_IDLE,
+    CHUNK_HEADER,
+    CHUNK_DATA
+  } chunk_state_e;
+
+  // Resets and flush
+  logic                             flush;
+  logic                             up_q;
+  logic          [             1:0] heartbeat_count_q;
+  logic                             heartbeat_q;
+
+  // Command buffer
+  cmd_t          [BUFFER_DEPTH-1:0] buffer_q;
+  logic          [             1:0] buffer_count_q;
+  cmd_t                             head;
+  logic                             head_valid;
+  logic                             push;
+  logic                             consume;
+  logic          [     LEVEL_W-1:0] queue_level_q;
+
+  // Dispatch
+  logic                             blocked;
+  logic                             pipe_busy;
+  logic                             to_shift;
+  logic                             shift_valid;
+  logic                             shift_ready;
+  logic                             shift_busy;
+  logic                             shift_pipe_busy;
+  logic                             cfg_take;
+  logic                             status_begin;
+  logic                             status_done;
+  logic                             drop;
+  logic                             unload_take;
+  cmd_cfg_t                         cfg_arg;
+  cmd_unload_t                      unload_arg;
+
+  // Common registers
+  logic                             cfg_write_q;
+  logic          [             7:0] cfg_addr_q;
+  logic          [    COMMON_W-1:0] cfg_value_q;
+  logic                             clear;
+
+  // Shift control to compare
+  logic                             open;
+  logic                             chain_valid;
+  logic                             stall;
+  logic                             abort;
+  logic                             unchecked;
+  logic                             start;
+  logic          [            15:0] start_pattern;
+  logic                             start_check;
+  logic          [             4:0] start_chains;
+  logic                             commit;
+  logic                             discard;
+  logic                             sample;
+  logic          [       CHANS-1:0] sample_bits;
+  logic          [       CHANS-1:0] expect_bits;
+  logic          [       CHANS-1:0] mask_bits;
+  logic                             compare_busy;
+  logic                             unload_issue;
+  logic                             unload_sample;
+  logic                             unload_last;
+
+  // Committed results
+  logic                             fail;
+  logic          [            15:0] fail_count;
+  logic          [            15:0] first_pattern;
+  logic          [            15:0] first_cycle;
+  logic          [             3:0] first_chan;
+  logic          [            15:0] stalls;
+  logic          [            15:0] unchecked_count;
+  logic          [            15:0] aborts;
+
+  // Status answer
+  logic                             status_active_q;
+  logic          [             2:0] status_word_q;
+  word_t                            status_data;
+  core_rsp_hdr_t                    status_header;
+  sts_word0_t                       status_word0;
+  sts_word1_t                       status_word1;
+  sts_word2_t                       status_word2;
+  sts_word3_t                       status_word3;
+  rsp_t                             status_rsp;
+
+  // Unload packing
+  logic                             unload_active_q;
+  logic          [             4:0] unload_chains_q;
+  logic          [             4:0] unload_chains_d;
+  logic          [       CHANS-1:0] unload_mask_q;
+  logic          [       CHANS-1:0] unload_mask_d;
+  logic                             unload_room;
+  logic          [    WORD_PTR_W:0] inflight_q;
+  logic          [             4:0] pack_pos_q;
+  logic          [             5:0] pack_sum;
+  logic                             pack_valid_q;
+  logic          [  PACK_LOW_W-1:0] pack_low_q;
+  logic          [             1:0] pack_high_q;
+  logic                             pack_wrap_q;
+  logic                             pack_last_q;
+  logic                             pack_rest_q;
+  logic          [      PACK_W-1:0] pack_merged;
+  word_t                            pack_acc_q;
+  logic                             pack_flush_q;
+  logic                             packed_done_q;
+  logic                             word_write;
+  word_t                            word_write_data;
+
+  // Unload words and chunks
+  word_t         [  WORD_DEPTH-1:0] words_q;
+  logic          [  WORD_PTR_W-1:0] word_write_ptr_q;
+  logic          [  WORD_PTR_W-1:0] word_read_ptr_q;
+  logic          [WORD_COUNT_W-1:0] word_count_q;
+  logic                             word_read;
+  chunk_state_e                     chunk_state_q;
+  logic                             chunk_final_q;
+  logic          [             2:0] chunk_left_q;
+  core_rsp_hdr_t                    chunk_header;
+  logic                             chunk_valid;
+  rsp_t                             chunk_rsp;
+
+  logic                             unused_inputs;
+
+  // Synchronize the flush
+  ctm_sync #(
+      .WIDTH(1)
+  ) u_flush_sync (
+      .clk_i (core_clk_i),
+      .rst_ni(core_rst_ni),
+      .d_i   (flush_i),
+      .q_o   (flush)
+  );
+
+  // Accept nothing until the first edge after reset
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      up_q <= 1'b0;
+    end else begin
+      up_q <= 1'b1;
+    end
+  end
+
+  // Toggle the heartbeat every fourth cycle
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      heartbeat_count_q <= '0;
+      heartbeat_q       <= 1'b0;
+    end else begin
+      heartbeat_count_q <= heartbeat_count_q + 2'd1;
+      if (heartbeat_count_q == 2'd3) begin
+        heartbeat_q <= !heartbeat_q;
+      end
+    end
+  end
+
+  assign heartbeat_o = heartbeat_q;
+
+  // Buffer two commands so that shift data pops without a bubble
+  assign cmd_ready_o = up_q && !flush && (buffer_count_q != 2'(BUFFER_DEPTH));
+  assign push        = cmd_valid_i && cmd_ready_o;
+  assign head        = buffer_q[0];
+  assign head_valid  = buffer_count_q != '0;
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      buffer_count_q <= '0;
+    end else if (flush) begin
+      buffer_count_q <= '0;
+    end else begin
+      buffer_count_q <= buffer_count_q + 2'(push) - 2'(consume);
+    end
+  end
+
+  // Register the queue level for the first-pulse hold. It lags new entries by a cycle, which only
+  // delays the release, and leaves out the entry consumed in the same cycle.
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      queue_level_q <= '0;
+    end else begin
+      queue_level_q <= LEVEL_W'(cmd_fill_i) + LEVEL_W'(buffer_count_q) - LEVEL_W'(consume);
+    end
+  end
+
+  always_ff @(posedge core_clk_i) begin
+    if (consume) begin
+      buffer_q[0] <= buffer_q[1];
+    end
+    if (push) begin
+      buffer_q[buffer_count_q-2'(consume)] <= cmd_i;
+    end
+  end
+
+  // Dispatch in queue order
+  assign pipe_busy = shift_pipe_busy || compare_busy;
+  assign blocked   = flush || shift_busy || status_active_q || unload_active_q || cfg_write_q;
+
+  always_comb begin
+    to_shift = 1'b0;
+    case (head.cmd)
+      CMD_SHIFT, CMD_START, CMD_END, CMD_ABORT, CMD_LAUNCH, CMD_UNLOAD: to_shift = 1'b1;
+      CMD_CFG, CMD_STATUS, CMD_WRAP, CMD_WDATA: to_shift = 1'b0;
+      default: to_shift = 1'b0;
+    endcase
+  end
+
+  assign shift_valid = head_valid && !blocked && to_shift;
+  assign cfg_take = head_valid && !blocked && !pipe_busy && (head.cmd == CMD_CFG);
+  assign status_begin = head_valid && !blocked && !pipe_busy && (head.cmd == CMD_STATUS);
+  assign drop         = head_valid && !blocked && !to_shift && (head.cmd != CMD_CFG) &&
+                        (head.cmd != CMD_STATUS);
+  assign unload_take = shift_valid && shift_ready && (head.cmd == CMD_UNLOAD);
+  assign consume = (shift_valid && shift_ready) || cfg_take || drop || status_done;
+  assign cfg_arg = cmd_cfg_t'(head.arg);
+  assign unload_arg = cmd_unload_t'(head.arg);
+
+  // Register the write one cycle ahead of the common registers
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      cfg_write_q <= 1'b0;
+      cfg_addr_q  <= '0;
+      cfg_value_q <= '0;
+    end else begin
+      cfg_write_q <= cfg_take;
+      if (cfg_take) begin
+        cfg_addr_q  <= cfg_arg.addr;
+        cfg_value_q <= cfg_arg.value;
+      end
+    end
+  end
+
+  ctm_ep_cfg u_cfg (
+      .clk_i       (core_clk_i),
+      .rst_ni      (core_rst_ni),
+      .write_i     (cfg_write_q),
+      .addr_i      (cfg_addr_q),
+      .value_i     (cfg_value_q),
+      .clear_o     (clear),
+      .ack_toggle_o(ack_toggle_o),
+      .common_o    (common_o)
+  );
+
+  ctm_ep_shift #(
+      .CHANS      (CHANS),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_shift (
+      .clk_i          (core_clk_i),
+      .rst_ni         (core_rst_ni),
+      .test_mode_i    (test_mode_i),
+      .flush_i        (flush),
+      .cmd_valid_i    (shift_valid),
+      .cmd_i          (head),
+      .cmd_ready_o    (shift_ready),
+      .head_valid_i   (head_valid),
+      .queue_level_i  (queue_level_q),
+      .unload_room_i  (unload_room),
+      .busy_o         (shift_busy),
+      .pipe_busy_o    (shift_pipe_busy),
+      .open_o         (open),
+      .chain_valid_o  (chain_valid),
+      .scan_en_o      (scan_en_o),
+      .scan_clk_o     (scan_clk_o),
+      .scan_in_o      (scan_in_o),
+      .scan_out_i     (scan_out_i),
+      .cc_req_o       (cc_req_o),
+      .cc_pulses_o    (cc_pulses_o),
+      .cc_ack_i       (cc_ack_i),
+      .stall_o        (stall),
+      .abort_o        (abort),
+      .unchecked_o    (unchecked),
+      .start_o        (start),
+      .start_pattern_o(start_pattern),
+      .start_check_o  (start_check),
+      .start_chains_o (start_chains),
+      .commit_o       (commit),
+      .discard_o      (discard),
+      .sample_o       (sample),
+      .sample_bits_o  (sample_bits),
+      .expect_o       (expect_bits),
+      .mask_o         (mask_bits),
+      .unload_issue_o (unload_issue),
+      .unload_sample_o(unload_sample),
+      .unload_last_o  (unload_last)
+  );
+
+  ctm_ep_compare #(
+      .CHANS(CHANS)
+  ) u_compare (
+      .clk_i          (core_clk_i),
+      .rst_ni         (core_rst_ni),
+      .flush_i        (flush),
+      .clear_i        (clear),
+      .stall_i        (stall),
+      .abort_i        (abort),
+      .unchecked_i    (unchecked),
+      .start_i        (start),
+      .start_pattern_i(start_pattern),
+      .start_check_i  (start_check),
+      .start_chains_i (start_chains),
+      .commit_i       (commit),
+      .discard_i      (discard),
+      .sample_i       (sample),
+      .sample_bits_i  (sample_bits),
+      .expect_i       (expect_bits),
+      .mask_i         (mask_bits),
+      .busy_o         (compare_busy),
+      .fail_o         (fail),
+      .fail_count_o   (fail_count),
+      .first_pattern_o(first_pattern),
+      .first_cycle_o  (first_cycle),
+      .first_chan_o   (first_chan),
+      .stalls_o       (stalls),
+      .unchecked_o    (unchecked_count),
+      .aborts_o       (aborts)
+  );
+
+  // Answer a status query from the committed results
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      status_active_q <= 1'b0;
+      status_word_q   <= '0;
+    end else if (flush) begin
+      status_active_q <= 1'b0;
+    end else if (status_begin) begin
+      status_active_q <= 1'b1;
+      status_word_q   <= '0;
+    end else if (status_active_q && rsp_ready_i) begin
+      status_word_q <= status_word_q + 3'd1;
+      if (status_done) begin
+        status_active_q <= 1'b0;
+      end
+    end
+  end
+
+  assign status_done = status_active_q && rsp_ready_i && !flush &&
+                       (status_word_q == 3'(STATUS_WORDS));
+
+  always_comb begin
+    status_header              = '0;
+    status_header.ptype        = PKT_STATUS_RSP;
+    status_header.final_chunk  = 1'b1;
+    status_header.tag          = head.arg[7:0];
+
+    status_word0               = '0;
+    status_word0.fail_count    = fail_count;
+    status_word0.open          = open;
+    status_word0.chain_valid   = chain_valid;
+    status_word0.fail          = fail;
+
+    status_word1               = '0;
+    status_word1.first_cycle   = first_cycle;
+    status_word1.first_pattern = first_pattern;
+
+    status_word2               = '0;
+    status_word2.stalls        = stalls;
+    status_word2.first_chan    = first_chan;
+
+    status_word3               = '0;
+    status_word3.unchecked     = unchecked_count;
+    status_word3.aborts        = aborts;
+
+    case (status_word_q)
+      3'd0: status_data = word_t'(status_header);
+      3'd1: status_data = word_t'(status_word0);
+      3'd2: status_data = word_t'(status_word1);
+      3'd3: status_data = word_t'(status_word2);
+      default: status_data = word_t'(status_word3);
+    endcase
+  end
+
+  // Track the unload from its command to its final chunk
+  always_comb begin
+    unload_chains_d = unload_arg.chains;
+    if (unload_arg.chains == '0) begin
+      unload_chains_d = 5'd1;
+    end else if (unload_arg.chains > 5'(CHANS)) begin
+      unload_chains_d = 5'(CHANS);
+    end
+    for (int chain = 0; chain < CHANS; chain++) begin
+      unload_mask_d[chain] = 5'(chain) < unload_chains_d;
+    end
+  end
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      unload_active_q <= 1'b0;
+      unload_chains_q <= 5'd1;
+      unload_mask_q   <= '0;
+    end else if (flush) begin
+      unload_active_q <= 1'b0;
+    end else if (unload_take) begin
+      unload_active_q <= 1'b1;
+      unload_chains_q <= unload_chains_d;
+      unload_mask_q   <= unload_mask_d;
+    end else if ((chunk_state_q != CHUNK_IDLE) && chunk_final_q && rsp_ready_i &&
+                 (chunk_state_q == CHUNK_HEADER ? chunk_left_q == '0 : chunk_left_q == 3'd1)) begin
+      unload_active_q <= 1'b0;
+    end
+  end
+
+  // Issue an unload pulse only when its word and a final partial word both have room
+  assign unload_room = (WORD_COUNT_W + 1)'(word_count_q) + (WORD_COUNT_W + 1)'(inflight_q) +
+                       (WORD_COUNT_W + 1)'(2) <= (WORD_COUNT_W + 1)'(WORD_DEPTH);
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      inflight_q <= '0;
+    end else if (flush) begin
+      inflight_q <= '0;
+    end else begin
+      inflight_q <= inflight_q + (WORD_PTR_W + 1)'(unload_issue) - (WORD_PTR_W + 1)'(pack_valid_q);
+    end
+  end
+
+  // Place each sample at the bit position, first by the low three bits of the offset
+  assign pack_sum = {1'b0, pack_pos_q} + {1'b0, unload_chains_q};
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      pack_pos_q   <= '0;
+      pack_valid_q <= 1'b0;
+    end else if (flush || unload_take) begin
+      pack_pos_q   <= '0;
+      pack_valid_q <= 1'b0;
+    end else begin
+      pack_valid_q <= unload_sample;
+      if (unload_sample) begin
+        pack_pos_q <= pack_sum[4:0];
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk_i) begin
+    pack_low_q  <= PACK_LOW_W'(sample_bits & unload_mask_q) << pack_pos_q[2:0];
+    pack_high_q <= pack_pos_q[4:3];
+    pack_wrap_q <= pack_sum[5];
+    pack_last_q <= unload_last;
+    pack_rest_q <= pack_sum[4:0] != '0;
+  end
+
+  // Then by whole bytes, and emit each completed word
+  assign pack_merged = PACK_W'(pack_acc_q) | (PACK_W'(pack_low_q) << {pack_high_q, 3'b000});
+
+  always_comb begin
+    word_write      = 1'b0;
+    word_write_data = pack_merged[31:0];
+    if (pack_flush_q) begin
+      word_write      = 1'b1;
+      word_write_data = pack_acc_q;
+    end else if (pack_valid_q) begin
+      word_write = pack_wrap_q || (pack_last_q && pack_rest_q);
+    end
+  end
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      pack_acc_q    <= '0;
+      pack_flush_q  <= 1'b0;
+      packed_done_q <= 1'b0;
+    end else if (flush) begin
+      pack_acc_q    <= '0;
+      pack_flush_q  <= 1'b0;
+      packed_done_q <= 1'b0;
+    end else if (unload_take) begin
+      pack_acc_q    <= '0;
+      pack_flush_q  <= 1'b0;
+      packed_done_q <= unload_arg.cycles == '0;
+    end else if (pack_flush_q) begin
+      pack_acc_q    <= '0;
+      pack_flush_q  <= 1'b0;
+      packed_done_q <= 1'b1;
+    end else if (pack_valid_q) begin
+      if (pack_last_q) begin
+        pack_acc_q    <= pack_wrap_q ? 32'(pack_merged[PACK_W-1:32]) : '0;
+        pack_flush_q  <= pack_wrap_q && pack_rest_q;
+        packed_done_q <= !(pack_wrap_q && pack_rest_q);
+      end else begin
+        pack_acc_q <= pack_wrap_q ? 32'(pack_merged[PACK_W-1:32]) : pack_merged[31:0];
+      end
+    end
+  end
+
+  // Hold unload words until a chunk can go out
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      word_write_ptr_q <= '0;
+      word_read_ptr_q  <= '0;
+      word_count_q     <= '0;
+    end else if (flush || unload_take) begin
+      word_write_ptr_q <= '0;
+      word_read_ptr_q  <= '0;
+      word_count_q     <= '0;
+    end else begin
+      word_write_ptr_q <= word_write_ptr_q + WORD_PTR_W'(word_write);
+      word_read_ptr_q  <= word_read_ptr_q + WORD_PTR_W'(word_read);
+      word_count_q     <= word_count_q + WORD_COUNT_W'(word_write) - WORD_COUNT_W'(word_read);
+    end
+  end
+
+  always_ff @(posedge core_clk_i) begin
+    if (word_write) begin
+      words_q[word_write_ptr_q] <= word_write_data;
+    end
+  end
+
+  // Send a chunk once six words wait, so that a later one is known to follow, or at the end
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      chunk_state_q <= CHUNK_IDLE;
+      chunk_final_q <= 1'b0;
+      chunk_left_q  <= '0;
+    end else if (flush) begin
+      chunk_state_q <= CHUNK_IDLE;
+    end else begin
+      case (chunk_state_q)
+        CHUNK_IDLE: begin
+          if (unload_active_q && (word_count_q > WORD_COUNT_W'(CHUNK_WORDS) || packed_done_q)) begin
+            chunk_state_q <= CHUNK_HEADER;
+            chunk_final_q <= packed_done_q && (word_count_q <= WORD_COUNT_W'(CHUNK_WORDS));
+            chunk_left_q  <= (packed_done_q && (word_count_q <= WORD_COUNT_W'(CHUNK_WORDS))) ?
+                             3'(word_count_q) : 3'(CHUNK_WORDS);
+          end
+        end
+        CHUNK_HEADER: begin
+          if (rsp_ready_i) begin
+            chunk_state_q <= (chunk_left_q == '0) ? CHUNK_IDLE : CHUNK_DATA;
+          end
+        end
+        CHUNK_DATA: begin
+          if (rsp_ready_i) begin
+            chunk_left_q <= chunk_left_q - 3'd1;
+            if (chunk_left_q == 3'd1) begin
+              chunk_state_q <= CHUNK_IDLE;
+            end
+          end
+        end
+        default: chunk_state_q <= CHUNK_IDLE;
+      endcase
+    end
+  end
+
+  assign word_read = (chunk_state_q == CHUNK_DATA) && rsp_ready_i && !flush;
+
+  always_comb begin
+    chunk_header             = '0;
+    chunk_header.ptype       = PKT_UNLOAD_DATA;
+    chunk_header.final_chunk = chunk_final_q;
+    chunk_valid              = chunk_state_q != CHUNK_IDLE;
+    if (chunk_state_q == CHUNK_HEADER) begin
+      chunk_rsp = rsp_t'{last: chunk_left_q == '0, data: word_t'(chunk_header)};
+    end else begin
+      chunk_rsp = rsp_t'{last: chunk_left_q == 3'd1, data: words_q[word_read_ptr_q]};
+    end
+  end
+
+  // Drive the response queue
+  assign rsp_valid_o = status_active_q || chunk_valid;
+  assign status_rsp = rsp_t'{last: status_word_q == 3'(STATUS_WORDS), data: status_data};
+  assign rsp_o = status_active_q ? status_rsp : chunk_rsp;
+
+  // Hold the wrapper in reset with every control low
+  assign wrck_o = 1'b0;
+  assign wrstn_o = 1'b0;
+  assign select_wir_o = 1'b0;
+  assign shift_wr_o = 1'b0;
+  assign capture_wr_o = 1'b0;
+  assign update_wr_o = 1'b0;
+  assign transfer_dr_o = 1'b0;
+  assign wsi_o = 1'b0;
+  assign unused_inputs = ^{wso_i, cfg_arg.reserved, cfg_arg.tag, unload_arg.reserved,
+                           unload_arg.divider, unload_arg.reserved_mode};
+
+  // Checks
+  `CTM_ASSERT_INIT(queue_depth_fits_fill, (QUEUE_DEPTH >= 2) && (QUEUE_DEPTH <= 16))
+  `CTM_ASSERT(buffer_in_range, core_clk_i, core_rst_ni, buffer_count_q <= 2'(BUFFER_DEPTH))
+  `CTM_ASSERT(consume_needs_head, core_clk_i, core_rst_ni, consume |-> head_valid)
+  `CTM_ASSERT(one_response_source, core_clk_i, core_rst_ni, !(status_active_q && chunk_valid))
+  `CTM_ASSERT(response_held, core_clk_i, core_rst_ni,
+              rsp_valid_o && !rsp_ready_i && !flush |=> rsp_valid_o && $stable(rsp_o))
+  `CTM_ASSERT(no_response_before_up, core_clk_i, core_rst_ni, !up_q |-> !rsp_valid_o)
+  `CTM_ASSERT(words_in_range, core_clk_i, core_rst_ni, word_count_q <= WORD_COUNT_W'(WORD_DEPTH))
+  `CTM_ASSERT(word_fifo_no_overflow, core_clk_i, core_rst_ni,
+              word_write && !word_read |-> word_count_q < WORD_COUNT_W'(WORD_DEPTH))
+  `CTM_ASSERT(chunk_word_present, core_clk_i, core_rst_ni,
+              chunk_state_q == CHUNK_DATA |-> word_count_q != '0)
+  `CTM_ASSERT(flush_and_last_apart, core_clk_i, core_rst_ni, !(pack_flush_q && pack_valid_q))
+  `CTM_ASSERT(heartbeat_period, core_clk_i, core_rst_ni, heartbeat_q != $past(heartbeat_q)
+                                                         |-> $past(heartbeat_count_q) == 2'd3)
+
+endmodule
