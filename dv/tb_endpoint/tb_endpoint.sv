@@ -1,0 +1,857 @@
+// Endpoint testbench
+
+`timescale 1ns / 1ps
+
+module tb_endpoint;
+  import ctm_pkg::*;
+
+  `include "ep_model.svh"
+
+  localparam int unsigned EP_ID = 21;
+  localparam int unsigned TB_CHANS = 16;
+  localparam int unsigned HOP = EP_ID / NUM_BRANCHES;
+  localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
+  localparam int unsigned WAIT_CYCLES = 20_000;
+
+  // Clocks and resets
+  logic net_clk = 1'b0;
+  logic core_clk = 1'b0;
+  logic net_rst_n = 1'b1;
+  logic core_rst_n = 1'b1;
+
+  // Give the asynchronous resets a falling edge, so random initial state is reset at once.
+  // Flops whose reset comes from other random flops (the queue resets) only reset on their
+  // first clock edge, so assertions are switched on after a few edges of both clocks.
+  initial begin
+    $assertoff;
+    #1;
+    net_rst_n  = 1'b0;
+    core_rst_n = 1'b0;
+    repeat (3) @(posedge net_clk);
+    repeat (3) @(posedge core_clk);
+    $asserton;
+  end
+  real core_half = 6.85;
+  bit  core_run = 1;
+
+  always #5 net_clk = !net_clk;
+
+  initial begin
+    forever begin
+      #(core_half);
+      if (core_run) core_clk = !core_clk;
+    end
+  end
+
+  // Endpoint ports
+  logic fwd_valid;
+  fwd_t fwd;
+  logic fwd_ready;
+  logic rsp_valid;
+  rsp_t rsp;
+  logic rsp_ready;
+  ack_t ack;
+  logic scan_en;
+  logic scan_clk;
+  logic [TB_CHANS-1:0] scan_in;
+  logic cc_req;
+  logic cc_ack;
+  logic [1:0] cc_pulses;
+  logic [NUM_COMMON-1:0][COMMON_W-1:0] common;
+  logic wrck, wrstn, select_wir, shift_wr, capture_wr, update_wr, transfer_dr, wsi;
+
+  ctm_endpoint #(
+      .EP_ID(EP_ID),
+      .CHANS(TB_CHANS)
+  ) dut (
+      .net_clk_i    (net_clk),
+      .net_rst_ni   (net_rst_n),
+      .test_mode_i  (1'b0),
+      .fwd_valid_i  (fwd_valid),
+      .fwd_i        (fwd),
+      .fwd_ready_o  (fwd_ready),
+      .rsp_valid_o  (rsp_valid),
+      .rsp_o        (rsp),
+      .rsp_ready_i  (rsp_ready),
+      .ack_o        (ack),
+      .core_clk_i   (core_clk),
+      .core_rst_ni  (core_rst_n),
+      .scan_en_o    (scan_en),
+      .scan_clk_o   (scan_clk),
+      .scan_in_o    (scan_in),
+      .scan_out_i   ('1),
+      .cc_req_o     (cc_req),
+      .cc_pulses_o  (cc_pulses),
+      .cc_ack_i     (cc_ack),
+      .common_o     (common),
+      .wrck_o       (wrck),
+      .wrstn_o      (wrstn),
+      .select_wir_o (select_wir),
+      .shift_wr_o   (shift_wr),
+      .capture_wr_o (capture_wr),
+      .update_wr_o  (update_wr),
+      .transfer_dr_o(transfer_dr),
+      .wsi_o        (wsi),
+      .wso_i        (1'b0)
+  );
+
+  // Clock controller: acknowledge each capture request after a few core cycles
+  int cc_delay = 0;
+
+  always @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      cc_ack   <= 1'b0;
+      cc_delay <= 0;
+    end else if (cc_req != cc_ack) begin
+      if (cc_delay == 3) begin
+        cc_ack   <= cc_req;
+        cc_delay <= 0;
+      end else begin
+        cc_delay <= cc_delay + 1;
+      end
+    end
+  end
+
+  // Count heartbeat toggles of a running core while its domain is down
+  int   beats_while_down = 0;
+  bit   beat_check = 0;
+  logic beat_seen = 1'b0;
+
+  always @(posedge net_clk) begin
+    beat_seen <= dut.heartbeat;
+    if (!net_rst_n) begin
+      beat_check <= 1'b0;
+    end else if (!dut.ep_up) begin
+      if (!dut.core_rst_n) beats_while_down <= 0;
+      else if (dut.heartbeat != beat_seen) beats_while_down <= beats_while_down + 1;
+    end else if (beat_check) begin
+      check(beats_while_down >= 2, $sformatf(
+            "domain up after %0d heartbeat toggles", beats_while_down));
+      beat_check <= 1'b0;
+    end
+  end
+
+  // Scoreboard
+  int passed = 0;
+  int failed = 0;
+  longint unsigned cycle = 0;
+  ep_model model = new(EP_ID, TB_CHANS);
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("[%0d] FAIL %s", cycle, what);
+    end
+  endfunction
+
+  function automatic string cmd_text(cmd_t entry);
+    return $sformatf("%s %012h", entry.cmd.name(), entry.arg);
+  endfunction
+
+  always @(posedge net_clk) cycle <= cycle + 1;
+
+  // Watchdog
+  initial begin
+    wait (cycle == WATCHDOG_CYCLES);
+    $display("[%0d] FAIL watchdog expired", cycle);
+    failed++;
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  // Hop model
+  fwd_t lane[$];
+  int bubble_pct = 30;
+
+  always @(posedge net_clk or negedge net_rst_n) begin
+    if (!net_rst_n) begin
+      fwd_valid <= 1'b0;
+    end else if (!fwd_valid || fwd_ready) begin
+      if (lane.size() != 0 && $urandom_range(99) >= bubble_pct) begin
+        fwd <= lane.pop_front();
+        fwd_valid <= 1'b1;
+      end else begin
+        fwd_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Nothing is accepted or offered in network reset
+  always @(posedge net_clk) begin
+    if (!net_rst_n && cycle > 2) begin
+      if (fwd_ready) check(0, "fwd_ready_o high in network reset");
+      if (rsp_valid) check(0, "rsp_valid_o high in network reset");
+    end
+  end
+
+  // Command monitor
+  int commands_seen = 0;
+
+  always @(posedge net_clk) begin
+    if (net_rst_n && dut.queue_valid && dut.queue_ready) begin
+      commands_seen++;
+      if (model.commands.size() == 0) begin
+        check(0, $sformatf("unexpected command %s", cmd_text(dut.queue_cmd)));
+      end else begin
+        cmd_t expected;
+        expected = model.commands.pop_front();
+        check(dut.queue_cmd == expected, $sformatf(
+              "command %s, expected %s", cmd_text(dut.queue_cmd), cmd_text(expected)));
+      end
+    end
+  end
+
+  // Response sink
+  int ready_pct = 70;
+  word_t rsp_words[$];
+  int responses_seen = 0;
+
+  int unload_seq = 0;
+
+  // Check one chunk of unload data against the front of the expected data
+  function automatic bit check_chunk(word_t words[$], ep_expected_rsp expected);
+    int count = words.size() - 2;
+    rsp_src_t src;
+    bit final_chunk;
+    bit same;
+    src = rsp_src_t'(words[1]);
+    same = count >= 1 && count <= 5 && count <= expected.words.size();
+    final_chunk = same && count == expected.words.size();
+    same = same && words[0] == make_hdr(PKT_UNLOAD_DATA, 4'h0, 16'(1 + count));
+    same = same && src.seq == 16'(unload_seq) && src.code == 8'(final_chunk) &&
+        src.source == ep_id_t'(EP_ID);
+    for (int i = 0; i < count && same; i++) same = words[2+i] == expected.words[i];
+    if (!same) begin
+      $display("[%0d] unload chunk %0d mismatch, %0d data words expected in all", cycle,
+               unload_seq, expected.words.size());
+      foreach (words[i]) $display("  got %08h", words[i]);
+      return 0;
+    end
+    for (int i = 0; i < count; i++) void'(expected.words.pop_front());
+    unload_seq++;
+    if (final_chunk) begin
+      unload_seq = 0;
+      void'(model.responses.pop_front());
+    end
+    return 1;
+  endfunction
+
+  function automatic void check_response(word_t words[$]);
+    ep_expected_rsp expected;
+    bit same;
+    responses_seen++;
+    if (model.responses.size() == 0) begin
+      check(0, $sformatf("unexpected response of %0d words, header %08h", words.size(), words[0]));
+      return;
+    end
+    if (model.responses[0].is_unload) begin
+      check(check_chunk(words, model.responses[0]), "unload chunk");
+      return;
+    end
+    expected = model.responses.pop_front();
+    same = words.size() == expected.words.size();
+    for (int i = 0; i < words.size() && same; i++) begin
+      if (expected.is_status && i == 6) begin
+        same = (int'(words[i][15:0]) >= expected.dropped_low) &&
+            (int'(words[i][15:0]) <= model.dropped) && (words[i][31:16] == 0);
+      end else begin
+        same = ((words[i] ^ expected.words[i]) & expected.care[i]) == 0;
+      end
+    end
+    if (!same) begin
+      $display("[%0d] response mismatch", cycle);
+      foreach (words[i]) $display("  got %08h", words[i]);
+      foreach (expected.words[i]) $display("  exp %08h", expected.words[i]);
+    end
+    check(same, "response contents");
+  endfunction
+
+  always @(posedge net_clk) begin
+    if (!net_rst_n) begin
+      rsp_ready <= 1'b0;
+      rsp_words.delete();
+    end else begin
+      if (rsp_valid && rsp_ready) begin
+        rsp_words.push_back(rsp.data);
+        if (rsp.last) begin
+          check_response(rsp_words);
+          rsp_words.delete();
+        end
+      end
+      rsp_ready <= $urandom_range(99) < ready_pct;
+    end
+  end
+
+  // Message builders
+  function automatic word_t mask_word(bit selected);
+    word_t mask = $urandom();
+    mask[HOP] = selected;
+    return mask;
+  endfunction
+
+  function automatic fwd_t lane_word(word_t data, bit sop, bit eop, bit mask = 1'b0);
+    fwd_t word;
+    word.sop  = sop;
+    word.eop  = eop;
+    word.mask = mask;
+    word.data = data;
+    return word;
+  endfunction
+
+  function automatic word_t header(msg_type_e mtype, logic [7:0] tag, logic [15:0] arg);
+    msg_hdr_t hdr;
+    hdr = '0;
+    hdr.mtype = mtype;
+    hdr.tag = tag;
+    hdr.arg = arg;
+    return word_t'(hdr);
+  endfunction
+
+  task automatic send(fwd_t words[$]);
+    model.message(words);
+    foreach (words[i]) lane.push_back(words[i]);
+  endtask
+
+  logic [7:0] next_tag = 8'd1;
+
+  task automatic send_cfg(logic [7:0] addr, word_t value, bit selected, output logic [7:0] tag);
+    fwd_t words[$];
+    tag = next_tag;
+    next_tag++;
+    words.push_back(lane_word(header(MSG_CFG, tag, 16'(addr)), 1, 0));
+    words.push_back(lane_word(mask_word(selected), 0, 0, 1));
+    words.push_back(lane_word(value, 0, 1));
+    send(words);
+  endtask
+
+  task automatic wait_ack(logic [7:0] tag, bit expect_missed, string what);
+    int waited = 0;
+    while (!(ack.tag == tag && ack.done) && waited < WAIT_CYCLES) begin
+      @(posedge net_clk);
+      waited++;
+    end
+    check(ack.tag == tag && ack.done, $sformatf("%s: acknowledgment done", what));
+    check(
+        ack.missed == 8'(expect_missed) && ack.first_valid == expect_missed &&
+          (!expect_missed || ack.first_missed == ep_id_t'(EP_ID)),
+        $sformatf(
+        "%s: missed %0d first %0d/%0d, expected missed %0d",
+        what,
+        ack.missed,
+        ack.first_valid,
+        ack.first_missed,
+        expect_missed
+        ));
+  endtask
+
+  task automatic cfg(logic [7:0] addr, word_t value, bit selected = 1, string what = "cfg");
+    logic [7:0] tag;
+    send_cfg(addr, value, selected, tag);
+    wait_ack(tag, model.ack_missed, what);
+  endtask
+
+  task automatic send_status(logic [7:0] tag, bit selected = 1);
+    fwd_t words[$];
+    words.push_back(lane_word(header(MSG_STATUS, tag, 16'd0), 1, 0));
+    words.push_back(lane_word(mask_word(selected), 0, 1, 1));
+    send(words);
+  endtask
+
+  task automatic send_unload(int cycles, bit selected = 1);
+    fwd_t words[$];
+    words.push_back(lane_word(header(MSG_UNLOAD, 8'd0, 16'(cycles)), 1, 0));
+    words.push_back(lane_word(mask_word(selected), 0, 1, 1));
+    send(words);
+  endtask
+
+  task automatic send_launch(logic [15:0] groups, logic [1:0] pulses);
+    fwd_t words[$];
+    words.push_back(lane_word(header(MSG_LAUNCH, 8'(pulses), groups), 1, 1));
+    send(words);
+  endtask
+
+  task automatic send_abort();
+    fwd_t words[$];
+    words.push_back(lane_word(header(MSG_ABORT, 8'd0, 16'd0), 1, 1));
+    send(words);
+  endtask
+
+  task automatic send_wrap(int count);
+    fwd_t words[$];
+    words.push_back(lane_word(header(MSG_WRAP, 8'd0, 16'(count)), 1, 0));
+    words.push_back(lane_word(mask_word(1), 0, count == 0, 1));
+    for (int i = 0; i < count; i++) words.push_back(lane_word($urandom(), 0, i == count - 1));
+    send(words);
+  endtask
+
+  // One SHIFT packet: own group at own_index with own_data, the rest random
+  task automatic send_shift(int groups, int own_index, logic [3:0] own_group, bit pattern_start,
+                            logic [15:0] pattern_id, word_t own_data[$], bit good,
+                            int extra_padding = 0);
+    fwd_t words[$];
+    int width[$];
+    int count[$];
+    int delivered[$];
+    logic [3:0] ids[$];
+    int remaining;
+    word_t payload[$];
+    int last_real;
+
+    for (int k = 0; k < groups; k++) begin
+      width.push_back($urandom_range(1, 8));
+      delivered.push_back(0);
+      if (k == own_index) begin
+        ids.push_back(own_group);
+        count.push_back(own_data.size());
+      end else begin
+        logic [3:0] other;
+        do other = 4'($urandom()); while (other == own_group);
+        ids.push_back(other);
+        count.push_back($urandom_range(0, 12));
+      end
+    end
+
+    words.push_back(lane_word(header(MSG_SHIFT, 8'd0, 16'(groups)), 1, 0));
+    for (int k = 0; k < groups; k++) begin
+      shift_desc_t desc;
+      shift_desc_id_t desc_id;
+      desc = '0;
+      desc.words = 16'(count[k]);
+      desc.frame_words = 8'(width[k]);
+      desc.pattern_start = (k == own_index) ? pattern_start : 1'($urandom());
+      desc.pattern_end = 1'($urandom());
+      desc.group_id = ids[k];
+      desc_id = '0;
+      desc_id.pattern_id = (k == own_index) ? pattern_id : 16'($urandom());
+      words.push_back(lane_word(word_t'(desc), 0, 0));
+      words.push_back(lane_word(word_t'(desc_id), 0, 0));
+    end
+
+    // Lay out frames until every group has delivered
+    remaining = 0;
+    foreach (count[k]) remaining += count[k];
+    last_real = -1;
+    while (remaining > 0) begin
+      for (int k = 0; k < groups; k++) begin
+        for (int j = 0; j < width[k]; j++) begin
+          if (delivered[k] < count[k]) begin
+            payload.push_back((k == own_index) ? own_data[delivered[k]] : $urandom());
+            delivered[k]++;
+            remaining--;
+            last_real = payload.size() - 1;
+          end else begin
+            payload.push_back($urandom());
+          end
+        end
+      end
+    end
+    while (payload.size() > last_real + 1 + extra_padding) void'(payload.pop_back());
+
+    foreach (payload[i]) words.push_back(lane_word(payload[i], 0, 0));
+    begin
+      msg_end_t end_word;
+      end_word = '0;
+      end_word.good = good;
+      words.push_back(lane_word(word_t'(end_word), 0, 1));
+    end
+    send(words);
+  endtask
+
+  // Wait until the lane is empty and every expected command has been pushed
+  task automatic wait_quiet(string what);
+    int waited = 0;
+    while ((lane.size() != 0 || fwd_valid || model.commands.size() != 0) && waited < WAIT_CYCLES) begin
+      @(posedge net_clk);
+      waited++;
+    end
+    repeat (20) @(posedge net_clk);
+    check(
+        lane.size() == 0 && model.commands.size() == 0, $sformatf(
+        "%s: lane drained (%0d words, %0d commands left)", what, lane.size(), model.commands.size()
+        ));
+    model.commands.delete();
+  endtask
+
+  task automatic wait_responses(string what);
+    int waited = 0;
+    while (model.responses.size() != 0 && waited < WAIT_CYCLES) begin
+      @(posedge net_clk);
+      waited++;
+    end
+    repeat (50) @(posedge net_clk);
+    check(model.responses.size() == 0 && rsp_words.size() == 0, $sformatf(
+          "%s: every response arrived (%0d left)", what, model.responses.size()));
+    model.responses.delete();
+  endtask
+
+  task automatic wait_domain(bit up, string what);
+    int waited = 0;
+    while (dut.ep_up != up && waited < WAIT_CYCLES) begin
+      @(posedge net_clk);
+      waited++;
+    end
+    check(dut.ep_up == up, $sformatf("%s: domain %s", what, up ? "up" : "down"));
+    model.set_up(up);
+  endtask
+
+  // Random pattern stream in the endpoint's own group
+  task automatic random_patterns(int cases, string what);
+    int previous_length = 3;
+    for (int n = 0; n < cases; n++) begin
+      int chains;
+      bit compare;
+      int length;
+      int bits;
+      bit member;
+      logic [3:0] own_group;
+      int patterns;
+
+      chains = $urandom_range(1, 16);
+      if ($urandom_range(19) == 0) chains = ($urandom_range(1) == 0) ? 0 : 20;
+      compare = 1'($urandom());
+      case ($urandom_range(
+          3
+      ))
+        0: length = $urandom_range(1, 3);
+        1: length = previous_length + 1;
+        2: length = (previous_length > 1) ? previous_length - 1 : 2;
+        default: length = $urandom_range(1, 80);
+      endcase
+      previous_length = length;
+      member = $urandom_range(9) != 0;
+      own_group = 4'($urandom());
+
+      begin
+        ep_group_t group_value;
+        ep_shape_t shape_value;
+        group_value = '0;
+        group_value.member = member;
+        group_value.group_id = own_group;
+        shape_value = '0;
+        shape_value.chains = 5'(chains);
+        shape_value.compare = compare;
+        shape_value.divider = 8'($urandom_range(0, 3));
+        cfg(REG_EP_GROUP, word_t'(group_value), 1, "group");
+        cfg(REG_EP_SHAPE, word_t'(shape_value), 1, "shape");
+        cfg(REG_EP_LENGTH, word_t'(length), 1, "length");
+      end
+
+      bits = compare ? 3 * model.clamp_chains(chains) : model.clamp_chains(chains);
+      patterns = $urandom_range(1, 3);
+      for (int p = 0; p < patterns; p++) begin
+        int needed = (length * bits + 31) / 32;
+        int total = needed + $urandom_range(0, 2);
+        int packets = $urandom_range(1, 3);
+        word_t stream[$];
+        logic [15:0] pattern_id = 16'($urandom());
+        for (int i = 0; i < total; i++) stream.push_back($urandom());
+        for (int pk = 0; pk < packets; pk++) begin
+          word_t part[$];
+          int take = (pk == packets - 1) ? stream.size() : $urandom_range(0, stream.size());
+          int groups = $urandom_range(1, 8);
+          bit good = $urandom_range(29) != 0;
+          for (int i = 0; i < take; i++) part.push_back(stream.pop_front());
+          send_shift(groups, $urandom_range(0, groups - 1), own_group, pk == 0, pattern_id, part,
+                     good, $urandom_range(0, 3));
+          if ($urandom_range(24) == 0) send_abort();
+          if ($urandom_range(24) == 0) send_wrap($urandom_range(0, 3));
+        end
+        if ($urandom_range(4) != 0) begin
+          logic [15:0] launch_groups = 16'($urandom());
+          launch_groups[own_group] = $urandom_range(4) != 0;
+          send_launch(launch_groups, 2'($urandom_range(1, 3)));
+        end
+      end
+      wait_quiet(
+          $sformatf(
+          "%s case %0d (chains %0d, compare %0d, length %0d)", what, n, chains, compare, length));
+    end
+  endtask
+
+  // Test phases
+  task automatic phase_reset();
+    $display("[%0d] reset and domain up", cycle);
+    repeat (10) @(posedge net_clk);
+    net_rst_n = 1'b1;
+    repeat (5) @(posedge core_clk);
+    core_rst_n = 1'b1;
+    wait_domain(1, "after reset");
+  endtask
+
+  task automatic phase_registers();
+    ep_group_t group_value;
+    ep_shape_t shape_value;
+    logic [7:0] tag;
+    $display("[%0d] endpoint and core registers", cycle);
+    group_value = '0;
+    group_value.member = 1'b1;
+    group_value.group_id = 4'd3;
+    cfg(REG_EP_GROUP, word_t'(group_value), 1, "group write");
+    shape_value = '0;
+    shape_value.chains = 5'd4;
+    shape_value.compare = 1'b1;
+    shape_value.divider = 8'd2;
+    cfg(REG_EP_SHAPE, word_t'(shape_value), 1, "shape write");
+    cfg(REG_EP_LENGTH, 32'd5, 1, "length write");
+    cfg(8'h2F, 32'h1234, 1, "unused address");
+    cfg(REG_TILE_CTL, 32'h34D, 1, "core register");
+    wait_quiet("core register");
+    repeat (20) @(posedge core_clk);
+    check(common[0] == 16'h34D, $sformatf("TILE_CTL reads %h", common[0]));
+    cfg(REG_COMMON2, 32'h26E, 0, "masked core register");
+    wait_quiet("masked core register");
+    check(common[2] == 16'h0, "masked write left COMMON2 alone");
+    cfg(REG_COMMON2, 32'h26E, 1, "core register 2");
+    repeat (20) @(posedge core_clk);
+    check(common[2] == 16'h26E, $sformatf("COMMON2 reads %h", common[2]));
+    send_status(8'h11);
+    wait_quiet("status");
+    wait_responses("status");
+  endtask
+
+  task automatic phase_queries();
+    $display("[%0d] status and unload", cycle);
+    ready_pct = 40;
+    for (int i = 0; i < 10; i++) send_status(8'h20 + 8'(i), $urandom_range(3) != 0);
+    for (int i = 0; i < 6; i++) begin
+      send_unload($urandom_range(1, 40), $urandom_range(3) != 0);
+      send_status(8'h40 + 8'(i));
+    end
+    wait_quiet("queries");
+    wait_responses("queries");
+    ready_pct = 70;
+  endtask
+
+  task automatic phase_throughput();
+    ep_group_t group_value;
+    ep_shape_t shape_value;
+    word_t stream[$];
+    longint unsigned first;
+    longint unsigned last;
+    int seen;
+    $display("[%0d] one entry per network cycle", cycle);
+    core_half = 1.5;
+    bubble_pct = 0;
+    group_value = '0;
+    group_value.member = 1'b1;
+    group_value.group_id = 4'd9;
+    cfg(REG_EP_GROUP, word_t'(group_value), 1, "throughput group");
+    shape_value = '0;
+    shape_value.chains = 5'd1;
+    shape_value.divider = 8'd1;
+    cfg(REG_EP_SHAPE, word_t'(shape_value), 1, "throughput shape");
+    cfg(REG_EP_LENGTH, 32'd320, 1, "throughput length");
+    wait_quiet("throughput setup");
+    for (int i = 0; i < 10; i++) stream.push_back($urandom());
+    seen = commands_seen;
+    send_shift(1, 0, 4'd9, 1, 16'h7777, stream, 1);
+    while (commands_seen < seen + 2) @(posedge net_clk);
+    first = cycle;
+    while (commands_seen < seen + 321) @(posedge net_clk);
+    last = cycle;
+    check(last - first <= 330, $sformatf("320 shift entries took %0d cycles", last - first + 1));
+    wait_quiet("throughput");
+    core_half  = 6.85;
+    bubble_pct = 30;
+  endtask
+
+  task automatic phase_regroup();
+    ep_group_t group_value;
+    word_t stream[$];
+    $display("[%0d] regroup during an open pattern", cycle);
+    group_value = '0;
+    group_value.member = 1'b1;
+    group_value.group_id = 4'd5;
+    cfg(REG_EP_GROUP, word_t'(group_value), 1, "group 5");
+    cfg(REG_EP_LENGTH, 32'd200, 1, "long pattern");
+    for (int i = 0; i < 4; i++) stream.push_back($urandom());
+    send_shift(3, 1, 4'd5, 1, 16'h0505, stream, 1);
+    wait_quiet("open pattern");
+    check(model.active, "pattern is open before the regroup");
+    group_value.group_id = 4'd6;
+    cfg(REG_EP_GROUP, word_t'(group_value), 1, "regroup");
+    for (int i = 0; i < 4; i++) stream.push_back($urandom());
+    send_shift(2, 0, 4'd6, 0, 16'h0606, stream, 1);
+    cfg(REG_EP_LENGTH, 32'd3, 1, "short pattern");
+    for (int i = 0; i < 4; i++) stream.push_back($urandom());
+    send_shift(2, 1, 4'd6, 1, 16'h0607, stream, 1);
+    wait_quiet("regroup");
+  endtask
+
+  // Park a query and a write behind slow shift data, then take the domain down
+  task automatic phase_domain_loss(bit by_reset);
+    logic [7:0] tag;
+    word_t stream[$];
+    ep_group_t group_value;
+    ep_shape_t shape_value;
+    string what = by_reset ? "core reset" : "clock stop";
+    int responses_before = responses_seen;
+    $display("[%0d] %s with a query and a write outstanding", cycle, what);
+
+    group_value = '0;
+    group_value.member = 1'b1;
+    group_value.group_id = 4'd2;
+    cfg(REG_EP_GROUP, word_t'(group_value), 1, {what, " group"});
+    shape_value = '0;
+    shape_value.chains = 5'd16;
+    shape_value.divider = 8'd255;
+    cfg(REG_EP_SHAPE, word_t'(shape_value), 1, {what, " slow shape"});
+    cfg(REG_EP_LENGTH, 32'd60, 1, {what, " length"});
+    for (int i = 0; i < 4; i++) stream.push_back($urandom());
+    send_shift(2, 0, 4'd2, 1, 16'h0202, stream, 1);
+    send_status(8'h90);
+    send_cfg(REG_COMMON1, 32'hBEEF, 1, tag);
+    wait_quiet({what, " query and write queued"});
+    repeat (30) @(posedge net_clk);
+    check(!ack.done, {what, ": write waits for its acknowledgment"});
+    responses_before = responses_seen - responses_before;
+    check(model.responses.size() == 1 && responses_before == 0, {what, ": query still outstanding"
+          });
+
+    if (by_reset) begin
+      @(negedge core_clk);
+      core_rst_n = 1'b0;
+    end else begin
+      core_run = 0;
+    end
+    model.missed = 1;
+    wait_domain(0, what);
+    beats_while_down = 0;
+    beat_check = 1;
+    wait_ack(tag, 1, {what, " write"});
+    wait_responses({what, " outstanding query"});
+
+    // Traffic while down is dropped and counted
+    send_status(8'h91);
+    cfg(REG_TILE_CTL, 32'h1111, 1, {what, " write while down"});
+    for (int i = 0; i < 3; i++) stream.push_back($urandom());
+    send_shift(2, 1, 4'd2, 0, 16'h0202, stream, 1);
+    for (int i = 0; i < 3; i++) stream.push_back($urandom());
+    send_shift(2, 1, 4'd2, 1, 16'h0203, stream, 1);
+    send_launch(16'h0004, 2'd1);
+    send_unload(4);
+    wait_quiet({what, " traffic while down"});
+    wait_responses({what, " query while down"});
+
+    if (by_reset) begin
+      @(negedge net_clk);
+      core_rst_n = 1'b1;
+      // Access in the first network cycle after the core reset ends
+      cfg(REG_TILE_CTL, 32'h2222, 1, {what, " write right after release"});
+    end else begin
+      core_run = 1;
+    end
+    wait_domain(1, what);
+    check(by_reset ? common[1] == 16'h0 : 1'b1, $sformatf(
+          "%s: missed write never lands (%h)", what, common[1]));
+
+    // The pattern stays aborted until the group's next start
+    shape_value.divider = 8'd1;
+    cfg(REG_EP_SHAPE, word_t'(shape_value), 1, {what, " fast shape"});
+    for (int i = 0; i < 3; i++) stream.push_back($urandom());
+    send_shift(2, 0, 4'd2, 0, 16'h0202, stream, 1);
+    send_launch(16'h0004, 2'd1);
+    for (int i = 0; i < 30; i++) stream.push_back($urandom());
+    send_shift(3, 2, 4'd2, 1, 16'h0204, stream, 1);
+    send_launch(16'h0004, 2'd2);
+    cfg(REG_COMMON3, 32'h3333, 1, {what, " write after return"});
+    send_status(8'h92);
+    send_unload(7);
+    wait_quiet({what, " after return"});
+    wait_responses({what, " after return"});
+    check(common[3] == 16'h3333, $sformatf("%s: COMMON3 reads %h", what, common[3]));
+    check(common[1] != 16'hBEEF, $sformatf("%s: missed write never lands", what));
+  endtask
+
+  task automatic phase_timeout();
+    int waited;
+    $display("[%0d] heartbeat timeout register", cycle);
+    cfg(REG_EP_TIMEOUT, 32'd100, 1, "timeout 100");
+    wait_quiet("timeout write");
+    core_run = 0;
+    waited   = 0;
+    while (!dut.flush && waited < 1000) begin
+      @(posedge net_clk);
+      waited++;
+    end
+    check(waited >= 90 && waited <= 110, $sformatf(
+          "domain down %0d cycles after the clock stopped", waited));
+    model.set_up(0);
+    beats_while_down = 0;
+    beat_check = 1;
+    send_status(8'hA0);
+    wait_responses("status during timeout");
+    core_run = 1;
+    wait_domain(1, "timeout");
+    cfg(REG_EP_TIMEOUT, 32'd256, 1, "timeout 256");
+    send_status(8'hA1);
+    wait_quiet("timeout return");
+    wait_responses("timeout return");
+  endtask
+
+  task automatic phase_net_reset();
+    word_t stream[$];
+    ep_group_t group_value;
+    int cut;
+    $display("[%0d] network reset during traffic", cycle);
+    group_value = '0;
+    group_value.member = 1'b1;
+    group_value.group_id = 4'd7;
+    cfg(REG_EP_GROUP, word_t'(group_value), 1, "net reset group");
+    cfg(REG_EP_LENGTH, 32'd40, 1, "net reset length");
+    for (int i = 0; i < 12; i++) stream.push_back($urandom());
+    send_shift(4, 2, 4'd7, 1, 16'h0707, stream, 1);
+    send_status(8'hB0);
+    cut = $urandom_range(5, 40);
+    repeat (cut) @(posedge net_clk);
+    @(negedge net_clk);
+    net_rst_n = 1'b0;
+    lane.delete();
+    model.reset();
+    repeat (3) @(posedge net_clk);
+    check(ack == '0, "acknowledgment cleared in network reset");
+
+    // Offer a word in the first cycle after the reset ends
+    group_value.group_id = 4'd8;
+    begin
+      logic [7:0] tag;
+      send_cfg(REG_EP_GROUP, word_t'(group_value), 1, tag);
+      @(negedge net_clk);
+      net_rst_n = 1'b1;
+      wait_ack(tag, 0, "write in the first cycle after network reset");
+    end
+    wait_domain(1, "after network reset");
+    for (int i = 0; i < 6; i++) stream.push_back($urandom());
+    send_shift(2, 1, 4'd8, 1, 16'h0808, stream, 1);
+    send_status(8'hB1);
+    wait_quiet("after network reset");
+    wait_responses("after network reset");
+  endtask
+
+  initial begin
+    fwd_valid = 1'b0;
+    rsp_ready = 1'b0;
+    $display("[0] endpoint %0d, %0d chains", EP_ID, TB_CHANS);
+    phase_reset();
+    phase_registers();
+    phase_queries();
+    $display("[%0d] random patterns", cycle);
+    random_patterns(300, "random");
+    phase_throughput();
+    phase_regroup();
+    phase_domain_loss(1);
+    phase_domain_loss(0);
+    phase_timeout();
+    phase_net_reset();
+    $display("[%0d] random patterns with a slow core clock", cycle);
+    core_half = 23.3;
+    random_patterns(30, "slow");
+    core_half = 6.85;
+    $display("[%0d] %0d commands and %0d responses checked", cycle, commands_seen, responses_seen);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

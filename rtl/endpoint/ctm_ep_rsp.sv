@@ -1,0 +1,288 @@
+// Endpoint response assembly
+
+`include "ctm_assert.svh"
+
+module ctm_ep_rsp
+  import ctm_pkg::*;
+#(
+    parameter int unsigned EP_ID = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic ep_up_i,
+    input logic commands_idle_i,
+
+    input  logic       query_valid_i,
+    input  logic [7:0] query_tag_i,
+    output logic       query_ready_o,
+
+    input logic        missed_i,
+    input logic [15:0] dropped_i,
+
+    input  logic core_valid_i,
+    input  rsp_t core_i,
+    output logic core_ready_o,
+
+    output logic rsp_valid_o,
+    output rsp_t rsp_o,
+    input  logic rsp_ready_i
+);
+
+  localparam int unsigned QUERIES = 4;
+  localparam int unsigned QUERY_PTR_W = $clog2(QUERIES);
+  localparam int unsigned QUERY_COUNT_W = QUERY_PTR_W + 1;
+  localparam int unsigned WORDS = RSP_MAX - 1;
+  localparam int unsigned WORD_IDX_W = $clog2(WORDS);
+  localparam int unsigned FIRST_DATA = 2;
+  localparam int unsigned STATUS_LAST = 6;
+  localparam word_t STATUS_HDR = make_hdr(PKT_STATUS_RSP, 4'h0, 16'd6);
+
+  typedef enum logic [2:0] {
+    ASM_IDLE,
+    ASM_STATUS,
+    ASM_CHUNK,
+    ASM_SKIP,
+    ASM_SEND
+  } asm_state_e;
+
+  // Outstanding queries
+  logic [QUERIES-1:0][7:0] query_tag_q;
+  logic [QUERIES-1:0] query_bound_q;
+  logic [QUERY_PTR_W-1:0] query_head_q;
+  logic [QUERY_PTR_W-1:0] query_tail_q;
+  logic [QUERY_COUNT_W-1:0] query_count_q;
+  logic query_push;
+  logic query_pop;
+  logic head_valid;
+  logic head_bound;
+  logic [7:0] head_tag;
+
+  // Assembly buffer
+  asm_state_e state_q;
+  word_t [WORDS-1:0] buffer_q;
+  logic [WORD_IDX_W-1:0] write_idx_q;
+  logic [WORD_IDX_W-1:0] read_idx_q;
+  logic [WORD_IDX_W-1:0] last_idx_q;
+  pkt_type_e chunk_type_q;
+  logic chunk_final_q;
+  logic [15:0] chunk_seq_q;
+  core_rsp_hdr_t core_hdr;
+  logic core_pop;
+  logic local_answer;
+  logic status_done;
+  logic chunk_done;
+  sts_word0_t patched_word0;
+  sts_word0_t local_word0;
+  sts_word4_t word4;
+  rsp_src_t status_src;
+  rsp_src_t chunk_src;
+  logic [15:0] chunk_length;
+  logic unused_fields;
+
+  // Keep the outstanding tags
+  assign head_valid = query_count_q != '0;
+  assign head_bound = query_bound_q[query_head_q];
+  assign head_tag = query_tag_q[query_head_q];
+  assign query_ready_o = query_count_q != QUERY_COUNT_W'(QUERIES);
+  assign query_push = query_valid_i && query_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      query_head_q  <= '0;
+      query_tail_q  <= '0;
+      query_count_q <= '0;
+      query_bound_q <= '0;
+    end else begin
+      if (query_push) begin
+        query_tail_q <= query_tail_q + 1'b1;
+      end
+      if (query_pop) begin
+        query_head_q <= query_head_q + 1'b1;
+      end
+      query_count_q <= query_count_q + QUERY_COUNT_W'(query_push) - QUERY_COUNT_W'(query_pop);
+
+      // A query in a domain that went down is answered here
+      for (int i = 0; i < QUERIES; i++) begin
+        if (!ep_up_i) begin
+          query_bound_q[i] <= 1'b0;
+        end
+      end
+      if (query_push) begin
+        query_bound_q[query_tail_q] <= ep_up_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (query_push) begin
+      query_tag_q[query_tail_q] <= query_tag_i;
+    end
+  end
+
+  // Ignore reserved fields
+  assign unused_fields = ^{core_hdr.reserved, core_hdr.code};
+
+  // Read core answers
+  assign core_hdr = core_rsp_hdr_t'(core_i.data);
+  // Answer locally only once earlier commands have been counted, so the dropped count is exact
+  assign local_answer = (state_q == ASM_IDLE) && head_valid && !head_bound && commands_idle_i;
+  assign core_ready_o = (state_q == ASM_IDLE) ? !(head_valid && !head_bound) :
+      (state_q inside {ASM_STATUS, ASM_CHUNK, ASM_SKIP});
+  assign core_pop = core_valid_i && core_ready_o;
+  assign status_done = core_pop && (state_q == ASM_STATUS) && core_i.last;
+  assign chunk_done = core_pop && (state_q == ASM_CHUNK) && core_i.last;
+  assign query_pop = local_answer || status_done;
+
+  // Fill in the words the network side owns
+  always_comb begin
+    patched_word0 = sts_word0_t'(core_i.data);
+    patched_word0.down = 1'b0;
+    patched_word0.missed = missed_i;
+
+    local_word0 = '0;
+    local_word0.down = 1'b1;
+    local_word0.missed = missed_i;
+
+    word4 = '0;
+    word4.dropped = dropped_i;
+
+    status_src = '0;
+    status_src.seq = 16'(head_tag);
+    status_src.code = local_answer ? STS_DOMAIN_DOWN : STS_OK;
+    status_src.source = ep_id_t'(EP_ID);
+
+    chunk_src = '0;
+    chunk_src.seq = chunk_seq_q;
+    chunk_src.code = 8'(chunk_final_q);
+    chunk_src.source = ep_id_t'(EP_ID);
+
+    chunk_length = 16'(write_idx_q);
+  end
+
+  // Assemble one response
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= ASM_IDLE;
+      write_idx_q   <= '0;
+      read_idx_q    <= '0;
+      last_idx_q    <= '0;
+      chunk_type_q  <= PKT_UNLOAD_DATA;
+      chunk_final_q <= 1'b0;
+      chunk_seq_q   <= '0;
+    end else begin
+      case (state_q)
+        ASM_IDLE: begin
+          read_idx_q  <= '0;
+          write_idx_q <= WORD_IDX_W'(FIRST_DATA);
+          if (local_answer) begin
+            last_idx_q <= WORD_IDX_W'(STATUS_LAST);
+            state_q    <= ASM_SEND;
+          end else if (core_pop && !core_i.last) begin
+            if (core_hdr.ptype == PKT_STATUS_RSP && head_valid) begin
+              state_q <= ASM_STATUS;
+            end else if (core_hdr.ptype inside {PKT_UNLOAD_DATA, PKT_WRAP_DATA}) begin
+              chunk_type_q  <= core_hdr.ptype;
+              chunk_final_q <= core_hdr.final_chunk;
+              state_q       <= ASM_CHUNK;
+            end else begin
+              state_q <= ASM_SKIP;
+            end
+          end
+        end
+        ASM_STATUS: begin
+          if (!ep_up_i) begin
+            state_q <= ASM_IDLE;
+          end else if (core_pop) begin
+            if (write_idx_q != WORD_IDX_W'(STATUS_LAST)) begin
+              write_idx_q <= write_idx_q + 1'b1;
+            end
+            if (core_i.last) begin
+              last_idx_q <= WORD_IDX_W'(STATUS_LAST);
+              state_q    <= ASM_SEND;
+            end
+          end
+        end
+        ASM_CHUNK: begin
+          if (!ep_up_i) begin
+            state_q <= ASM_IDLE;
+          end else if (core_pop) begin
+            if (write_idx_q != WORD_IDX_W'(WORDS - 1)) begin
+              write_idx_q <= write_idx_q + 1'b1;
+            end
+            if (core_i.last) begin
+              last_idx_q <= write_idx_q;
+              state_q    <= ASM_SEND;
+            end
+          end
+        end
+        ASM_SKIP: begin
+          if (!ep_up_i || (core_pop && core_i.last)) begin
+            state_q <= ASM_IDLE;
+          end
+        end
+        ASM_SEND: begin
+          if (rsp_ready_i) begin
+            read_idx_q <= read_idx_q + 1'b1;
+            if (read_idx_q == last_idx_q) begin
+              state_q <= ASM_IDLE;
+            end
+          end
+        end
+        default: state_q <= ASM_IDLE;
+      endcase
+
+      if (!ep_up_i) begin
+        chunk_seq_q <= '0;
+      end else if (chunk_done) begin
+        chunk_seq_q <= chunk_final_q ? '0 : chunk_seq_q + 1'b1;
+      end
+    end
+  end
+
+  // Store the words
+  always_ff @(posedge clk_i) begin
+    if (local_answer) begin
+      buffer_q[0] <= STATUS_HDR;
+      buffer_q[1] <= word_t'(status_src);
+      buffer_q[2] <= word_t'(local_word0);
+      buffer_q[3] <= '0;
+      buffer_q[4] <= '0;
+      buffer_q[5] <= '0;
+      buffer_q[6] <= word_t'(word4);
+    end else if (core_pop && state_q == ASM_STATUS && ep_up_i) begin
+      if (write_idx_q == WORD_IDX_W'(FIRST_DATA)) begin
+        buffer_q[write_idx_q] <= word_t'(patched_word0);
+      end else if (write_idx_q != WORD_IDX_W'(STATUS_LAST)) begin
+        buffer_q[write_idx_q] <= core_i.data;
+      end
+      if (core_i.last) begin
+        buffer_q[0] <= STATUS_HDR;
+        buffer_q[1] <= word_t'(status_src);
+        buffer_q[STATUS_LAST] <= word_t'(word4);
+      end
+    end else if (core_pop && state_q == ASM_CHUNK && ep_up_i) begin
+      buffer_q[write_idx_q] <= core_i.data;
+      if (core_i.last) begin
+        buffer_q[0] <= make_hdr(chunk_type_q, 4'h0, chunk_length);
+        buffer_q[1] <= word_t'(chunk_src);
+      end
+    end
+  end
+
+  // Offer the complete response
+  assign rsp_valid_o = state_q == ASM_SEND;
+  assign rsp_o.data  = buffer_q[read_idx_q];
+  assign rsp_o.last  = read_idx_q == last_idx_q;
+
+  // Checks
+  `CTM_ASSERT(rsp_held, clk_i, rst_ni, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o
+                                                                                                 ))
+  `CTM_ASSERT(queries_in_range, clk_i, rst_ni, query_count_q <= QUERY_COUNT_W'(QUERIES))
+  `CTM_ASSERT(pop_has_query, clk_i, rst_ni, query_pop |-> head_valid)
+  `CTM_ASSERT(
+      status_tag_matches, clk_i, rst_ni,
+      core_pop && state_q == ASM_IDLE && core_hdr.ptype == PKT_STATUS_RSP && head_valid |-> core_hdr.tag == head_tag)
+  `CTM_ASSERT(send_ends_on_last, clk_i, rst_ni, state_q == ASM_SEND |-> read_idx_q <= last_idx_q)
+
+endmodule

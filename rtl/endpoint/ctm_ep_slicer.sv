@@ -1,0 +1,464 @@
+// Endpoint slicer
+
+`include "ctm_assert.svh"
+
+module ctm_ep_slicer
+  import ctm_pkg::*;
+#(
+    parameter int unsigned MAX_CHAINS = ctm_pkg::CHANS,
+    parameter int unsigned FREE_W = 5
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic             ep_up_i,
+    input  ep_group_t        group_i,
+    input  ep_shape_t        shape_i,
+    input  logic      [15:0] length_i,
+    output logic             pattern_open_o,
+
+    input  logic        shift_hdr_i,
+    input  logic [15:0] shift_groups_i,
+    input  logic        word_valid_i,
+    input  fwd_t        word_i,
+    output logic        word_ready_o,
+
+    input  logic req_valid_i,
+    input  cmd_t req_i,
+    output logic req_ready_o,
+
+    input  logic [FREE_W-1:0] queue_free_i,
+    input  logic              queue_up_i,
+    input  logic              queue_ready_i,
+    output logic              queue_valid_o,
+    output cmd_t              queue_cmd_o,
+    output logic [       1:0] dropped_o,
+    output logic              idle_o
+);
+
+  localparam int unsigned WORD_W = 32;
+  localparam int unsigned ACC_WORDS = 4;
+  localparam int unsigned ACC_BITS = ACC_WORDS * WORD_W;
+  localparam int unsigned POS_W = $clog2(ACC_BITS);
+  localparam int unsigned FILL_W = POS_W + 1;
+  localparam int unsigned SLOT_W = $clog2(ACC_WORDS);
+  localparam int unsigned LANE_W = 16;
+  localparam int unsigned NUM_LANES = ACC_BITS / LANE_W;
+  localparam int unsigned LANE_SEL_W = $clog2(NUM_LANES);
+  localparam int unsigned WINDOW_LANES = 4;
+  localparam int unsigned WINDOW_W = WINDOW_LANES * LANE_W;
+  localparam int unsigned FINE_W = $clog2(LANE_W);
+  localparam int unsigned LANE_CHANS = ctm_pkg::CHANS;
+  localparam int unsigned CHAINS_W = 5;
+  localparam int unsigned BITS_W = 6;
+  localparam int unsigned FRAME_W = 16;
+  localparam int unsigned DESC_W = 17;
+  localparam int unsigned STAGES = 4;
+  localparam int unsigned INFLIGHT_W = $clog2(STAGES + 1);
+
+  typedef logic [CHAINS_W-1:0] chains_t;
+  typedef logic [FRAME_W-1:0] frame_t;
+
+  // Packet layout
+  logic [DESC_W-1:0] desc_left_q, desc_left_d;
+  logic desc_second_q, desc_second_d;
+  logic own_hit_q, own_hit_d;
+  logic own_start_q, own_start_d;
+  logic own_found_q, own_found_d;
+  frame_t frame_sum_q, frame_sum_d;
+  frame_t frame_last_q, frame_last_d;
+  frame_t own_first_q, own_first_d;
+  frame_t own_last_q, own_last_d;
+  logic [15:0] own_words_q, own_words_d;
+  logic [15:0] own_taken_q, own_taken_d;
+  frame_t slot_q, slot_d;
+
+  // Open pattern and bit accumulator
+  logic active_q, active_d;
+  logic [15:0] cycles_left_q, cycles_left_d;
+  logic [BITS_W-1:0] bits_q, bits_d;
+  chains_t chains_q, chains_d;
+  logic compare_q, compare_d;
+  logic [FILL_W-1:0] fill_q, fill_d;
+  logic [POS_W-1:0] read_pos_q, read_pos_d;
+  logic [SLOT_W-1:0] write_slot_q, write_slot_d;
+  logic [ACC_BITS-1:0] acc_q;
+
+  // Unpacking pipeline
+  logic p1_valid_q, p2_valid_q, p3_valid_q, p4_valid_q;
+  logic p1_drop_q, p2_drop_q, p3_drop_q, p4_drop_q;
+  cmd_e p1_cmd_q, p2_cmd_q, p3_cmd_q;
+  logic [CMD_ARG_W-1:0] p1_arg_q;
+  logic [POS_W-1:0] p1_pos_q;
+  chains_t p1_chains_q, p2_chains_q, p3_chains_q;
+  logic p1_compare_q, p2_compare_q, p3_compare_q;
+  logic [WINDOW_W-1:0] p2_data_q;
+  logic [FINE_W-1:0] p2_fine_q;
+  logic [CMD_ARG_W-1:0] p3_data_q;
+  cmd_t p4_cmd_q;
+
+  shift_desc_t desc;
+  shift_desc_id_t desc_id;
+  msg_end_t end_word;
+  logic is_end;
+  logic in_desc;
+  logic is_desc_first;
+  logic is_desc_second;
+  logic is_payload;
+  logic desc_own;
+  logic own_slot;
+  logic taking;
+  logic room;
+  logic want_unpack;
+  logic want_start;
+  logic req_abort;
+  logic [INFLIGHT_W-1:0] inflight;
+  logic credit_ok;
+  logic issue_start;
+  logic issue_shift;
+  logic issue_end;
+  logic req_grant;
+  logic issue;
+  logic word_fire;
+  logic acc_write;
+  logic pattern_done;
+  logic discard;
+  chains_t shape_chains;
+  logic [BITS_W-1:0] shape_bits;
+  cmd_e issue_cmd;
+  logic [CMD_ARG_W-1:0] issue_arg;
+  cmd_start_t start_arg;
+  logic [LANE_SEL_W-1:0] first_lane;
+  logic [WINDOW_LANES-1:0][LANE_W-1:0] window;
+  logic [WINDOW_W-1:0] fine_shifted;
+  cmd_shift_t split;
+  logic [LANE_CHANS-1:0] expect_shifted;
+  logic [LANE_CHANS-1:0] mask_shifted;
+  logic [LANE_CHANS-1:0] chain_mask;
+  logic unused_fields;
+
+  // Ignore reserved fields
+  assign unused_fields = ^{group_i.reserved, shape_i.reserved, shape_i.reserved_mode, desc.pattern_end,
+                           desc.reserved, desc_id.reserved, end_word.reserved,
+                           fine_shifted[WINDOW_W-1:CMD_ARG_W]};
+
+  // Classify the head word
+  assign desc = shift_desc_t'(word_i.data);
+  assign desc_id = shift_desc_id_t'(word_i.data);
+  assign end_word = msg_end_t'(word_i.data);
+  assign in_desc = desc_left_q != '0;
+  assign is_end = word_valid_i && word_i.eop;
+  assign is_desc_first = word_valid_i && !word_i.eop && in_desc && !desc_second_q;
+  assign is_desc_second = word_valid_i && !word_i.eop && in_desc && desc_second_q;
+  assign is_payload = word_valid_i && !word_i.eop && !in_desc;
+  assign desc_own = group_i.member && (desc.group_id == group_i.group_id) && !own_found_q;
+  assign own_slot = own_found_q && (slot_q >= own_first_q) && (slot_q <= own_last_q) &&
+      (own_taken_q != own_words_q);
+
+  // Clamp the shape of a new pattern
+  always_comb begin
+    shape_chains = shape_i.chains;
+    if (shape_chains == '0) begin
+      shape_chains = chains_t'(1);
+    end else if (shape_chains > chains_t'(MAX_CHAINS)) begin
+      shape_chains = chains_t'(MAX_CHAINS);
+    end
+    shape_bits = BITS_W'(shape_chains);
+    if (shape_i.compare) begin
+      shape_bits = BITS_W'(shape_chains) + {shape_chains, 1'b0};
+    end
+  end
+
+  // Decide what to issue this cycle
+  assign taking = active_q && ep_up_i;
+  assign room = fill_q <= FILL_W'(ACC_BITS - WORD_W);
+  assign want_unpack = taking && (cycles_left_q != '0) && (fill_q >= FILL_W'(bits_q));
+  assign want_start = is_desc_second && own_hit_q && own_start_q && ep_up_i;
+  assign req_abort = req_i.cmd == CMD_ABORT;
+  assign inflight = INFLIGHT_W'(p1_valid_q) + INFLIGHT_W'(p2_valid_q) + INFLIGHT_W'(p3_valid_q) +
+      INFLIGHT_W'(p4_valid_q);
+  // Issue only while the queue has an entry free for every command in flight, so the
+  // pipeline never has to stall
+  assign credit_ok = !ep_up_i || (queue_free_i > FREE_W'(inflight));
+
+  assign issue_start = want_start && credit_ok;
+  assign req_ready_o = credit_ok && !want_start && (req_abort || (!want_unpack && !is_end));
+  assign req_grant = req_valid_i && req_ready_o;
+  assign issue_shift = want_unpack && credit_ok && !want_start && !(req_valid_i && req_abort);
+  assign issue_end = is_end && credit_ok && !want_unpack;
+  assign issue = issue_start || issue_shift || issue_end || req_grant;
+
+  // Accept the head word
+  always_comb begin
+    word_ready_o = 1'b0;
+    if (is_end) begin
+      word_ready_o = issue_end;
+    end else if (is_desc_second) begin
+      word_ready_o = !want_start || issue_start;
+    end else if (is_desc_first) begin
+      word_ready_o = 1'b1;
+    end else if (is_payload) begin
+      word_ready_o = !(own_slot && taking) || room;
+    end
+  end
+
+  assign word_fire = word_valid_i && word_ready_o;
+  assign acc_write = word_fire && is_payload && own_slot && taking;
+  assign pattern_done = issue_shift && (cycles_left_q == 16'd1);
+  assign discard = (req_grant && req_abort) || (issue_end && !end_word.good) ||
+      (active_q && !ep_up_i);
+
+  // Track the frame
+  always_comb begin
+    desc_left_d = desc_left_q;
+    desc_second_d = desc_second_q;
+    own_hit_d = own_hit_q;
+    own_start_d = own_start_q;
+    own_found_d = own_found_q;
+    frame_sum_d = frame_sum_q;
+    frame_last_d = frame_last_q;
+    own_first_d = own_first_q;
+    own_last_d = own_last_q;
+    own_words_d = own_words_q;
+    own_taken_d = own_taken_q;
+    slot_d = slot_q;
+
+    if (shift_hdr_i) begin
+      desc_left_d = {shift_groups_i, 1'b0};
+      desc_second_d = 1'b0;
+      own_hit_d = 1'b0;
+      own_found_d = 1'b0;
+      frame_sum_d = '0;
+      frame_last_d = '0;
+      own_taken_d = '0;
+      slot_d = '0;
+    end else if (word_fire && is_desc_first) begin
+      desc_left_d = desc_left_q - 1'b1;
+      desc_second_d = 1'b1;
+      frame_sum_d = frame_sum_q + frame_t'(desc.frame_words);
+      frame_last_d = frame_sum_q + frame_t'(desc.frame_words) - 1'b1;
+      own_hit_d = desc_own;
+      if (desc_own) begin
+        own_found_d = 1'b1;
+        own_start_d = desc.pattern_start;
+        own_first_d = frame_sum_q;
+        own_last_d  = frame_sum_q + frame_t'(desc.frame_words) - 1'b1;
+        own_words_d = desc.words;
+      end
+    end else if (word_fire && is_desc_second) begin
+      desc_left_d = desc_left_q - 1'b1;
+      desc_second_d = 1'b0;
+      own_hit_d = 1'b0;
+    end else if (word_fire && is_payload) begin
+      slot_d = (slot_q == frame_last_q) ? '0 : slot_q + 1'b1;
+      if (own_slot) begin
+        own_taken_d = own_taken_q + 1'b1;
+      end
+    end
+  end
+
+  // Follow the open pattern
+  always_comb begin
+    active_d = active_q;
+    cycles_left_d = cycles_left_q;
+    bits_d = bits_q;
+    chains_d = chains_q;
+    compare_d = compare_q;
+    fill_d = fill_q;
+    read_pos_d = read_pos_q;
+    write_slot_d = write_slot_q;
+
+    if (issue_start) begin
+      active_d = length_i != '0;
+      cycles_left_d = length_i;
+      bits_d = shape_bits;
+      chains_d = shape_chains;
+      compare_d = shape_i.compare;
+      fill_d = '0;
+      read_pos_d = '0;
+      write_slot_d = '0;
+    end else if (discard || pattern_done) begin
+      active_d = 1'b0;
+      cycles_left_d = '0;
+      fill_d = '0;
+      read_pos_d = '0;
+      write_slot_d = '0;
+    end else begin
+      if (acc_write) begin
+        write_slot_d = write_slot_q + 1'b1;
+      end
+      if (issue_shift) begin
+        read_pos_d = read_pos_q + POS_W'(bits_q);
+        cycles_left_d = cycles_left_q - 1'b1;
+      end
+      fill_d = fill_q + (acc_write ? FILL_W'(WORD_W) : '0) - (issue_shift ? FILL_W'(bits_q) : '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_left_q   <= '0;
+      desc_second_q <= 1'b0;
+      own_hit_q     <= 1'b0;
+      own_start_q   <= 1'b0;
+      own_found_q   <= 1'b0;
+      frame_sum_q   <= '0;
+      frame_last_q  <= '0;
+      own_first_q   <= '0;
+      own_last_q    <= '0;
+      own_words_q   <= '0;
+      own_taken_q   <= '0;
+      slot_q        <= '0;
+      active_q      <= 1'b0;
+      cycles_left_q <= '0;
+      bits_q        <= BITS_W'(1);
+      chains_q      <= chains_t'(1);
+      compare_q     <= 1'b0;
+      fill_q        <= '0;
+      read_pos_q    <= '0;
+      write_slot_q  <= '0;
+    end else begin
+      desc_left_q   <= desc_left_d;
+      desc_second_q <= desc_second_d;
+      own_hit_q     <= own_hit_d;
+      own_start_q   <= own_start_d;
+      own_found_q   <= own_found_d;
+      frame_sum_q   <= frame_sum_d;
+      frame_last_q  <= frame_last_d;
+      own_first_q   <= own_first_d;
+      own_last_q    <= own_last_d;
+      own_words_q   <= own_words_d;
+      own_taken_q   <= own_taken_d;
+      slot_q        <= slot_d;
+      active_q      <= active_d;
+      cycles_left_q <= cycles_left_d;
+      bits_q        <= bits_d;
+      chains_q      <= chains_d;
+      compare_q     <= compare_d;
+      fill_q        <= fill_d;
+      read_pos_q    <= read_pos_d;
+      write_slot_q  <= write_slot_d;
+    end
+  end
+
+  // Store the group's words
+  always_ff @(posedge clk_i) begin
+    if (acc_write) begin
+      acc_q[write_slot_q*WORD_W+:WORD_W] <= word_i.data;
+    end
+  end
+
+  assign pattern_open_o = active_q;
+
+  // Build the issued command
+  always_comb begin
+    start_arg = '0;
+    start_arg.length = length_i;
+    start_arg.pattern_id = desc_id.pattern_id;
+    start_arg.divider = (shape_i.divider == '0) ? 8'd1 : shape_i.divider;
+    start_arg.compare = shape_i.compare;
+    start_arg.chains = shape_chains;
+
+    issue_cmd = req_i.cmd;
+    issue_arg = req_i.arg;
+    if (issue_start) begin
+      issue_cmd = CMD_START;
+      issue_arg = CMD_ARG_W'(start_arg);
+    end else if (issue_shift) begin
+      issue_cmd = CMD_SHIFT;
+      issue_arg = '0;
+    end else if (issue_end) begin
+      issue_cmd = CMD_END;
+      issue_arg = CMD_ARG_W'(end_word.good);
+    end
+  end
+
+  // Select the cycle's lanes
+  assign first_lane = p1_pos_q[POS_W-1-:LANE_SEL_W];
+
+  always_comb begin
+    for (int lane = 0; lane < WINDOW_LANES; lane++) begin
+      logic [LANE_SEL_W-1:0] source;
+      source = first_lane + LANE_SEL_W'(lane);
+      window[lane] = acc_q[source*LANE_W+:LANE_W];
+    end
+  end
+
+  // Align to the first bit
+  assign fine_shifted = p2_data_q >> p2_fine_q;
+
+  // Split stimulus, expected and mask
+  assign chain_mask = LANE_CHANS'((32'd1 << p3_chains_q) - 1);
+  assign expect_shifted = LANE_CHANS'(p3_data_q >> p3_chains_q);
+  assign mask_shifted = LANE_CHANS'(p3_data_q >> {p3_chains_q, 1'b0});
+
+  always_comb begin
+    split.stim = p3_data_q[LANE_CHANS-1:0] & chain_mask;
+    split.expect_bits = '0;
+    split.mask = '0;
+    if (p3_compare_q) begin
+      split.expect_bits = expect_shifted & chain_mask;
+      split.mask = mask_shifted & chain_mask;
+    end
+  end
+
+  // Advance the pipeline
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_valid_q <= 1'b0;
+      p2_valid_q <= 1'b0;
+      p3_valid_q <= 1'b0;
+      p4_valid_q <= 1'b0;
+    end else begin
+      p1_valid_q <= issue;
+      p2_valid_q <= p1_valid_q;
+      p3_valid_q <= p2_valid_q;
+      p4_valid_q <= p3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    p1_drop_q <= !ep_up_i;
+    p1_cmd_q <= issue_cmd;
+    p1_arg_q <= issue_arg;
+    p1_pos_q <= read_pos_q;
+    p1_chains_q <= chains_q;
+    p1_compare_q <= compare_q;
+
+    p2_drop_q <= p1_drop_q;
+    p2_cmd_q <= p1_cmd_q;
+    p2_data_q <= (p1_cmd_q == CMD_SHIFT) ? window : WINDOW_W'(p1_arg_q);
+    p2_fine_q <= p1_pos_q[FINE_W-1:0];
+    p2_chains_q <= p1_chains_q;
+    p2_compare_q <= p1_compare_q;
+
+    p3_drop_q <= p2_drop_q;
+    p3_cmd_q <= p2_cmd_q;
+    p3_data_q <= (p2_cmd_q == CMD_SHIFT) ? fine_shifted[CMD_ARG_W-1:0] : p2_data_q[CMD_ARG_W-1:0];
+    p3_chains_q <= p2_chains_q;
+    p3_compare_q <= p2_compare_q;
+
+    p4_drop_q <= p3_drop_q;
+    p4_cmd_q.cmd <= p3_cmd_q;
+    p4_cmd_q.arg <= (p3_cmd_q == CMD_SHIFT) ? CMD_ARG_W'(split) : p3_data_q;
+  end
+
+  // Push or count
+  assign queue_valid_o = p4_valid_q && !p4_drop_q && queue_up_i;
+  assign queue_cmd_o = p4_cmd_q;
+  // Count dropped commands, and the group's words while the domain is down
+  assign dropped_o = 2'(p4_valid_q && (p4_drop_q || !queue_up_i)) +
+      2'(word_fire && is_payload && own_slot && !ep_up_i);
+  assign idle_o = inflight == '0;
+
+  // Checks
+  `CTM_ASSERT(push_has_credit, clk_i, rst_ni, queue_valid_o |-> queue_ready_i)
+  `CTM_ASSERT(fill_in_range, clk_i, rst_ni, fill_q <= FILL_W'(ACC_BITS))
+  `CTM_ASSERT(write_has_room, clk_i, rst_ni, acc_write |-> room)
+  `CTM_ASSERT(one_issue, clk_i, rst_ni, $onehot0({issue_start, issue_shift, issue_end, req_grant}))
+  `CTM_ASSERT(shift_has_bits, clk_i, rst_ni, issue_shift |-> fill_q >= FILL_W'(bits_q))
+  `CTM_ASSERT(word_held, clk_i, rst_ni,
+              word_valid_i && !word_ready_o && !shift_hdr_i |=> word_valid_i && $stable(word_i))
+  `CTM_ASSERT_INIT(chans_in_range, (MAX_CHAINS >= 1) && (MAX_CHAINS <= LANE_CHANS))
+
+endmodule
