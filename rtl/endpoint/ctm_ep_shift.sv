@@ -82,73 +82,90 @@ module ctm_ep_shift
   } event_t;
 
   localparam logic [LEVEL_W-1:0] HOLD_FULL = LEVEL_W'(QUEUE_DEPTH - 1);
+  localparam int unsigned HOLD_WAIT_W = 6;
 
-  cmd_shift_t                  shift_arg;
-  cmd_start_t                  start_arg;
-  cmd_unload_t                 unload_arg;
+  cmd_shift_t                      shift_arg;
+  cmd_start_t                      start_arg;
+  cmd_unload_t                     unload_arg;
 
   // Pattern state
-  logic                        open_q;
-  logic                        aborted_q;
-  logic                        complete_q;
-  logic                        chain_valid_q;
-  logic                        first_hold_q;
-  logic          [       15:0] length_q;
-  logic          [       15:0] shifted_q;
-  logic          [        7:0] pattern_divider_q;
-  logic          [LEVEL_W-1:0] hold_level_q;
+  logic                            open_q;
+  logic                            aborted_q;
+  logic                            complete_q;
+  logic                            chain_valid_q;
+  logic                            first_hold_q;
+  logic          [           15:0] length_q;
+  logic          [           15:0] shifted_q;
+  logic          [            7:0] pattern_divider_q;
+  logic          [    LEVEL_W-1:0] hold_level_q;
+  logic          [    LEVEL_W-1:0] hold_seen_q;
+  logic          [HOLD_WAIT_W-1:0] hold_wait_q;
 
   // Unload state
-  logic                        unload_q;
-  logic          [       15:0] unload_left_q;
-  logic          [        7:0] unload_divider_q;
+  logic                            unload_q;
+  logic          [           15:0] unload_left_q;
+  logic          [            7:0] unload_divider_q;
 
   // Pulse timing and launch
-  logic          [        7:0] since_q;
-  launch_state_e               launch_state_q;
-  logic                        cc_req_q;
-  logic          [        1:0] cc_pulses_q;
-  logic                        scan_en_q;
-  logic                        pulse_en_q;
-  logic          [  CHANS-1:0] scan_in_q;
-  logic          [  CHANS-1:0] sample_q;
+  logic          [            7:0] since_q;
+  launch_state_e                   launch_state_q;
+  logic                            cc_req_q;
+  logic          [            1:0] cc_pulses_q;
+  logic                            scan_en_q;
+  logic                            pulse_en_q;
+  logic          [      CHANS-1:0] scan_in_q;
+  logic          [      CHANS-1:0] sample_q;
 
   // Ordered events in flight
-  event_t                      issue_d;
-  event_t                      issue_q;
-  event_t                      sampled_q;
-  logic          [  CHANS-1:0] issue_expect_q;
-  logic          [  CHANS-1:0] issue_mask_q;
-  logic          [  CHANS-1:0] sampled_expect_q;
-  logic          [  CHANS-1:0] sampled_mask_q;
+  event_t                          issue_d;
+  event_t                          issue_q;
+  event_t                          sampled_q;
+  logic          [      CHANS-1:0] issue_expect_q;
+  logic          [      CHANS-1:0] issue_mask_q;
+  logic          [      CHANS-1:0] sampled_expect_q;
+  logic          [      CHANS-1:0] sampled_mask_q;
 
-  logic                        accept_window;
-  logic                        pattern_live;
-  logic                        pattern_slot;
-  logic                        unload_slot;
-  logic                        hold_met;
-  logic                        pattern_issue;
-  logic                        unload_issue;
-  logic                        accept;
-  logic                        do_start;
-  logic                        do_end;
-  logic                        do_abort;
-  logic                        do_launch;
-  logic                        do_unload;
-  logic                        abort_now;
-  logic                        chain_valid_at_start;
-  logic                        gate_enable;
-  logic                        unused_fields;
+  logic                            accept_window;
+  logic                            pattern_live;
+  logic                            pattern_slot;
+  logic                            unload_slot;
+  logic                            hold_met;
+  logic                            pattern_issue;
+  logic                            unload_issue;
+  logic                            accept;
+  logic                            do_start;
+  logic                            do_end;
+  logic                            do_abort;
+  logic                            do_launch;
+  logic                            do_unload;
+  logic                            abort_now;
+  logic                            chain_valid_at_start;
+  logic                            gate_enable;
+  logic                            unused_fields;
 
-  assign shift_arg     = cmd_shift_t'(cmd_i.arg);
-  assign start_arg     = cmd_start_t'(cmd_i.arg);
-  assign unload_arg    = cmd_unload_t'(cmd_i.arg);
+  assign shift_arg    = cmd_shift_t'(cmd_i.arg);
+  assign start_arg    = cmd_start_t'(cmd_i.arg);
+  assign unload_arg   = cmd_unload_t'(cmd_i.arg);
 
   // Find the pulse slots, where a divider of 0 behaves as 1
-  assign pattern_slot  = ({1'b0, since_q} + 9'd1) >= {1'b0, pattern_divider_q};
-  assign unload_slot   = ({1'b0, since_q} + 9'd1) >= {1'b0, unload_divider_q};
-  assign pattern_live  = open_q && !aborted_q && (shifted_q != length_q);
-  assign hold_met      = !first_hold_q || (queue_level_i >= hold_level_q);
+  assign pattern_slot = ({1'b0, since_q} + 9'd1) >= {1'b0, pattern_divider_q};
+  assign unload_slot  = ({1'b0, since_q} + 9'd1) >= {1'b0, unload_divider_q};
+  assign pattern_live = open_q && !aborted_q && (shifted_q != length_q);
+  assign hold_met     = !first_hold_q || (queue_level_i >= hold_level_q) || (&hold_wait_q);
+
+  // Release the first-pulse hold once the queue has stopped filling. A command behind the data that
+  // waits on this pattern, such as a CFG whose completion holds the stream, would otherwise deadlock.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_seen_q <= '0;
+      hold_wait_q <= '0;
+    end else if (!first_hold_q || (queue_level_i != hold_seen_q)) begin
+      hold_seen_q <= queue_level_i;
+      hold_wait_q <= '0;
+    end else if (!(&hold_wait_q)) begin
+      hold_wait_q <= hold_wait_q + HOLD_WAIT_W'(1);
+    end
+  end
 
   // Accept the head command
   assign accept_window = cmd_valid_i && !flush_i && (launch_state_q == LAUNCH_IDLE) && !unload_q;
@@ -432,7 +449,7 @@ module ctm_ep_shift
   `CTM_ASSERT(no_pulse_in_launch, clk_i, rst_ni, (launch_state_q != LAUNCH_IDLE) |-> !pulse_en_q)
   `CTM_ASSERT(no_stall_with_pulse, clk_i, rst_ni, stall_o |-> !pattern_issue)
   `CTM_ASSERT(first_pulse_held, clk_i, rst_ni,
-              pattern_issue && first_hold_q |-> queue_level_i >= hold_level_q)
+              pattern_issue && first_hold_q |-> queue_level_i >= hold_level_q || (&hold_wait_q))
   `CTM_ASSERT(request_held_until_ack, clk_i, rst_ni, cc_req_o && !cc_ack_i && !flush_i |=> cc_req_o)
   `CTM_ASSERT(request_waits_for_release, clk_i, rst_ni, !cc_req_o && cc_ack_i |=> !cc_req_o)
   `CTM_ASSERT(pulses_stable_in_request, clk_i, rst_ni, cc_req_o |=> !cc_req_o || $stable
