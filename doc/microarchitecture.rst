@@ -102,8 +102,12 @@ Each endpoint drives an ``ack_t``. For the last configuration message it has see
 message's tag, and ``done`` is set once the endpoint has completed the write, at once if it is not
 in the mask or the register is an endpoint register. ``missed`` is 1 and ``first_valid`` is set with
 ``first_missed`` equal to the endpoint's id when the write completed as missed. Each hop registers
-``ack_merge(own, behind)``, and the hop at the end of a branch uses its own endpoint's value as
-``behind``. The broadcast root registers the eight branch values, requires every tag to equal the
+``ack_merge(own, behind)``. The hop at the end of a branch uses a neutral ``behind``: its own
+endpoint's tag, ``done`` set, ``missed`` zero and ``first_valid`` clear. The network side's edge detector on the acknowledge toggle follows its synchronizer in every cycle,
+also while the domain is down, and an edge that arrives while the domain is down is dropped. A domain
+comes back up no earlier than three network cycles after the acknowledge toggle last changed, which
+the two heartbeat edges required after a flush already guarantee. The broadcast model in
+``model/bcast.m`` depends on these rules. The broadcast root registers the eight branch values, requires every tag to equal the
 issued tag with ``done`` set, sums the missed counts and takes the lowest first missed id.
 
 Command queue
