@@ -1,0 +1,113 @@
+#!/usr/bin/env bash
+# Run every mutant of the table against its catching test
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+table=${MUTANT_TABLE:-$root/dv/mutants/mutants.tsv}
+out=$root/build/mutants
+jobs=${MUTANT_JOBS:-2}
+limit=${MUTANT_TIME_LIMIT:-900}
+
+if [ ! -f "$table" ]; then
+  echo "[mutants] no table at $table"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# Select rows by unit folder (fabric) or by file (rtl/fabric/ctm_fab_hop.sv)
+selected() {
+  local file=$1 unit
+  [ ${#units[@]} -eq 0 ] && return 0
+  for unit in "${units[@]}"; do
+    [[ $file == "$unit" || $file == rtl/"$unit"/* || $file == "$unit"/* ]] && return 0
+  done
+  return 1
+}
+
+# Apply one row to a fresh copy and judge its test
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 class=$6 test=$7
+  local dir=$out/$id current status result
+
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  for part in rtl dv scripts sw; do
+    [ -d "$root/$part" ] && cp -r "$root/$part" "$dir/"
+  done
+
+  # Check that the old text is still on its line
+  current=$(sed -n "${line}p" "$dir/$file" 2>/dev/null | sed 's/^[[:space:]]*//; s/[[:space:]]*$//')
+  if [ "$current" != "$old" ]; then
+    echo "[$id] ERROR: $file:$line no longer reads '$old'"
+    echo "line gone" >"$dir/result"
+    return
+  fi
+
+  # Replace the line, keeping its indentation
+  NEW=$new LINE=$line awk '
+    NR == ENVIRON["LINE"] { match($0, /^[ \t]*/); print substr($0, 1, RLENGTH) ENVIRON["NEW"]; next }
+    { print }' "$dir/$file" >"$dir/$file.mutant" && mv "$dir/$file.mutant" "$dir/$file"
+
+  # Run the catching test in the copy
+  (cd "$dir" && timeout "$limit" scripts/run_test.sh "$test") >"$dir/test.log" 2>&1
+  status=$?
+  if grep -q "^\[$test\] build failed" "$dir/test.log"; then
+    result="no build"
+  elif [ "$status" -eq 0 ]; then
+    result="survived"
+  elif [ "$status" -eq 124 ]; then
+    result="killed (time limit)"
+  else
+    result="killed"
+  fi
+  echo "$result" >"$dir/result"
+  echo "[$id] $class $file:$line by $test: $result"
+}
+
+units=("$@")
+mkdir -p "$out"
+ids=()
+running=0
+
+# Launch the selected rows, at most $jobs at a time
+while IFS=$'\t' read -r id file line old new class test; do
+  [[ -z $id || $id == \#* ]] && continue
+  selected "$file" || continue
+  ids+=("$id")
+  echo "[$id] starting $test on $file:$line"
+  run_one "$id" "$file" "$line" "$old" "$new" "$class" "$test" &
+  running=$((running + 1))
+  if [ "$running" -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done <"$table"
+wait
+
+if [ ${#ids[@]} -eq 0 ]; then
+  echo "[mutants] no rows match: ${units[*]:-all}"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# Tally the results
+killed=0
+other=0
+summary=$out/results.tsv
+: >"$summary"
+for id in "${ids[@]}"; do
+  result=$(cat "$out/$id/result" 2>/dev/null || echo "no result")
+  printf '%s\t%s\n' "$id" "$result" >>"$summary"
+  case $result in
+    killed*) killed=$((killed + 1)) ;;
+    *) other=$((other + 1)) ;;
+  esac
+done
+
+for kind in survived "no build" "line gone" "no result"; do
+  n=$(grep -c $'\t'"$kind"'$' "$summary" || true)
+  [ "$n" -gt 0 ] && echo "[mutants] $kind: $(grep $'\t'"$kind"'$' "$summary" | cut -f1 | tr '\n' ' ')"
+done
+echo "[mutants] results in build/mutants/results.tsv"
+echo "$killed passed, $other failed"
+[ "$other" -eq 0 ]
