@@ -273,7 +273,9 @@ middle of a packet.
 ``tp_stop_o`` asks the tester to stop. After any rising edge of ``tp_clk_i`` at which ``tp_stop_o``
 is high, the tester may present at most 4 more valid words before it stops. Words presented beyond
 that allowance can be dropped, and each dropped word is counted as an overflow. While ENABLE is
-clear the port drops every word without counting it and ``tp_stop_o`` is high.
+clear the port drops every word without counting it and ``tp_stop_o`` is high. After any reset the
+tester must wait until it has seen ``tp_stop_o`` low before it sends, because a word presented
+earlier can be dropped.
 
 The port accepts one word per ``tp_clk_i`` cycle at 300 MHz and the network consumes one 32-bit word
 per network cycle, so a full-rate tester is never stopped by the ingress alone. ``tp_stop_o`` rises
@@ -372,7 +374,8 @@ that order.
 While the framer is synchronized, it is at a packet boundary after each CRC word. There it drops
 idle words and SYNC words and takes any other word as a header. A header whose check passes is
 trusted, and the framer takes exactly ``length`` payload words and the CRC word that follow. A header
-whose check fails is a header error: it produces an ERROR response and the framer starts to hunt. A
+whose check fails is a header error: it produces an ERROR response and the framer starts to hunt.
+A word whose check passes but whose type is 0 or 15 is also a header error. A
 CRC mismatch does not lose synchronization, because the length was checked.
 
 While hunting, the framer discards every word until it has received the complete SYNC sequence in

@@ -56,7 +56,7 @@ run_one() {
   elif [ "$status" -eq 0 ]; then
     result="survived"
   elif [ "$status" -eq 124 ]; then
-    result="killed (time limit)"
+    result="time-out"
   else
     result="killed"
   fi
@@ -104,7 +104,7 @@ for id in "${ids[@]}"; do
   esac
 done
 
-for kind in survived "no build" "line gone" "no result"; do
+for kind in survived "no build" "time-out" "line gone" "no result"; do
   n=$(grep -c $'\t'"$kind"'$' "$summary" || true)
   [ "$n" -gt 0 ] && echo "[mutants] $kind: $(grep $'\t'"$kind"'$' "$summary" | cut -f1 | tr '\n' ' ')"
 done
