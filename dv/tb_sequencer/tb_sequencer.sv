@@ -1,0 +1,1168 @@
+// Sequencer, broadcast root and egress testbench
+
+`timescale 1ns / 1ps
+
+module tb_sequencer;
+  import ctm_pkg::*;
+
+  import "DPI-C" function int unsigned ctm_zlib_crc32_word(
+    input int unsigned crc,
+    input int unsigned word
+  );
+
+  localparam int unsigned NB = NUM_BRANCHES;
+  localparam int unsigned NH = HOPS;
+  localparam int unsigned NE = NUM_EP;
+  localparam longint WATCHDOG_CYCLES = 2_000_000;
+  localparam int DRAIN_CYCLES = 20_000;
+
+  // Expected forward message
+  class fwd_msg;
+    fwd_t words[$];
+    logic [NE-1:0] ep_mask;
+    string what;
+  endclass
+
+  // Response packet as it reaches the egress, without its CRC
+  class rsp_pkt;
+    word_t words[$];
+    string what;
+  endclass
+
+  // Acknowledgment chain outcome of one broadcast write
+  class ack_plan;
+    logic [7:0] tag;
+    int missed_ids[$];
+    int clear_delay;
+    int done_delay[NB];
+  endclass
+
+  // Clock, reset and wiring
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #1 clk = ~clk;
+
+  logic                   frm_valid = 1'b0;
+  frm_t                   frm = '0;
+  logic                   frm_ready;
+  logic                   fwd_valid;
+  fwd_t                   fwd;
+  logic                   fwd_ready = 1'b0;
+  logic  [NB-1:0][NH-1:0] branch_mask;
+  logic                   cfg_issue;
+  logic  [   7:0]         cfg_tag;
+  logic                   cfg_done;
+  ack_t                   cfg_result;
+  ack_t  [NB-1:0]         branch_ack;
+  logic                   root_valid;
+  rsp_t                   root_rsp;
+  logic                   root_ready;
+  logic                   fab_valid = 1'b0;
+  rsp_t                   fab_rsp = '0;
+  logic                   fab_ready;
+  logic                   out_valid;
+  word_t                  out_data;
+  logic                   out_last;
+  logic                   out_ready = 1'b0;
+  logic  [  15:0]         link_errors = '0;
+  logic  [  15:0]         header_errors = '0;
+  logic  [  15:0]         lost_responses = '0;
+  logic  [  15:0]         overflow = '0;
+  logic                   synced = 1'b0;
+  logic  [  31:0]         framer_words = '0;
+  word_t                  status;
+
+  ctm_sequencer u_sequencer (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .frm_valid_i      (frm_valid),
+      .frm_i            (frm),
+      .frm_ready_o      (frm_ready),
+      .fwd_valid_o      (fwd_valid),
+      .fwd_o            (fwd),
+      .fwd_ready_i      (fwd_ready),
+      .fwd_branch_mask_o(branch_mask),
+      .cfg_issue_o      (cfg_issue),
+      .cfg_tag_o        (cfg_tag),
+      .cfg_done_i       (cfg_done),
+      .cfg_result_i     (cfg_result),
+      .rsp_valid_o      (root_valid),
+      .rsp_o            (root_rsp),
+      .rsp_ready_i      (root_ready),
+      .link_errors_i    (link_errors),
+      .header_errors_i  (header_errors),
+      .lost_responses_i (lost_responses),
+      .overflow_i       (overflow),
+      .synced_i         (synced),
+      .words_i          (framer_words),
+      .status_o         (status)
+  );
+
+  ctm_bcast_root u_bcast_root (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .issue_i     (cfg_issue),
+      .tag_i       (cfg_tag),
+      .branch_ack_i(branch_ack),
+      .done_o      (cfg_done),
+      .result_o    (cfg_result)
+  );
+
+  ctm_egress u_egress (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .root_valid_i(root_valid),
+      .root_i      (root_rsp),
+      .root_ready_o(root_ready),
+      .fab_valid_i (fab_valid),
+      .fab_i       (fab_rsp),
+      .fab_ready_o (fab_ready),
+      .out_valid_o (out_valid),
+      .out_data_o  (out_data),
+      .out_last_o  (out_last),
+      .out_ready_i (out_ready)
+  );
+
+  // Scoreboard state
+  int passed = 0;
+  int failed = 0;
+  longint cycle = 0;
+
+  frm_t drive_queue[$];
+  fwd_msg fwd_expect[$];
+  rsp_pkt root_expect[$];
+  rsp_pkt fab_expect[$];
+  rsp_pkt inject_queue[$];
+  ack_plan plan_queue[$];
+
+  int frm_gap_pct = 0;
+  int fwd_stall_pct = 0;
+  int out_stall_pct = 0;
+  int inject_pct = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void check(bit ok, string message);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("[%0d] FAIL %s", cycle, message);
+    end
+  endfunction
+
+  // Header check, byte-wise from a table
+  logic [7:0] crc8_table[256];
+
+  function automatic void build_crc8_table();
+    for (int i = 0; i < 256; i++) begin
+      logic [7:0] value;
+      value = 8'(i);
+      for (int k = 0; k < 8; k++)
+      value = value[7] ? ({value[6:0], 1'b0} ^ 8'h07) : {value[6:0], 1'b0};
+      crc8_table[i] = value;
+    end
+  endfunction
+
+  function automatic word_t tb_hdr(logic [3:0] ptype, logic [3:0] aux, logic [15:0] length);
+    logic [7:0] check_bits;
+    check_bits = crc8_table[{ptype, aux}];
+    check_bits = crc8_table[check_bits^length[15:8]];
+    check_bits = crc8_table[check_bits^length[7:0]];
+    return {ptype, check_bits, aux, length};
+  endfunction
+
+  function automatic word_t zlib_crc(word_t words[$]);
+    int unsigned crc;
+    crc = 0;
+    foreach (words[i]) crc = ctm_zlib_crc32_word(crc, words[i]);
+    return crc;
+  endfunction
+
+  function automatic fwd_t fw(bit sop, bit eop, bit mask, word_t data);
+    fwd_t word;
+    word.sop  = sop;
+    word.eop  = eop;
+    word.mask = mask;
+    word.data = data;
+    return word;
+  endfunction
+
+  // Reference model
+  logic [15:0] model_errors;
+  logic [7:0] model_tag;
+  logic model_complete;
+  logic [7:0] model_first;
+  logic [7:0] model_missed;
+
+  function automatic void model_reset();
+    model_errors = '0;
+    model_tag = '0;
+    model_complete = 1'b1;
+    model_first = 8'hFF;
+    model_missed = '0;
+  endfunction
+
+  function automatic void expect_fwd(fwd_t words[$], logic [NE-1:0] ep_mask, string what);
+    fwd_msg message;
+    message = new();
+    message.words = words;
+    message.ep_mask = ep_mask;
+    message.what = what;
+    fwd_expect.push_back(message);
+  endfunction
+
+  function automatic void expect_root(word_t words[$], string what);
+    rsp_pkt packet;
+    packet = new();
+    packet.words = words;
+    packet.what = what;
+    root_expect.push_back(packet);
+  endfunction
+
+  function automatic void expect_error(logic [7:0] code, word_t word, string what);
+    fwd_t abort_words[$];
+    model_errors = (model_errors == 16'hFFFF) ? model_errors : model_errors + 16'd1;
+    expect_root('{tb_hdr(PKT_ERROR, 4'd0, 16'd2), {model_errors, code, 8'hFF}, word}, {
+                "ERROR after ", what});
+    abort_words.push_back(fw(1, 1, 0, {MSG_ABORT, 28'd0}));
+    expect_fwd(abort_words, '0, "ABORT");
+  endfunction
+
+  function automatic logic [NE-1:0] mask_from_words(word_t words[$], int first);
+    logic [NE-1:0] mask;
+    for (int ep = 0; ep < NE; ep++) mask[ep] = words[first+ep/32][ep%32];
+    return mask;
+  endfunction
+
+  function automatic logic [NE-1:0] one_endpoint(int ep);
+    logic [NE-1:0] mask;
+    mask = '0;
+    if (ep < NE) mask[ep] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic bit format_ok(logic [3:0] ptype, logic [3:0] aux, word_t payload[$]);
+    int length;
+    length = payload.size();
+    case (ptype)
+      4'h1: return (length == 2 && payload[0][31]) || (length == 7 && !payload[0][31]);
+      4'h2: return aux >= 1 && aux <= 8 && length >= 2 * aux;
+      4'h3, 4'h4: return length == 1;
+      4'h5: return (length == 1 && payload[0][31]) || (length == 6 && !payload[0][31]);
+      4'h6: return length >= 1 && length <= 63;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Plan the acknowledgment chain of one write and predict its CFG_DONE
+  function automatic void model_cfg(word_t payload[$]);
+    fwd_t words[$];
+    logic [NE-1:0] targets;
+    ack_plan plan;
+    int candidates[$];
+    int missed;
+    logic [7:0] first;
+
+    model_tag = model_tag + 8'd1;
+    targets   = payload[0][31] ? '1 : mask_from_words(payload, 2);
+    words.push_back(fw(1, 0, 0, {MSG_CFG, 4'd0, model_tag, 8'd0, payload[0][7:0]}));
+    words.push_back(fw(0, 0, 1, 32'd0));
+    words.push_back(fw(0, 1, 0, payload[1]));
+    expect_fwd(words, targets, "CFG");
+
+    plan = new();
+    plan.tag = model_tag;
+    plan.clear_delay = $urandom_range(2, 6);
+    foreach (plan.done_delay[b]) plan.done_delay[b] = plan.clear_delay + $urandom_range(1, 60);
+    for (int ep = 0; ep < NE; ep++) if (targets[ep]) candidates.push_back(ep);
+    if (candidates.size() > 0 && $urandom_range(1, 0) == 1) begin
+      int count;
+      count = $urandom_range(1, 6);
+      for (int i = 0; i < count; i++) begin
+        int pick;
+        bit seen;
+        pick = candidates[$urandom_range(candidates.size()-1, 0)];
+        seen = 0;
+        foreach (plan.missed_ids[j]) if (plan.missed_ids[j] == pick) seen = 1;
+        if (!seen) plan.missed_ids.push_back(pick);
+      end
+    end
+    plan_queue.push_back(plan);
+
+    missed = plan.missed_ids.size();
+    first  = 8'hFF;
+    foreach (plan.missed_ids[i]) if (plan.missed_ids[i] < first) first = 8'(plan.missed_ids[i]);
+    model_missed = 8'(missed);
+    model_first = first;
+    model_complete = missed == 0;
+    expect_root(
+        '{
+            tb_hdr(PKT_CFG_DONE, 4'd0, 16'd2),
+            {8'd0, model_tag, 7'd0, !model_complete, 8'hFF},
+            {8'd0, payload[0][7:0], model_first, model_missed}
+        },
+        "CFG_DONE");
+  endfunction
+
+  // Predict what one framed packet produces
+  function automatic void model_packet(logic [3:0] ptype, logic [3:0] aux, word_t payload[$],
+                                       bit crc_good, int cut_at, string what);
+    word_t header;
+    bit cut;
+    bit known;
+    fwd_t words[$];
+
+    header = tb_hdr(ptype, aux, 16'(payload.size()));
+    cut = cut_at >= 0;
+    known = ptype inside {[4'h1 : 4'h6]};
+
+    // SHIFT streams through even when it ends badly
+    if (ptype == 4'h2 && format_ok(ptype, aux, payload)) begin
+      words.push_back(fw(1, 0, 0, {MSG_SHIFT, 4'd0, 8'd0, 12'd0, aux}));
+      foreach (payload[i]) if (!cut || i < cut_at) words.push_back(fw(0, 0, 0, payload[i]));
+      words.push_back(fw(0, 1, 0, {!cut && crc_good, 31'd0}));
+      expect_fwd(words, '0, what);
+      if (cut) expect_error(ERR_CUT, header, what);
+      else if (!crc_good) expect_error(ERR_CRC, header, what);
+      return;
+    end
+
+    if (cut) begin
+      expect_error(ERR_CUT, header, what);
+      return;
+    end
+    if (!crc_good) begin
+      expect_error(ERR_CRC, header, what);
+      return;
+    end
+    if (!known) begin
+      expect_error(ERR_TYPE, header, what);
+      return;
+    end
+    if (!format_ok(ptype, aux, payload)) begin
+      expect_error(ERR_LENGTH, header, what);
+      return;
+    end
+
+    case (ptype)
+      4'h1: model_cfg(payload);
+      4'h3: begin
+        words.push_back(fw(1, 1, 0, {MSG_LAUNCH, 4'd0, 6'd0, payload[0][17:16], payload[0][15:0]}));
+        expect_fwd(words, '0, what);
+      end
+      4'h4: begin
+        words.push_back(fw(1, 0, 0, {MSG_UNLOAD, 4'd0, 8'd0, payload[0][15:0]}));
+        words.push_back(fw(0, 1, 1, 32'd0));
+        expect_fwd(words, one_endpoint(payload[0][23:16]), what);
+      end
+      4'h5: begin
+        words.push_back(fw(1, 0, 0, {MSG_STATUS, 4'd0, payload[0][7:0], 16'd0}));
+        words.push_back(fw(0, 1, 1, 32'd0));
+        expect_fwd(words, payload[0][31] ? '1 : mask_from_words(payload, 1), what);
+        if (payload[0][30]) begin
+          expect_root(
+              '{
+                  tb_hdr(PKT_STATUS_RSP, 4'd0, 16'd6),
+                  {8'd0, payload[0][7:0], 8'd0, 8'hFF},
+                  {link_errors, model_errors},
+                  {header_errors, lost_responses},
+                  {overflow, 8'd0, model_tag},
+                  {15'd0, model_complete, model_first, model_missed},
+                  framer_words
+              },
+              "root STATUS_RSP");
+        end
+      end
+      default: begin
+        words.push_back(fw(1, 0, 0, {MSG_WRAP, 4'd0, 8'd0, 16'(payload.size() - 1)}));
+        words.push_back(fw(0, payload.size() == 1, 1, 32'd0));
+        for (int i = 1; i < payload.size(); i++)
+        words.push_back(fw(0, i == payload.size() - 1, 0, payload[i]));
+        expect_fwd(words, one_endpoint(payload[0][7:0]), what);
+      end
+    endcase
+  endfunction
+
+  // Stimulus builders
+  function automatic frm_t beat(frm_kind_e kind, bit good, word_t data);
+    frm_t value;
+    value.kind = kind;
+    value.good = good;
+    value.data = data;
+    return value;
+  endfunction
+
+  function automatic void send(logic [3:0] ptype, logic [3:0] aux, word_t payload[$],
+                               bit crc_good = 1, int cut_at = -1, string what = "packet");
+    word_t header;
+    word_t covered[$];
+    header = tb_hdr(ptype, aux, 16'(payload.size()));
+    covered.push_back(header);
+    drive_queue.push_back(beat(FRM_HDR, 1, header));
+    for (int i = 0; i < payload.size() && (cut_at < 0 || i < cut_at); i++) begin
+      drive_queue.push_back(beat(FRM_DATA, 1, payload[i]));
+      covered.push_back(payload[i]);
+    end
+    if (cut_at >= 0) begin
+      drive_queue.push_back(beat(FRM_ERR, 0, {24'd0, ERR_CUT}));
+    end else begin
+      word_t crc;
+      crc = zlib_crc(covered);
+      drive_queue.push_back(beat(FRM_CRC, crc_good, crc_good ? crc : ~crc));
+    end
+    model_packet(ptype, aux, payload, crc_good, cut_at, what);
+  endfunction
+
+  function automatic void send_header_error();
+    word_t data;
+    data = {$urandom(), ERR_HDR_CHECK};
+    drive_queue.push_back(beat(FRM_ERR, 0, data));
+    expect_error(ERR_HDR_CHECK, data, "header check");
+  endfunction
+
+  function automatic void random_mask_words(ref word_t payload[$]);
+    int density;
+    density = $urandom_range(3, 0);
+    for (int k = 0; k < MASK_WORDS; k++) begin
+      word_t word;
+      case (density)
+        0: word = '0;
+        1: word = $urandom() & $urandom() & $urandom();
+        2: word = $urandom();
+        default: word = '1;
+      endcase
+      payload.push_back(word);
+    end
+  endfunction
+
+  function automatic void payload_cfg(ref word_t payload[$], input bit all_domains);
+    payload.push_back({all_domains, 15'($urandom()), 8'd0, 8'($urandom_range(4, 0))});
+    payload.push_back($urandom());
+    if (!all_domains) random_mask_words(payload);
+  endfunction
+
+  function automatic void payload_status(ref word_t payload[$], input bit all_domains,
+                                         input bit root);
+    payload.push_back({all_domains, root, 22'd0, 8'($urandom())});
+    if (!all_domains) random_mask_words(payload);
+  endfunction
+
+  function automatic void payload_shift(ref word_t payload[$], output logic [3:0] groups,
+                                        input int frames);
+    groups = 4'($urandom_range(8, 1));
+    for (int i = 0; i < 2 * groups + frames; i++) payload.push_back($urandom());
+  endfunction
+
+  function automatic int random_endpoint();
+    return ($urandom_range(9, 0) == 0) ? $urandom_range(255, NE) : $urandom_range(NE - 1, 0);
+  endfunction
+
+  // One random good packet of the given type
+  function automatic void build_good(int kind, ref logic [3:0] ptype, ref logic [3:0] aux,
+                                     ref word_t payload[$]);
+    aux = 4'd0;
+    case (kind)
+      0: begin
+        ptype = 4'h1;
+        payload_cfg(payload, $urandom_range(1, 0));
+      end
+      1: begin
+        ptype = 4'h2;
+        payload_shift(payload, aux, $urandom_range(40, 0));
+      end
+      2: begin
+        ptype = 4'h3;
+        payload.push_back({14'd0, 2'($urandom_range(3, 1)), 16'($urandom())});
+      end
+      3: begin
+        ptype = 4'h4;
+        payload.push_back({8'd0, 8'(random_endpoint()), 16'($urandom())});
+      end
+      4: begin
+        ptype = 4'h5;
+        payload_status(payload, $urandom_range(1, 0), $urandom_range(1, 0));
+      end
+      default: begin
+        int words;
+        ptype = 4'h6;
+        words = ($urandom_range(4, 0) == 0) ? $urandom_range(62, 0) : $urandom_range(5, 0);
+        payload.push_back({24'd0, 8'(random_endpoint())});
+        for (int i = 0; i < words; i++) payload.push_back($urandom());
+      end
+    endcase
+  endfunction
+
+  // One packet with a bad length for its type
+  function automatic void build_bad_length(ref logic [3:0] ptype, ref logic [3:0] aux,
+                                           ref word_t payload[$]);
+    aux = 4'd0;
+    case ($urandom_range(
+        9, 0
+    ))
+      0: begin
+        ptype = 4'h1;
+        payload_cfg(payload, 1'b0);
+        void'(payload.pop_back());
+      end
+      1: begin
+        ptype = 4'h1;
+        payload_cfg(payload, 1'b1);
+        payload.push_back($urandom());
+      end
+      2: begin
+        ptype = 4'h1;
+        payload_cfg(payload, 1'b0);
+        payload[0][31] = 1'b1;
+      end
+      3: begin
+        ptype = 4'h1;
+        for (int i = 0; i < 70; i++) payload.push_back($urandom());
+      end
+      4: begin
+        ptype = 4'h2;
+        aux   = ($urandom_range(1, 0) == 0) ? 4'd0 : 4'($urandom_range(15, 9));
+        for (int i = 0; i < 20; i++) payload.push_back($urandom());
+      end
+      5: begin
+        ptype = 4'h2;
+        aux   = 4'($urandom_range(8, 2));
+        for (int i = 0; i < 2 * aux - 1; i++) payload.push_back($urandom());
+      end
+      6: begin
+        ptype = 4'($urandom_range(4, 3));
+        if ($urandom_range(1, 0) == 0) begin
+          payload.push_back($urandom());
+          payload.push_back($urandom());
+        end
+      end
+      7: begin
+        ptype = 4'h5;
+        payload_status(payload, 1'b1, $urandom_range(1, 0));
+        payload.push_back($urandom());
+      end
+      8: begin
+        ptype = 4'h6;
+        for (int i = 0; i < $urandom_range(70, 64); i++) payload.push_back($urandom());
+      end
+      default: begin
+        ptype = 4'h6;
+      end
+    endcase
+  endfunction
+
+  function automatic void send_random(int error_pct);
+    logic [3:0] ptype;
+    logic [3:0] aux;
+    word_t payload[$];
+    int choice;
+
+    choice = $urandom_range(99, 0);
+    if (choice >= error_pct) begin
+      build_good($urandom_range(5, 0), ptype, aux, payload);
+      send(ptype, aux, payload, 1, -1, "random");
+      return;
+    end
+
+    case ($urandom_range(
+        5, 0
+    ))
+      0: begin
+        build_good($urandom_range(5, 0), ptype, aux, payload);
+        send(ptype, aux, payload, 0, -1, "bad CRC");
+      end
+      1: begin
+        build_good($urandom_range(5, 0), ptype, aux, payload);
+        send(ptype, aux, payload, 1, $urandom_range(payload.size() - 1, 0), "cut");
+      end
+      2: begin
+        build_bad_length(ptype, aux, payload);
+        send(ptype, aux, payload, 1, -1, "bad length");
+      end
+      3: begin
+        ptype = ($urandom_range(1, 0) == 0) ? 4'h7 : 4'($urandom_range(14, 8));
+        for (int i = 0; i < $urandom_range(80, 0); i++) payload.push_back($urandom());
+        send(ptype, 4'($urandom()), payload, 1, -1, "unknown type");
+      end
+      4: begin
+        build_bad_length(ptype, aux, payload);
+        send(ptype, aux, payload, 0, -1, "bad length and CRC");
+      end
+      default: send_header_error();
+    endcase
+  endfunction
+
+  // Framer driver
+  longint crc_accept_cycle;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frm_valid <= drive_queue.size() > 0;
+      if (drive_queue.size() > 0) frm <= drive_queue[0];
+    end else begin
+      bit fire;
+      fire = frm_valid && frm_ready;
+      if (fire) begin
+        if (frm.kind == FRM_CRC) crc_accept_cycle = cycle;
+        void'(drive_queue.pop_front());
+      end
+      if (!frm_valid || fire) begin
+        if (drive_queue.size() > 0 && $urandom_range(99, 0) >= frm_gap_pct) begin
+          frm_valid <= 1'b1;
+          frm <= drive_queue[0];
+        end else begin
+          frm_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Fabric stub, acknowledgment chains
+  ack_plan active_plan;
+  bit plan_active = 0;
+  int plan_age;
+  longint last_branch_done;
+  int branches_done;
+
+  // Endpoints start acknowledging once the value word has passed
+  function automatic void start_plan();
+    check(plan_queue.size() > 0 && !plan_active, "write without a planned acknowledgment");
+    if (plan_queue.size() > 0) begin
+      active_plan = plan_queue.pop_front();
+      plan_active = 1;
+      plan_age = 0;
+      branches_done = 0;
+    end
+  endfunction
+
+  // Fabric stub, forward lane
+  fwd_t current_words[$];
+  longint current_cycles[$];
+  longint last_shift_cycles[$];
+  logic [NE-1:0] current_mask;
+  bit cfg_hold = 0;
+  logic [7:0] header_tag;
+  int cfg_issues = 0;
+
+  function automatic void finish_message();
+    fwd_msg expected;
+    bit same;
+    if (fwd_expect.size() == 0) begin
+      check(0, $sformatf("unexpected forward message, header %08h", current_words[0].data));
+      return;
+    end
+    expected = fwd_expect.pop_front();
+    same = expected.words.size() == current_words.size();
+    if (same) begin
+      foreach (current_words[i]) begin
+        if (current_words[i].mask) begin
+          if (current_words[i].sop != expected.words[i].sop || current_words[i].eop != expected.words[i].eop
+              || !expected.words[i].mask)
+            same = 0;
+        end else if (current_words[i] != expected.words[i]) begin
+          same = 0;
+        end
+      end
+    end
+    check(same, $sformatf(
+          "%s message: got %0d words header %08h, expected %0d words header %08h",
+          expected.what,
+          current_words.size(),
+          current_words[0].data,
+          expected.words.size(),
+          expected.words[0].data
+          ));
+    if (same && expected.words.size() > 1 && expected.words[1].mask) begin
+      check(current_mask == expected.ep_mask, $sformatf(
+            "%s branch mask: got %h expected %h", expected.what, current_mask, expected.ep_mask));
+    end
+    if (current_words[0].data[31:28] == MSG_SHIFT) last_shift_cycles = current_cycles;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fwd_ready <= 1'b0;
+      current_words.delete();
+      current_cycles.delete();
+      cfg_hold = 0;
+    end else begin
+      if (fwd_valid && fwd_ready) begin
+        if (fwd.sop) begin
+          check(!cfg_hold, "forward word released before the write completed");
+          current_words.delete();
+          current_cycles.delete();
+          if (fwd.data[31:28] == MSG_CFG) header_tag = fwd.data[23:16];
+        end
+        current_words.push_back(fwd);
+        current_cycles.push_back(cycle);
+        if (fwd.mask) begin
+          for (int b = 0; b < NB; b++)
+          for (int h = 0; h < NH; h++) current_mask[h*NB+b] = branch_mask[b][h];
+        end
+        if (fwd.eop) begin
+          finish_message();
+          if (current_words[0].data[31:28] == MSG_CFG) begin
+            cfg_hold = 1;
+            start_plan();
+          end
+        end
+      end
+      fwd_ready <= $urandom_range(99, 0) >= fwd_stall_pct;
+    end
+  end
+
+  function automatic ack_t branch_done_value(ack_plan plan, int branch);
+    ack_t value;
+    value = '0;
+    value.tag = plan.tag;
+    value.done = 1'b1;
+    value.first_missed = 8'hFF;
+    foreach (plan.missed_ids[i]) begin
+      if (plan.missed_ids[i] % NB == branch) begin
+        value.missed++;
+        if (!value.first_valid || plan.missed_ids[i] < value.first_missed) begin
+          value.first_missed = 8'(plan.missed_ids[i]);
+        end
+        value.first_valid = 1'b1;
+      end
+    end
+    if (!value.first_valid) value.first_missed = 8'd0;
+    return value;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int b = 0; b < NB; b++) branch_ack[b] <= '{tag: 8'd0, done: 1'b1, default: '0};
+      plan_active = 0;
+    end else begin
+      if (plan_active) begin
+        plan_age++;
+        if (plan_age == active_plan.clear_delay) begin
+          for (int b = 0; b < NB; b++) branch_ack[b] <= '{tag: active_plan.tag, default: '0};
+        end
+        for (int b = 0; b < NB; b++) begin
+          if (plan_age == active_plan.done_delay[b]) begin
+            branch_ack[b] <= branch_done_value(active_plan, b);
+            branches_done++;
+            last_branch_done = cycle;
+          end
+        end
+      end
+    end
+  end
+
+  // Broadcast completion and issue
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cfg_issue) begin
+        cfg_issues++;
+        check(cfg_tag == header_tag, $sformatf("issued tag %0d, header tag %0d", cfg_tag, header_tag
+              ));
+      end
+      if (cfg_done) begin
+        check(plan_active && branches_done == NB, "write completed before every branch was done");
+        check(cycle - last_branch_done <= 6, $sformatf(
+              "write completed %0d cycles after the last branch", cycle - last_branch_done));
+        if (plan_active) begin
+          check(
+              cfg_result.tag == active_plan.tag && cfg_result.missed == 8'(active_plan.missed_ids.size()),
+              $sformatf("write result tag %0d missed %0d", cfg_result.tag, cfg_result.missed));
+        end
+        plan_active = 0;
+      end
+    end
+  end
+
+  // Release of the stream once the egress has taken CFG_DONE
+  word_t root_words[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      root_words.delete();
+    end else if (root_valid && root_ready) begin
+      root_words.push_back(root_rsp.data);
+      if (root_rsp.last) begin
+        if (root_words[0][31:28] == PKT_CFG_DONE) begin
+          check(cfg_hold && !plan_active, "CFG_DONE sent before the write completed");
+          cfg_hold = 0;
+        end
+        root_words.delete();
+      end
+    end
+  end
+
+  // Fabric stub, return path
+  int inject_index = 0;
+
+  function automatic void add_injection(int words);
+    rsp_pkt packet;
+    packet = new();
+    packet.what = "endpoint response";
+    packet.words.push_back(tb_hdr(PKT_STATUS_RSP, 4'd0, 16'(words - 1)));
+    for (int i = 1; i < words; i++) packet.words.push_back($urandom());
+    inject_queue.push_back(packet);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fab_valid <= 1'b0;
+      inject_index = 0;
+    end else begin
+      bit fire;
+      fire = fab_valid && fab_ready;
+      if (fire) begin
+        if (fab_rsp.last) begin
+          fab_expect.push_back(inject_queue.pop_front());
+          inject_index = 0;
+        end else begin
+          inject_index++;
+        end
+      end
+      if (inject_pct > 0 && $urandom_range(99, 0) < inject_pct && inject_queue.size() < 2) begin
+        add_injection($urandom_range(7, 1));
+      end
+      if (!fab_valid || fire) begin
+        if (inject_queue.size() > 0 && (inject_index > 0 || $urandom_range(
+                99, 0
+            ) >= frm_gap_pct)) begin
+          fab_valid <= 1'b1;
+          fab_rsp.data <= inject_queue[0].words[inject_index];
+          fab_rsp.last <= inject_index == inject_queue[0].words.size() - 1;
+        end else begin
+          fab_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Egress monitor
+  word_t  out_words [$];
+  longint out_cycles[$];
+
+  function automatic bit same_words(word_t a[$], word_t b[$]);
+    if (a.size() != b.size()) return 0;
+    foreach (a[i]) if (a[i] !== b[i]) return 0;
+    return 1;
+  endfunction
+
+  function automatic void finish_response(word_t crc_word);
+    check(zlib_crc(out_words) == crc_word, $sformatf(
+          "response CRC %08h, zlib %08h", crc_word, zlib_crc(out_words)));
+    if (root_expect.size() > 0 && same_words(out_words, root_expect[0].words)) begin
+      check(1, "");
+      void'(root_expect.pop_front());
+    end else if (fab_expect.size() > 0 && same_words(out_words, fab_expect[0].words)) begin
+      check(1, "");
+      void'(fab_expect.pop_front());
+    end else begin
+      check(0, $sformatf(
+            "response %p matches neither source (root expects %s)",
+            out_words,
+            root_expect.size() > 0 ? root_expect[0].what : "nothing"
+            ));
+      if (root_expect.size() > 0) $display("  root expected %p", root_expect[0].words);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_ready <= 1'b0;
+      out_words.delete();
+    end else begin
+      if (out_valid && out_ready) begin
+        out_cycles.push_back(cycle);
+        if (out_last) begin
+          finish_response(out_data);
+          out_words.delete();
+        end else begin
+          out_words.push_back(out_data);
+        end
+      end
+      out_ready <= $urandom_range(99, 0) >= out_stall_pct;
+    end
+  end
+
+  // Ports stay closed in reset
+  int reset_faults = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n && (frm_ready || fab_ready || root_ready || fwd_valid || root_valid || out_valid)) begin
+      reset_faults++;
+    end
+  end
+
+  // Phase control
+  function automatic bit all_drained();
+    return drive_queue.size() == 0 && !frm_valid && fwd_expect.size() == 0 && root_expect.size() == 0 &&
+        fab_expect.size() == 0 && inject_queue.size() == 0 && !plan_active && !fab_valid;
+  endfunction
+
+  task automatic drain(string phase);
+    int waited;
+    waited = 0;
+    while (!all_drained() && waited < DRAIN_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(all_drained(), $sformatf(
+          "%s did not drain: %0d beats, %0d messages, %0d root and %0d fabric responses left",
+          phase,
+          drive_queue.size(),
+          fwd_expect.size(),
+          root_expect.size(),
+          fab_expect.size()
+          ));
+    repeat (4) @(posedge clk);
+    $display("[%0d] %s done: %0d passed, %0d failed so far", cycle, phase, passed, failed);
+  endtask
+
+  task automatic check_status(string phase);
+    word_t expected;
+    expected = {lost_responses[7:0], link_errors[7:0], model_errors[7:0], 6'd0, 1'b0, synced};
+    check(status == expected, $sformatf("%s status %08h, expected %08h", phase, status, expected));
+  endtask
+
+  task automatic set_traffic(int frm_gap, int fwd_stall, int out_stall, int inject);
+    frm_gap_pct = frm_gap;
+    fwd_stall_pct = fwd_stall;
+    out_stall_pct = out_stall;
+    inject_pct = inject;
+  endtask
+
+  task automatic apply_reset(int cycles);
+    #0.5;
+    rst_n = 1'b0;
+    drive_queue.delete();
+    fwd_expect.delete();
+    root_expect.delete();
+    fab_expect.delete();
+    inject_queue.delete();
+    plan_queue.delete();
+    model_reset();
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic release_reset();
+    #0.5;
+    rst_n = 1'b1;
+  endtask
+
+  // Directed packets of every good type
+  task automatic phase_directed();
+    word_t payload[$];
+    logic [3:0] groups;
+    $display("[%0d] phase: one packet of each type", cycle);
+    set_traffic(0, 0, 0, 0);
+
+    payload = '{32'h8000_0000, 32'h0000_034D};
+    send(4'h1, 0, payload, 1, -1, "CFG all domains");
+    payload = '{32'h0000_0000, 32'h0000_026E, 32'h0000_001F, 32'h0, 32'h0, 32'h0, 32'h0};
+    send(4'h1, 0, payload, 1, -1, "CFG five domains");
+    payload = '{{14'd0, 2'd2, 16'h0003}};
+    send(4'h3, 0, payload, 1, -1, "LAUNCH");
+    payload = '{{8'd0, 8'd131, 16'd500}};
+    send(4'h4, 0, payload, 1, -1, "UNLOAD");
+    payload = '{32'hC000_0042};
+    send(4'h5, 0, payload, 1, -1, "STATUS all and root");
+    payload = '{32'h0000_0007, 32'h8000_0001, 32'h0, 32'h0, 32'h0, 32'h0000_0080};
+    send(4'h5, 0, payload, 1, -1, "STATUS masked");
+    payload = '{32'd131};
+    send(4'h6, 0, payload, 1, -1, "WRAP without operations");
+    payload = '{32'd0, 32'h1000_0004, 32'h0000_0003, 32'h3000_0000};
+    send(4'h6, 0, payload, 1, -1, "WRAP");
+    payload.delete();
+    payload.push_back(32'd135);
+    for (int i = 0; i < 62; i++) payload.push_back($urandom());
+    send(4'h6, 0, payload, 1, -1, "WRAP of 63 words");
+    payload.delete();
+    payload_shift(payload, groups, 10);
+    send(4'h2, groups, payload, 1, -1, "SHIFT");
+    drain("directed");
+    check_status("directed");
+  endtask
+
+  // A long SHIFT with no gaps must leave one word per cycle before its CRC arrives
+  task automatic phase_shift_rate();
+    word_t payload[$];
+    logic [3:0] groups;
+    bit contiguous;
+    $display("[%0d] phase: SHIFT cut-through rate", cycle);
+    set_traffic(0, 0, 0, 0);
+    payload_shift(payload, groups, 300);
+    send(4'h2, groups, payload, 1, -1, "long SHIFT");
+    drain("shift rate");
+    contiguous = last_shift_cycles.size() == payload.size() + 2;
+    for (int i = 1; i < last_shift_cycles.size(); i++) begin
+      if (last_shift_cycles[i] != last_shift_cycles[i-1] + 1) contiguous = 0;
+    end
+    check(contiguous, $sformatf(
+          "SHIFT of %0d words left in %0d cycles",
+          last_shift_cycles.size(),
+          last_shift_cycles[$] - last_shift_cycles[0] + 1
+          ));
+    check(last_shift_cycles[1] < crc_accept_cycle, "SHIFT payload waited for its CRC");
+    $display(
+        "[%0d] SHIFT of %0d words left in %0d cycles, first payload word %0d cycles before its CRC",
+        cycle, last_shift_cycles.size(), last_shift_cycles[$] - last_shift_cycles[0] + 1,
+        crc_accept_cycle - last_shift_cycles[1]);
+  endtask
+
+  // Every kind of bad packet, one after another
+  task automatic phase_errors();
+    word_t payload[$];
+    logic [3:0] groups;
+    logic [3:0] ptype;
+    logic [3:0] aux;
+    $display("[%0d] phase: bad packets", cycle);
+    set_traffic(10, 10, 10, 0);
+
+    for (int kind = 0; kind < 6; kind++) begin
+      payload.delete();
+      build_good(kind, ptype, aux, payload);
+      send(ptype, aux, payload, 0, -1, "bad CRC");
+      payload.delete();
+      build_good(kind, ptype, aux, payload);
+      send(ptype, aux, payload, 1, $urandom_range(payload.size() - 1, 0), "cut");
+    end
+    payload.delete();
+    payload_shift(payload, groups, 20);
+    send(4'h2, groups, payload, 1, 2 * groups + 5, "SHIFT cut mid-payload");
+    payload.delete();
+    payload_shift(payload, groups, 0);
+    send(4'h2, groups, payload, 1, 0, "SHIFT cut after its header");
+    for (int i = 0; i < 20; i++) begin
+      payload.delete();
+      build_bad_length(ptype, aux, payload);
+      send(ptype, aux, payload, 1, -1, "bad length");
+    end
+    for (int code = 7; code < 15; code++) begin
+      payload = '{$urandom(), $urandom()};
+      send(4'(code), 0, payload, 1, -1, "unknown type");
+    end
+    send_header_error();
+    send_header_error();
+    payload = '{32'h8000_0000, 32'h0000_1234};
+    send(4'h1, 0, payload, 1, -1, "CFG after errors");
+    drain("errors");
+    check_status("errors");
+  endtask
+
+  // Random mix with backpressure everywhere and endpoint responses alongside
+  task automatic phase_random(int packets, int frm_gap, int fwd_stall, int out_stall, int inject);
+    $display("[%0d] phase: %0d random packets, gaps %0d%%, stalls %0d%% and %0d%%", cycle, packets,
+             frm_gap, fwd_stall, out_stall);
+    set_traffic(frm_gap, fwd_stall, out_stall, inject);
+    for (int i = 0; i < packets; i++) begin
+      send_random(15);
+      while (drive_queue.size() > 200) @(posedge clk);
+    end
+    inject_pct = 0;
+    drain("random");
+    check_status("random");
+  endtask
+
+  // Reset with traffic in flight, then a packet offered in the first cycle after it
+  task automatic phase_reset();
+    word_t payload[$];
+    $display("[%0d] phase: reset in mid-traffic", cycle);
+    for (int round = 0; round < 4; round++) begin
+      set_traffic(20, 20, 20, 10);
+      for (int i = 0; i < 30; i++) send_random(15);
+      repeat ($urandom_range(300, 20)) @(posedge clk);
+      apply_reset($urandom_range(5, 1));
+      inject_pct = 0;
+      payload = '{32'h8000_0003, 32'h0000_0055};
+      send(4'h1, 0, payload, 1, -1, "CFG after reset");
+      payload = '{32'hC000_0011};
+      send(4'h5, 0, payload, 1, -1, "STATUS after reset");
+      release_reset();
+      check(reset_faults == 0, $sformatf("%0d cycles with a port open in reset", reset_faults));
+      check(frm_valid, "no packet offered in the first cycle after reset");
+      drain("reset");
+      check_status("reset");
+    end
+  endtask
+
+  // Back-to-back endpoint responses must leave the egress without a bubble
+  task automatic phase_egress_rate();
+    int words;
+    bit contiguous;
+    $display("[%0d] phase: egress rate", cycle);
+    set_traffic(0, 0, 0, 0);
+    @(posedge clk);
+    out_cycles.delete();
+    words = 0;
+    for (int i = 0; i < 20; i++) begin
+      int size;
+      size = $urandom_range(7, 1);
+      add_injection(size);
+      words += size + 1;
+    end
+    drain("egress rate");
+    contiguous = out_cycles.size() == words;
+    for (int i = 1; i < out_cycles.size(); i++)
+      if (out_cycles[i] != out_cycles[i-1] + 1) contiguous = 0;
+    check(contiguous, $sformatf(
+          "%0d egress words over %0d cycles", out_cycles.size(), out_cycles[$] - out_cycles[0] + 1
+          ));
+  endtask
+
+  // The packet error counter stops at its maximum
+  task automatic phase_saturation();
+    $display("[%0d] phase: error counter saturation", cycle);
+    set_traffic(0, 0, 0, 0);
+    for (int i = 0; i < 65_540; i++) begin
+      send_header_error();
+      while (drive_queue.size() > 100) @(posedge clk);
+    end
+    drain("saturation");
+    check(model_errors == 16'hFFFF, "model did not saturate");
+    check_status("saturation");
+  endtask
+
+  // Watchdog
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    failed++;
+    $display("[%0d] FAIL watchdog expired", cycle);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  initial begin
+    build_crc8_table();
+    model_reset();
+
+    // Assert reset with an edge so that the asynchronous reset acts before the first clock
+    #0.2 rst_n = 1'b0;
+    link_errors = 16'h0102;
+    header_errors = 16'h0304;
+    lost_responses = 16'h0506;
+    overflow = 16'h0708;
+    framer_words = 32'h090A_0B0C;
+    repeat (3) @(posedge clk);
+    release_reset();
+    repeat (2) @(posedge clk);
+
+    phase_directed();
+    phase_shift_rate();
+    phase_errors();
+    phase_random(300, 0, 0, 0, 0);
+    phase_random(300, 30, 30, 30, 20);
+    link_errors = $urandom();
+    header_errors = $urandom();
+    lost_responses = $urandom();
+    overflow = $urandom();
+    framer_words = $urandom();
+    synced = 1'b1;
+    phase_random(300, 10, 60, 50, 30);
+    phase_reset();
+    phase_egress_rate();
+    phase_saturation();
+
+    $display("CFG writes issued: %0d", cfg_issues);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
