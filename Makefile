@@ -15,12 +15,18 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 
 all: lint test elab
 
+# slang waivers:
+#   unused       unused signals are gathered in unused_* sinks for Verilator, the package serves
+#                both builds, and ctm_ram_1r1w is used only by the memory-fed build
+#   sign-*, *-mismatch  integer and enum constants compared with unsigned vectors; Verilator's
+#                -Wall width checks cover these comparisons
+#   case-default case statements over every value of a state enum
+SLANG_WAIVERS := -Wno-unused -Wno-sign-compare -Wno-sign-conversion -Wno-arith-op-mismatch \
+  -Wno-bitwise-op-mismatch -Wno-comparison-mismatch -Wno-case-default
+
 lint:
 	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(PIN_F) --top-module ctm_top_pin
-	slang -f $(PIN_F) --top ctm_top_pin -Weverything -Wno-unused -Wno-padding -Wno-implicit-conv \
-	  -Wno-sign-conversion -Wno-width-trunc -Wno-width-expand -Wno-arith-op-mismatch \
-	  -Wno-bitwise-op-mismatch -Wno-comparison-mismatch -Wno-sign-compare -Wno-case-default \
-	  -Wno-missing-top -Wno-unused-def -Wno-float-int-conv -Wno-int-float-conv
+	slang -f $(PIN_F) --top ctm_top_pin -Weverything $(SLANG_WAIVERS)
 
 elab:
 	mkdir -p $(BUILD)/elab

@@ -56,8 +56,8 @@ module ctm_ep_compare #(
   endfunction
 
   function automatic logic [15:0] count_event(input logic [15:0] count, input logic event_bit,
-                                              input logic clear);
-    if (clear) begin
+                                              input logic restart);
+    if (restart) begin
       return 16'(event_bit);
     end
     return add_saturate(count, 16'(event_bit));

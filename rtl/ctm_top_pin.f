@@ -1,0 +1,3 @@
+-f ${CTM_ROOT}/rtl/pkg.f
+-f ${CTM_ROOT}/rtl/prim.f
+-f ${CTM_ROOT}/rtl/units.f
