@@ -82,10 +82,13 @@ table, count = sys.argv[1], int(sys.argv[2])
 
 def swap(pattern, replacement):
     def apply(text):
-        match = re.search(pattern, text)
-        if not match:
-            return None
-        return text[:match.start()] + replacement + text[match.end():]
+        # Skip operators inside a slice, where a wider range only truncates on assignment
+        for match in re.finditer(pattern, text):
+            before = text[:match.start()]
+            if before.count('[') > before.count(']'):
+                continue
+            return text[:match.start()] + replacement + text[match.end():]
+        return None
     return apply
 
 
@@ -109,6 +112,9 @@ def off_by_one(text):
     for match in re.finditer(r"(\d+'d)?\b(\d+)\b(?!')", text[start:]):
         before = text[:start + match.start()]
         if re.search(r"['\w]$", before):
+            continue
+        # A wider slice only truncates on assignment, so leave indices alone
+        if before.count('[') > before.count(']'):
             continue
         value = str(int(match.group(2)) + 1)
         return (text[:start + match.start(2)] + value + text[start + match.end(2):])
