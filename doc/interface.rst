@@ -181,8 +181,8 @@ it is in reset. The table gives the effect of each reset asserted alone.
        first output word after the reset is the start of a whole response.
    * - ``net_rst_ni`` or NET_SRST
      - All network state resets, ``tp_stop_o`` is high and every counter of the root returns to
-       zero. Each core side ends shifting within two core cycles, pulsing only shift cycles that it
-       had already taken from its queue, drops its queue and the uncommitted results of its open
+       zero. Each core side stops within two core cycles, executing only the shift cycles and
+       commands that it had already taken from its queue, drops its queue and the uncommitted results of its open
        pattern, aborts the pattern and keeps its committed results and common registers. Every
        domain counts as down until its heartbeat has been seen after the reset.
    * - ``core_rst_ni[e]``
@@ -618,9 +618,10 @@ fires a pulse only for a shift cycle whose data it has received. A pulse slot of
 which the data has not arrived is a stall: no pulse fires and the stall is counted.
 
 The endpoint holds the first pulse of each pattern until its queue holds the rest of the pattern or
-is nearly full (15 of its 16 entries), or until a command other than shift data is at the head of
-its queue. This keeps a faster tile from draining its queue ahead of slower tiles on the same
-broadcast lane.
+is nearly full (15 of its 16 entries), until a command other than shift data is at the head of its
+queue, or until its queue has not grown for 64 core cycles. This keeps a faster tile from draining
+its queue ahead of slower tiles on the same broadcast lane. Stalls are counted only after the first
+pulse of a pattern.
 
 Compare
 ~~~~~~~
@@ -660,10 +661,11 @@ A SHIFT packet whose CRC fails, and every other discarded packet or framing erro
 pattern of every endpoint, whether or not its group was in the packet. A pattern is also aborted by a
 write to its endpoint's group registers, by a network reset and when its domain goes down. An aborted
 pattern's pending results are discarded, its further data and its launch are skipped until the next
-pattern start of its group, and the abort is counted.
+pattern start of its group, and the abort is counted. A write to a group register when no pattern is
+open counts no abort.
 
-Each endpoint keeps a chain-valid flag. It is cleared by every abort, reset and loss of domain, and
-set only by the launch of a pattern that was completely loaded and whose packets all checked. While
+Each endpoint keeps a chain-valid flag. It is cleared by every abort, reset and loss of domain and
+by every write to EP_GROUP, EP_SHAPE or EP_LENGTH, and set only by the launch of a pattern that was completely loaded and whose packets all checked. While
 it is clear, the compares of the next load are suppressed and that load counts as unchecked, because
 the chains do not hold a captured response.
 
@@ -741,7 +743,7 @@ header's length counts the source word and the data words.
      - code
      - data words
    * - CFG_DONE
-     - write tag, incremented for every CFG packet from 0 after reset
+     - write tag, 1 for the first CFG packet after reset and incremented for every further one
      - 0 complete, 1 incomplete
      - one: bits 23:16 register address, bits 15:8 first missed endpoint id (``8'hFF`` for none),
        bits 7:0 number of missed endpoints
@@ -757,7 +759,7 @@ header's length counts the source word and the data words.
    * - STATUS_RSP from the root
      - query tag
      - 0
-     - four, below
+     - five, below
    * - UNLOAD_DATA
      - chunk number, from 0 for each unload
      - 1 on the last chunk, else 0
@@ -844,8 +846,12 @@ A domain-down answer has zeros in every field that the core side holds.
    * - 3
      - 7:0
      - missed count of the last CFG write
+   * - 4
+     - 31:0
+     - words accepted by the framer since reset, idle and SYNC words included (wraps)
 
-All counts saturate at their maximum.
+The counts in words 0 to 2 saturate at their maximum. Word 4 lets you measure the payload
+efficiency of a program in the field.
 
 Where requests meet
 -------------------

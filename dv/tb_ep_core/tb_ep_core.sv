@@ -104,6 +104,7 @@ module tb_ep_core;
       .core_rst_ni  (rst_n),
       .test_mode_i  (1'b0),
       .flush_i      (flush),
+      .flush_hard_i (1'b0),
       .cmd_valid_i  (cmd_valid),
       .cmd_i        (cmd),
       .cmd_ready_o  (cmd_ready),

@@ -91,7 +91,7 @@ module ctm_endpoint
   logic req_valid;
   cmd_t req;
   logic req_ready;
-  logic pattern_open;
+  logic flush_hard;
   logic queue_valid;
   cmd_t queue_cmd;
   logic queue_ready;
@@ -162,6 +162,7 @@ module ctm_endpoint
       .ack_toggle_i   (ack_toggle_sync),
       .queue_up_i     (queue_up),
       .flush_o        (flush),
+      .flush_hard_o   (flush_hard),
       .ep_up_o        (ep_up),
       .group_o        (group),
       .shape_o        (shape),
@@ -174,7 +175,6 @@ module ctm_endpoint
       .req_valid_o    (req_valid),
       .req_o          (req),
       .req_ready_i    (req_ready),
-      .pattern_open_i (pattern_open),
       .dropped_i      (dropped),
       .query_valid_o  (query_valid),
       .query_tag_o    (query_tag),
@@ -193,7 +193,6 @@ module ctm_endpoint
       .group_i       (group),
       .shape_i       (shape),
       .length_i      (length),
-      .pattern_open_o(pattern_open),
       .shift_hdr_i   (shift_hdr),
       .shift_groups_i(shift_groups),
       .word_valid_i  (word_valid),
@@ -282,6 +281,7 @@ module ctm_endpoint
       .core_rst_ni  (core_rst_n),
       .test_mode_i  (test_mode_i),
       .flush_i      (flush),
+      .flush_hard_i (flush_hard),
       .cmd_valid_i  (core_cmd_valid),
       .cmd_i        (cmd_t'(core_cmd)),
       .cmd_ready_o  (core_cmd_ready),

@@ -15,6 +15,7 @@ module ctm_ep_core
     input logic core_rst_ni,
     input logic test_mode_i,
     input logic flush_i,
+    input logic flush_hard_i,
 
     // Command queue, read side
     input  logic       cmd_valid_i,
@@ -187,6 +188,8 @@ module ctm_ep_core
   rsp_t                             chunk_rsp;
 
   logic                             unused_inputs;
+  logic                             flush_soft;
+  logic                             hard_clear_n;
 
   // Synchronize the flush
   ctm_sync #(
@@ -195,8 +198,19 @@ module ctm_ep_core
       .clk_i (core_clk_i),
       .rst_ni(core_rst_ni),
       .d_i   (flush_i),
-      .q_o   (flush)
+      .q_o   (flush_soft)
   );
+
+  // Assert a lost domain's flush without a clock. A command already taken from the queue would
+  // otherwise execute on the first edge after the clock restarts, before the flush is synchronized.
+  ctm_reset_sync u_flush_hard_sync (
+      .clk_i      (core_clk_i),
+      .rst_ni     (core_rst_ni && !flush_hard_i),
+      .test_mode_i(test_mode_i),
+      .rst_no     (hard_clear_n)
+  );
+
+  assign flush = flush_soft || !hard_clear_n;
 
   // Accept nothing until the first edge after reset
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin

@@ -20,6 +20,7 @@ module ctm_ep_net
     input  logic ack_toggle_i,
     input  logic queue_up_i,
     output logic flush_o,
+    output logic flush_hard_o,
     output logic ep_up_o,
 
     output ep_group_t group_o,
@@ -34,7 +35,6 @@ module ctm_ep_net
     output logic        req_valid_o,
     output cmd_t        req_o,
     input  logic        req_ready_i,
-    input  logic        pattern_open_i,
     input  logic [ 1:0] dropped_i,
 
     output logic        query_valid_o,
@@ -92,6 +92,7 @@ module ctm_ep_net
 
   // Domain monitor
   logic down_q;
+  logic hard_q;
   logic edge_seen_q;
   logic heartbeat_prev_q;
   logic heartbeat_edge;
@@ -197,7 +198,7 @@ module ctm_ep_net
             req_o.cmd   = CMD_CFG;
             req_o.arg   = CMD_ARG_W'(cfg_arg);
             head_ready  = req_ready_i;
-          end else if (cfg_value && selected_q && cfg_shaping && pattern_open_i) begin
+          end else if (cfg_value && selected_q && cfg_shaping) begin
             req_valid_o = 1'b1;
             req_o.cmd   = CMD_ABORT;
             head_ready  = req_ready_i;
@@ -321,6 +322,17 @@ module ctm_ep_net
   // The flush is the down flop itself, so it is set in network reset and clears once the
   // heartbeat has returned. Traffic waits further until the queue's write side is out of reset.
   assign flush_o = down_q;
+  assign flush_hard_o = hard_q;
+
+  // Clear the core side asynchronously only once its heartbeat is lost, because its clock has
+  // then stopped and no edge can meet the change
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hard_q <= 1'b0;
+    end else begin
+      hard_q <= core_up_i && timed_out;
+    end
+  end
   assign ep_up = !down_q && queue_up_i;
   assign ep_up_o = ep_up;
 

@@ -11,11 +11,10 @@ module ctm_ep_slicer
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic             ep_up_i,
-    input  ep_group_t        group_i,
-    input  ep_shape_t        shape_i,
-    input  logic      [15:0] length_i,
-    output logic             pattern_open_o,
+    input logic             ep_up_i,
+    input ep_group_t        group_i,
+    input ep_shape_t        shape_i,
+    input logic      [15:0] length_i,
 
     input  logic        shift_hdr_i,
     input  logic [15:0] shift_groups_i,
@@ -348,7 +347,6 @@ module ctm_ep_slicer
     end
   end
 
-  assign pattern_open_o = active_q;
 
   // Build the issued command
   always_comb begin
