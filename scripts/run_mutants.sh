@@ -35,10 +35,16 @@ run_one() {
     [ -d "$root/$part" ] && cp -r "$root/$part" "$dir/"
   done
 
-  # Check that the old text is still on its line
-  current=$(sed -n "${line}p" "$dir/$file" 2>/dev/null | sed 's/^[[:space:]]*//; s/[[:space:]]*$//')
-  if [ "$current" != "$old" ]; then
-    echo "[$id] ERROR: $file:$line no longer reads '$old'"
+  # Find the old text, on its line or, after edits above it, on the nearest line that reads the same
+  line=$(OLD=$old LINE=$line awk '
+    { text = $0; gsub(/^[ \t]+|[ \t]+$/, "", text) }
+    text == ENVIRON["OLD"] {
+      distance = NR - ENVIRON["LINE"]; if (distance < 0) distance = -distance
+      if (best == "" || distance < best) { best = distance; found = NR }
+    }
+    END { print found }' "$dir/$file" 2>/dev/null)
+  if [ -z "$line" ]; then
+    echo "[$id] ERROR: $file no longer has '$old'"
     echo "line gone" >"$dir/result"
     return
   fi

@@ -9,8 +9,18 @@ dir=$root/dv/$name
 out=$root/build/test/$name
 export CTM_ROOT=$root
 
-# Build the simulator
+# Generate the test's inputs, where it has a preparation step
 mkdir -p "$out"
+if [ -x "$dir/prepare" ]; then
+  echo "[$name] preparing"
+  "$dir/prepare" "$out/gen" >"$out/prepare.log" 2>&1 || {
+    tail -n 20 "$out/prepare.log"
+    echo "[$name] preparation failed"
+    exit 1
+  }
+fi
+
+# Build the simulator
 csrc=$(find "$dir" "$root/dv/common" -maxdepth 1 -name '*.c' 2>/dev/null | sort)
 echo "[$name] building"
 verilator --binary --timing --assert -j 2 -O2 \
