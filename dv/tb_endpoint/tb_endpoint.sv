@@ -791,6 +791,31 @@ module tb_endpoint;
     wait_responses("timeout return");
   endtask
 
+  // Stop the clock right after the core side takes a write from its queue
+  task automatic phase_missed_in_buffer();
+    logic [7:0] tag;
+    int waited;
+    $display("[%0d] clock stop with a write taken but not executed", cycle);
+    cfg(REG_COMMON1, 32'h1111, 1, "buffer base value");
+    wait_quiet("buffer base value");
+    send_cfg(REG_COMMON1, 32'h2222, 1, tag);
+    waited = 0;
+    do begin
+      @(posedge core_clk);
+      waited++;
+    end while (!(dut.u_core.push && dut.u_core.cmd_i.cmd == CMD_CFG) && waited < WAIT_CYCLES);
+    #0.1 core_run = 0;
+    check(waited < WAIT_CYCLES, "write taken by the core side");
+    model.set_up(0);
+    wait_ack(tag, 1, "write taken before the clock stopped");
+    repeat (50) @(posedge net_clk);
+    core_run = 1;
+    wait_domain(1, "buffer clock restart");
+    repeat (20) @(posedge core_clk);
+    check(common[1] == 16'h1111, $sformatf(
+          "write reported missed never lands (COMMON1 %h)", common[1]));
+  endtask
+
   task automatic phase_net_reset();
     word_t stream[$];
     ep_group_t group_value;
@@ -844,6 +869,7 @@ module tb_endpoint;
     phase_domain_loss(1);
     phase_domain_loss(0);
     phase_timeout();
+    phase_missed_in_buffer();
     phase_net_reset();
     $display("[%0d] random patterns with a slow core clock", cycle);
     core_half = 23.3;
