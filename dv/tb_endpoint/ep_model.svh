@@ -236,7 +236,7 @@ class ep_model;
           ack_missed = !up;
         end else begin
           missed = 0;
-          if (addr == REG_EP_GROUP || addr == REG_EP_SHAPE || addr == REG_EP_LENGTH) begin
+          if ((addr == REG_EP_GROUP || addr == REG_EP_SHAPE || addr == REG_EP_LENGTH) && up) begin
             emit(CMD_ABORT, '0);
             discard();
           end

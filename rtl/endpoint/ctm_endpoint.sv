@@ -15,7 +15,9 @@ module ctm_endpoint
   import ctm_pkg::RSP_W;
 #(
     parameter int unsigned EP_ID = 0,
-    parameter int unsigned CHANS = ctm_pkg::CHANS
+    parameter int unsigned CHANS = ctm_pkg::CHANS,
+    parameter int unsigned BRANCHES = ctm_pkg::NUM_BRANCHES,
+    parameter int unsigned BRANCH_HOPS = ctm_pkg::HOPS
 ) (
     input logic net_clk_i,
     input logic net_rst_ni,
@@ -149,7 +151,9 @@ module ctm_endpoint
 
   // Network side
   ctm_ep_net #(
-      .EP_ID(EP_ID)
+      .EP_ID      (EP_ID),
+      .BRANCHES   (BRANCHES),
+      .BRANCH_HOPS(BRANCH_HOPS)
   ) u_net (
       .clk_i          (net_clk_i),
       .rst_ni         (net_rst_ni),

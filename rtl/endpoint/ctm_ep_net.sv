@@ -5,7 +5,9 @@
 module ctm_ep_net
   import ctm_pkg::*;
 #(
-    parameter int unsigned EP_ID = 0
+    parameter int unsigned EP_ID = 0,
+    parameter int unsigned BRANCHES = ctm_pkg::NUM_BRANCHES,
+    parameter int unsigned BRANCH_HOPS = ctm_pkg::HOPS
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -44,7 +46,7 @@ module ctm_ep_net
     output logic [15:0] dropped_count_o
 );
 
-  localparam int unsigned HOP = EP_ID / NUM_BRANCHES;
+  localparam int unsigned HOP = EP_ID / BRANCHES;
   localparam int unsigned TIMER_W = 16;
   localparam logic [TIMER_W-1:0] TIMEOUT_RESET = TIMER_W'(256);
   localparam int unsigned INDEX_W = 2;
@@ -198,7 +200,7 @@ module ctm_ep_net
             req_o.cmd   = CMD_CFG;
             req_o.arg   = CMD_ARG_W'(cfg_arg);
             head_ready  = req_ready_i;
-          end else if (cfg_value && selected_q && cfg_shaping) begin
+          end else if (cfg_value && selected_q && cfg_shaping && ep_up) begin
             req_valid_o = 1'b1;
             req_o.cmd   = CMD_ABORT;
             head_ready  = req_ready_i;
@@ -408,6 +410,6 @@ module ctm_ep_net
   `CTM_ASSERT(query_with_command, clk_i, rst_ni, query_valid_o |-> req_valid_o && req_ready_i)
   `CTM_ASSERT(flush_while_down, clk_i, rst_ni, down_q |-> !ep_up)
   `CTM_ASSERT(wait_only_when_open, clk_i, rst_ni, wait_ack_q |-> !ack_q.done)
-  `CTM_ASSERT_INIT(hop_in_range, HOP < HOPS)
+  `CTM_ASSERT_INIT(hop_in_range, HOP < BRANCH_HOPS)
 
 endmodule

@@ -181,8 +181,10 @@ module ctm_core
   // Endpoints
   for (genvar ep = 0; ep < NUM_EP; ep++) begin : g_ep
     ctm_endpoint #(
-        .EP_ID(ep),
-        .CHANS(CHANS)
+        .EP_ID      (ep),
+        .CHANS      (CHANS),
+        .BRANCHES   (NUM_BRANCHES),
+        .BRANCH_HOPS(HOPS)
     ) u_endpoint (
         .net_clk_i    (net_clk_i),
         .net_rst_ni   (net_rst_ni),
