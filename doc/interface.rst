@@ -271,7 +271,7 @@ The tester presents a 64-bit word with ``tp_valid_i`` high on a rising edge of `
 middle of a packet.
 
 ``tp_stop_o`` asks the tester to stop. After any rising edge of ``tp_clk_i`` at which ``tp_stop_o``
-is high, the tester may present at most 4 more valid words before it stops. Words presented beyond
+is high, the tester may present at most 4 more valid words until it sees ``tp_stop_o`` low again. Words presented beyond
 that allowance can be dropped, and each dropped word is counted as an overflow. While ENABLE is
 clear the port drops every word without counting it and ``tp_stop_o`` is high. After any reset the
 tester must wait until it has seen ``tp_stop_o`` low before it sends, because a word presented
@@ -391,11 +391,13 @@ be read by eye, and the block never requires one. Payload words may take any val
 Packet handling
 ~~~~~~~~~~~~~~~
 
-Every packet other than SHIFT is at most 64 words long in total and is executed only after its CRC
-word has checked. A packet whose CRC fails, whose length does not fit its type, or whose type is not
+Every packet other than SHIFT has at most 63 payload words and is executed only after its CRC word
+has checked. A packet whose CRC fails, whose length does not fit its type, or whose type is not
 one of the six input types is discarded. Each discarded packet, each header error and each cut
 packet increments the packet error count, produces one ERROR response and aborts the open pattern of
-every endpoint (see `Aborts and chain-valid`_). A SHIFT packet streams to the endpoints before its
+every endpoint (see `Aborts and chain-valid`_). When a packet has several faults, the ERROR code is
+the first that applies in this order: cut, CRC, type, length. A cut caused by a network reset is not
+counted, because the counters reset with it. A SHIFT packet streams to the endpoints before its
 CRC word arrives. A SHIFT packet whose CRC fails is not executed halfway back: the endpoints discard
 its compare results and abort their open patterns.
 
@@ -664,10 +666,13 @@ pattern's pending results are discarded, its further data and its launch are ski
 pattern start of its group, and the abort is counted. A write to a group register when no pattern is
 open counts no abort.
 
-Each endpoint keeps a chain-valid flag. It is cleared by every abort, reset and loss of domain and
-by every write to EP_GROUP, EP_SHAPE or EP_LENGTH, and set only by the launch of a pattern that was completely loaded and whose packets all checked. While
-it is clear, the compares of the next load are suppressed and that load counts as unchecked, because
-the chains do not hold a captured response.
+A pattern is open from its pattern start until its launch or its abort, so a pattern that has been
+completely loaded but not launched is still open. Each endpoint keeps a chain-valid flag. It is
+cleared by every abort (also when no pattern is open), every reset, loss of domain, unload and write
+to EP_GROUP, EP_SHAPE or EP_LENGTH, and set only by the launch of a pattern that was completely
+loaded and whose packets all checked. A load with compare on that starts while the flag is clear
+has its compares suppressed and counts as unchecked when it starts, because the chains do not hold a
+captured response. A load with compare off never counts as unchecked.
 
 Launch and capture
 ~~~~~~~~~~~~~~~~~~
@@ -699,7 +704,10 @@ acknowledged. A write that a core executed just before its clock stopped is stil
 because the network cannot tell. A write that was missed never lands later. Endpoints outside the
 mask are not touched, and endpoint registers complete at once.
 
-Either way the root sends one CFG_DONE and then releases the stream. With the targeted queues empty,
+Either way the root sends one CFG_DONE and then releases the stream. A write to an endpoint
+register takes effect on the network side even while the endpoint's domain is down, and it is never
+missed. The missed flag of an endpoint's status tells whether the last CFG packet, whatever its
+register and whether or not it selected the endpoint, was missed at that endpoint. With the targeted queues empty,
 a write to all 136 domains completes within 64 network cycles plus 4 cycles of the slowest running
 core clock, measured from the CFG word's CRC to CFG_DONE leaving the egress. Behind queued shift
 data it completes when the slowest queue has drained to it.
