@@ -63,7 +63,22 @@ mutants-ci:
 FLOW_HOME ?= /opt/orfs/flow
 FLOW_WORK := $(BUILD)/flow
 
+FLOW_ARGS := -C $(FLOW_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  WORK_HOME=$(FLOW_WORK)
+FLOW_RESULTS := $(FLOW_WORK)/results/asap7/ctm_top_pin_b1h8/base
+TIMING_WORK := $(BUILD)/timing
+flow_var = $$($(MAKE) -s --no-print-directory $(FLOW_ARGS) print-$(1) | sed -n 's/^$(1): //p')
+
+.PHONY: synth pnr timing
+
 synth pnr:
 	mkdir -p $(FLOW_WORK)
-	$(MAKE) -C $(FLOW_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(FLOW_WORK) $(if $(filter synth,$@),synth,)
+	$(MAKE) $(FLOW_ARGS) $(if $(filter synth,$@),synth,)
+
+# Time the synthesized netlist at the slow and fast corners
+timing: synth
+	mkdir -p $(TIMING_WORK)
+	set -o pipefail; NETLIST=$(FLOW_RESULTS)/1_2_yosys.v SDC_FILE=$(CURDIR)/syn/constraint.sdc \
+	  DESIGN_NAME=ctm_top_pin REPORT_DIR=$(TIMING_WORK) \
+	  WC_LIB_FILES="$(call flow_var,WC_LIB_FILES)" BC_LIB_FILES="$(call flow_var,BC_LIB_FILES)" \
+	  sta -no_splash -exit syn/timing.tcl 2>&1 | tee $(TIMING_WORK)/timing.log
