@@ -62,7 +62,8 @@ cores (hop 16). Per-endpoint ports are packed arrays indexed by endpoint id.
      - 1 each
      - out
      - TCK falling
-     - test data out and its enable (high in Shift-IR and Shift-DR)
+     - test data out and its enable (high in Shift-IR and Shift-DR). TDO is low while its enable
+       is low.
    * - ``tp_clk_i``, ``tp_rst_ni``
      - 1 each
      - in

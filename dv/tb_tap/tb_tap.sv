@@ -149,6 +149,17 @@ module tb_tap;
     end
   end
 
+  // TDO rests low while its enable is low
+  int unsigned tdo_idle_errors = 0;
+  int unsigned tdo_idle_checks = 0;
+
+  always @(posedge tck) begin
+    if (trst_n && !tdo_en) begin
+      tdo_idle_checks++;
+      if (tdo !== 1'b0) tdo_idle_errors++;
+    end
+  end
+
   // Time of the last TAM_CTRL update and of the last tam_en_o change
   realtime update_time = 0;
   realtime tam_en_time = 0;
@@ -446,6 +457,7 @@ module tb_tap;
 
     check(tdo_edge_errors == 0 && tdo_changes > 100,
           "TDO and its enable change only on falling TCK edges");
+    check(tdo_idle_errors == 0 && tdo_idle_checks > 100, "TDO low while its enable is low");
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

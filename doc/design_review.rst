@@ -1,0 +1,198 @@
+Design review
+=============
+
+The plan was reviewed before any design work by reviewers who had only the requirements and the
+plan. They worked concrete cases through it, recomputed its budgets and reported each fault with the
+case that shows it. Rows 1 to 14 come from that review and rows 15 to 20 from a second review of the
+corrected plan. The plan was then fixed as the table states, and the interface specification carries
+the result. Rows 21 to 24 were found later, in the design, by unit tests, the protocol models and a
+reading of the RTL against the specification. A test named in the last column must contain the case of its row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 36 12
+
+   * - no.
+     - failing case
+     - severity
+     - fix, or reason for none
+     - test or run
+   * - 1
+     - A broadcast write issued behind queued shift cycles and a launch lands through its own
+       handshake a few core cycles later, ahead of the queued capture, and is still reported
+       complete.
+     - serious
+     - Common-register writes travel through the command queue and are acknowledged when executed.
+       The 64 + 4 cycle target applies with empty queues, and the latency behind queued data is
+       reported as well.
+     - ``tb_top_bcast``, ``make model``
+   * - 2
+     - A tile whose clock stops with a full queue keeps the next word in its hop. Credits run out,
+       the lockstep fork stops all eight branches, and the status query that would find the tile
+       waits behind it.
+     - serious
+     - A heartbeat timeout takes the domain down exactly as a core reset does. The asynchronous
+       flush empties its core side, and words addressed to it are dropped and counted.
+     - ``tb_top_resets``, ``make model``
+   * - 3
+     - An endpoint that stops or resets after sending part of a status response leaves the
+       packet-atomic merge of its hop waiting for a last word, which blocks the branch and the
+       CFG_DONE of the root. A query flushed by a reset gets no answer, one that survives a stop
+       gets two, and a long unload holds both merges.
+     - serious
+     - Responses are at most 8 words and leave an endpoint only when complete. Unload and wrapper
+       data go in numbered chunks. The network side answers every query exactly once, with the
+       domain-down code when needed.
+     - ``tb_endpoint``, ``tb_top_resets``
+   * - 4
+     - A CRC error in packet 2 of a three-packet pattern leaves partly shifted stimulus in the
+       chains, and the next pattern commits false fails in every tile. A core reset released in
+       mid-pattern, or a corrupted descriptor that hides the endpoint's own group, does the same.
+     - serious
+     - A bad END aborts every open pattern, and an endpoint rejoins at its group's next pattern
+       start. A chain-valid flag, set only by launching a fully committed pattern, suppresses and
+       counts the compares of the next load while it is clear.
+     - ``tb_top_errors``, ``tb_ep_core``
+   * - 5
+     - A flipped length bit makes the framer cut through thousands of words, so later control
+       packets are taken as payload. A TRST or TAM disable in mid-packet left the framer waiting,
+       and the header of the next program became payload.
+     - serious
+     - The header carries an 8-bit check that must pass before its length is used. After any error
+       or cut the framer aborts the partial packet and hunts for the next boundary.
+     - ``tb_framer``, ``tb_top_errors``, ``tb_top_resets``
+   * - 6
+     - An endpoint moved to another group waited for a pattern start that its slicer recognized only
+       by the old group id, so it silently stopped taking part.
+     - serious
+     - Group registers take effect at once, and a write to them during an open pattern aborts it.
+     - ``tb_endpoint``, ``tb_top_resets``
+   * - 7
+     - Sampling scan-out one core cycle after each pulse never compares the value captured in the
+       last flop and shifts the compared stream by one bit.
+     - serious
+     - Scan-out is sampled on the core edge that carries the pulse.
+     - ``tb_ep_core``, ``tb_top_shift``
+   * - 8
+     - With tiles and cores in an 8 to 1 mix, each tile launch blocks the lane while the tile queues
+       are full, and the cores fall further behind with every tile pattern until they stall.
+       Listing the cores first starves the tiles instead.
+     - serious
+     - The ATE compiler sets W and N per packet from the consumption over the whole period, launch
+       gaps included. Every command queue holds at least 16 words of shift data.
+     - ``tb_top_targets``
+   * - 9
+     - The broadcast lane is paced by the slowest tile, so a tile with a 0.5 % faster clock drains
+       about two entries per 412-cycle pattern. Equal clock periods in the testbench would hide
+       this.
+     - serious
+     - Core-side pacing stays. The queue absorbs the drift within a pattern and refills during each
+       launch gap, and the target is measured with every tile on its own clock within 0.5 % of
+       nominal.
+     - ``tb_top_targets``
+   * - 10
+     - Issuing each 256-byte burst only when 256 bytes are free in a 2 KB read buffer keeps at most
+       1,792 bytes ahead of a burst. That covers 448 of the 500 cycles of read latency, and the
+       memory-fed build reaches about 90 % of full rate.
+     - serious
+     - The read buffer holds 4 KB (256 by 128 bits).
+     - none yet, the memory-fed build is not built
+   * - 11
+     - The full-size tile models hold 843,776 scan cells, which costs about 1.4 s of simulation per
+       tile pattern.
+     - minor
+     - Chain count and length of the tile model are parameters, and only the target runs use the
+       full size.
+     - CI run time of ``make test``
+   * - 12
+     - The payload efficiency counted received packet words and left the idle words out.
+     - minor
+     - Every word that the framer accepts counts, idle words included.
+     - ``tb_top_targets``
+   * - 13
+     - A write reported missed because its domain's clock stopped lands later with an old value,
+       once the clock restarts.
+     - minor
+     - The domain flush empties the command queue, so a missed write never lands. A write executed
+       just before the stop is still reported missed.
+     - ``tb_top_bcast``, ``make model``
+   * - 14
+     - An endpoint that unloads while the egress is stalled fills its command queue, which stalls
+       the forward lane.
+     - minor
+     - None in the design, because the stall is the intended backpressure. The specification states
+       it, and the ATE compiler sends nothing more to the endpoint until its unload has drained.
+     - none yet
+   * - 15
+     - A CRC error in a LAUNCH, or a corrupted SHIFT header inside a multi-packet pattern, drops a
+       packet without any END reaching the endpoints. A launch is lost or chains are launched with
+       missing bits, and false fails are committed.
+     - serious
+     - After every discarded packet and every framing error the sequencer sends an abort message to
+       all endpoints. It aborts patterns that are loaded but not launched and clears chain-valid.
+     - ``tb_sequencer``, ``tb_top_errors``
+   * - 16
+     - The asynchronous flush on a network reset changes the enables of retained registers and clock
+       gates close to a core clock edge. TILE_CTL can end up with mixed bits, or a runt scan pulse
+       is cut.
+     - serious
+     - The core side synchronizes the flush with two flops, and retained registers and clock-gate
+       enables change only synchronously. Only the read side of the command queue is cleared
+       asynchronously, which merely drops its valid.
+     - ``tb_ep_core``, ``tb_top_resets``
+   * - 17
+     - A network reset abandons AXI bursts in flight in the memory-fed build.
+     - serious
+     - Not built yet. The specification keeps the AXI transaction state on the interconnect reset,
+       completes open write bursts with strobes low and drains outstanding reads before a new
+       descriptor is taken.
+     - none yet, the memory-fed build is not built
+   * - 18
+     - Clocks of broadcast tiles that differ by up to 1 % add up across patterns. The lead of the
+       fast tile's queue grows until it stalls every pattern.
+     - serious
+     - An endpoint holds the first shift pulse of a pattern until its queue is full or already holds
+       the rest of the pattern, until a non-shift command is at the head, or until the queue has
+       not grown for 64 core cycles (row 21).
+     - ``tb_ep_core``, ``tb_top_targets``
+   * - 19
+     - A hunt that resumes at an idle word followed by a passing header locks onto scan data with
+       about 14 % probability in 100 zero words.
+     - serious
+     - A hunting framer resumes only after the three-word SYNC sequence of 96 bits, which the ATE
+       sends at the start of every program and after every error. A plain CRC error keeps the
+       checked boundary.
+     - ``tb_framer``, ``tb_top_errors``
+   * - 20
+     - A tester reset in the middle of a response leaves the output stream misframed.
+     - serious
+     - The tester-side egress discards the rest of the cut response, restarts with a header on a
+       64-bit boundary and counts the lost responses in the root status.
+     - ``tb_tp_port``
+   * - 21
+     - A CFG packet placed inside a pattern's first packet lands behind too few shift entries to
+       release the first-pulse hold. The write never reaches the head of the queue, and the
+       sequencer waits for its completion forever.
+     - serious
+     - The hold also ends once the queue has not grown for 64 core cycles.
+     - ``tb_ep_core``
+   * - 22
+     - The end of each acknowledgment chain merged its endpoint with itself, so a miss at hop 16
+       counted twice.
+     - serious
+     - The last hop merges with a neutral value.
+     - ``make model``, ``tb_fabric``
+   * - 23
+     - A CFG write taken into the core side's command buffer just before the core clock stops is
+       reported missed and then lands when the clock restarts, because the synchronized flush
+       arrives two edges late.
+     - serious
+     - Once the heartbeat is lost, the flush is also asserted asynchronously into its synchronizer,
+       so the first edge after a restart already sees it.
+     - ``tb_endpoint``
+   * - 24
+     - Endpoints derived their hop from the full-size branch count, so at reduced sizes a mask
+       selected whole branches.
+     - serious
+     - Each endpoint takes the branch count of its fabric as a parameter.
+     - ``tb_fabric_ep``, top-level tests

@@ -1,0 +1,77 @@
+# Cretonne-TAM
+
+Cretonne-TAM is a packetized scan-test access network for up to 136 embedded cores, each on its own
+clock. A tester drives packets into a 64-bit port. The network clock carries them through a framer
+with a CRC-32 check and a sequencer onto a fabric of eight branches of 17 hops. Every endpoint
+takes its group's bits from each bus word, crosses into its core's clock, pulses the core's scan
+chains, compares the scan-out stream with expected values under a mask, and writes the core's
+common registers. One CFG packet writes a common register in every clock domain at once, and the
+block reports whether every domain took it.
+
+```
+ tck ─► ctm_tap ── TAM_CTRL ──────────────────────────────────────────────┐
+                                                                          ▼
+ tester port ─► ctm_tp_ingress ─► ctm_framer ─► ctm_sequencer ─► ctm_fab_root ─► 8 branches × 17 ctm_fab_hop
+ (64 b, tp_clk)  FIFO, 64→32       CRC-32, hunt    buffer, masks      lockstep fork     │
+                                                        ▲                               ▼
+                                               ctm_bcast_root ◄── ack chain ──  136 × ctm_endpoint
+                                                                                  slicer │ core clock
+ tester out ◄─ ctm_tp_egress ◄─ ctm_egress ◄── return merges ◄──────────────────  shift, compare,
+ (64 b, tp_clk)  32→64, FIFO     CRC-32                                          common registers
+```
+
+The pin-fed top level is `ctm_top_pin`. What you see at its ports is specified in
+[doc/interface.rst](doc/interface.rst), the internal formats in
+[doc/microarchitecture.rst](doc/microarchitecture.rst), and the tests in
+[doc/verification.rst](doc/verification.rst).
+
+## Features
+
+- IEEE 1149.1 TAP with IDCODE, BYPASS and the private TAM_CTRL and TAM_STATUS registers.
+- Tester port of 64 bits per 300 MHz cycle with an asynchronous FIFO, a 4-word stop allowance and
+  a gearbox to one 32-bit word per 600 MHz network cycle.
+- Packets with an 8-bit header check and a CRC-32 equal to zlib's. The framer hunts for a 96-bit
+  SYNC sequence after any error, reset or cut of the link.
+- Control packets wait in the sequencer until their CRC checks. SHIFT packets stream through at one
+  word per cycle, and their END marker carries the CRC verdict to every endpoint.
+- Credit-based fabric with four words per hop, one word per cycle to the last hop, packet-atomic
+  round-robin return merges and an acknowledgment chain.
+- Endpoints follow up to eight interleaved groups per packet with their own frame width, unpack 1 to
+  16 chains with or without compare, hold the first pulse of each pattern to absorb clock drift,
+  and count stalls rather than pulsing stale data.
+- Response compare with pending and committed results, sticky fail, fail count, first failing
+  pattern, cycle and channel, aborts on a bad CRC and a chain-valid flag.
+- Broadcast configuration of four 16-bit common registers per core domain, completed or reported
+  incomplete with the missed count and first missed endpoint. Stopped or reset domains are detected
+  by a heartbeat and skipped.
+
+## Not built yet
+
+The 1500 wrapper controller and the memory-fed build (AXI4 and APB4 host) are not built.
+`doc/known_issues.rst` lists every feature not yet built, every missed target and every failing
+test.
+
+## Using the repository
+
+| command | what it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the pin-fed build, with the waivers and reasons in `rtl/lint_waivers.vlt` and the Makefile |
+| `make test` | every testbench in `dv/tb_*`, closing with `N passed, N failed` |
+| `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy |
+| `make model` | the Murphi models of `model/` (installs the Debian package rumur) |
+| `make synth`, `make pnr` | the OpenROAD flow on ASAP7 for the layout configuration of `syn/config.mk` |
+
+The test command is `make test`. `.ci/run` installs what the tests use and runs `make lint`,
+`make elab`, `make test` and `make mutants-ci`.
+
+The tests need Verilator 5, slang, Yosys with `read_slang`, zlib and Python 3 with kyupy. The
+requirements name kyupy 0.0.6, which the package index does not serve, so the nearest served
+version, 0.0.5, is used (`dv/requirements.txt`).
+
+`make pnr` runs eight endpoints on one branch (`NUM_BRANCHES = 1`, `HOPS = 8`), not the full block.
+
+## Results
+
+Measured results and the make target that measured each are listed in
+[doc/results.rst](doc/results.rst).
