@@ -33,15 +33,7 @@ elab:
 	yosys -q -l $(BUILD)/elab/yosys.log syn/elab.ys
 
 test:
-	@pass=0; fail=0; known=0; \
-	for t in $(TESTS); do \
-	  if scripts/run_test.sh $$t; then pass=$$((pass+1)); \
-	  elif [[ " $(KNOWN_FAIL) " == *" $$t "* ]]; then known=$$((known+1)); echo "[$$t] known issue, listed"; \
-	  else fail=$$((fail+1)); echo "[$$t] unexpected failure"; fi; \
-	done; \
-	echo "known issues failing: $$known"; \
-	echo "$$pass passed, $$fail failed"; \
-	[ $$fail -eq 0 ]
+	KNOWN_FAIL="$(KNOWN_FAIL)" scripts/run_tests.sh $(TESTS)
 
 $(addprefix test-,$(TESTS)): test-%:
 	scripts/run_test.sh $*

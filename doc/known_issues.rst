@@ -65,6 +65,10 @@ Weaknesses
        but no CDC tool has checked the crossings and the consumers were not reviewed one by one.
    * - test mode inside the FIFOs
      - the reset synchronizers inside ``ctm_async_fifo`` are not bypassed by ``test_mode_i``.
+   * - surviving mutants M014, M027 and M028
+     - each survives its catching test and is believed equivalent, with the argument given in
+       ``dv/mutants/survivors.tsv``. No proof by eqy or mcy was completed, so they stand as open
+       rows. M003 and M010 are the two waived survivors.
    * - testbench lint
      - the testbenches build with Verilator's lint and style warnings off, and are not linted with
        ``-Wall`` or slang.

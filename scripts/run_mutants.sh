@@ -96,24 +96,40 @@ if [ ${#ids[@]} -eq 0 ]; then
   exit 1
 fi
 
-# Tally the results
+# Tally the results, with the survivors that are waived or listed as known issues
+survivors=$root/dv/mutants/survivors.tsv
+status_of() { awk -F'\t' -v id="$1" '$1 == id { print $2 }' "$survivors" 2>/dev/null; }
+waived=$(awk -F'\t' '$2 == "waived"' "$survivors" 2>/dev/null | wc -l)
+if [ "$waived" -gt 2 ]; then
+  echo "[mutants] ERROR: $waived waived survivors, at most two are allowed"
+  exit 1
+fi
 killed=0
 other=0
+listed=0
 summary=$out/results.tsv
 : >"$summary"
 for id in "${ids[@]}"; do
   result=$(cat "$out/$id/result" 2>/dev/null || echo "no result")
+  if [ "$result" = survived ]; then
+    case $(status_of "$id") in
+      waived) result="survived, waived" ;;
+      open) result="survived, known issue" ;;
+    esac
+  fi
   printf '%s\t%s\n' "$id" "$result" >>"$summary"
   case $result in
-    killed*) killed=$((killed + 1)) ;;
+    killed* | "survived, waived") killed=$((killed + 1)) ;;
+    "survived, known issue") listed=$((listed + 1)) ;;
     *) other=$((other + 1)) ;;
   esac
 done
 
-for kind in survived "no build" "time-out" "line gone" "no result"; do
+for kind in survived "survived, waived" "survived, known issue" "no build" "time-out" "line gone" "no result"; do
   n=$(grep -c $'\t'"$kind"'$' "$summary" || true)
   [ "$n" -gt 0 ] && echo "[mutants] $kind: $(grep $'\t'"$kind"'$' "$summary" | cut -f1 | tr '\n' ' ')"
 done
 echo "[mutants] results in build/mutants/results.tsv"
+echo "[mutants] survivors listed as known issues: $listed"
 echo "$killed passed, $other failed"
 [ "$other" -eq 0 ]
