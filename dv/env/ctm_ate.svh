@@ -1,0 +1,453 @@
+// ATE pattern compiler
+
+class ctm_packet;
+  bit [31:0] words[$];
+  bit [3:0] kind;
+  int payload_bits;
+  string what;
+endclass
+
+class ctm_group;
+  int id;
+  int eps[$];
+  int chains;
+  int length;
+  int divider;
+  bit compare;
+  real period_ns;
+
+  // Words of the current pattern
+  bit [31:0] stream[$];
+  int bits_total;
+  int sent;
+  int pattern;
+  bit loaded;
+  int last_pattern;
+  int last_pulses;
+  real deficit;
+
+  function new(int id);
+    this.id = id;
+    last_pattern = -1;
+    last_pulses = 1;
+  endfunction
+
+  function int bits_per_cycle();
+    return compare ? 3 * chains : chains;
+  endfunction
+
+  // Payload bits in bits per nanosecond at the slowest member's shift rate
+  function real rate();
+    return bits_per_cycle() / (period_ns * divider);
+  endfunction
+
+  function int remaining();
+    return stream.size() - sent;
+  endfunction
+
+  function int bits_in_word(int index);
+    int rest;
+    rest = bits_total - 32 * index;
+    return rest >= 32 ? 32 : rest;
+  endfunction
+endclass
+
+class ctm_ate;
+  ctm_patterns patterns;
+  ctm_group groups[16];
+  int num_ep;
+  real core_period_ns[MaxEp];
+  int unsigned seed;
+  bit [7:0] status_tag;
+  real launch_gap_ns;
+  int max_shift_words;
+  string errors[$];
+
+  function new(ctm_patterns patterns, int num_ep);
+    this.patterns = patterns;
+    this.num_ep = num_ep;
+    seed = 32'h1234_5678;
+    status_tag = 0;
+    launch_gap_ns = 60.0;
+    max_shift_words = 8192;
+    for (int e = 0; e < MaxEp; e++) core_period_ns[e] = 5.0;
+  endfunction
+
+  function int unsigned random_word();
+    seed ^= seed << 13;
+    seed ^= seed >> 17;
+    seed ^= seed << 5;
+    return seed;
+  endfunction
+
+  function void error(string text);
+    errors.push_back(text);
+    $display("[ate] error: %s", text);
+  endfunction
+
+  // Header, payload and zlib CRC
+  function ctm_packet make_packet(bit [3:0] kind, bit [3:0] aux, const ref bit [31:0] payload[$],
+                                  input string what);
+    ctm_packet p;
+    p = new();
+    p.kind = kind;
+    p.what = what;
+    p.words.push_back(make_header(kind, aux, 16'(payload.size())));
+    foreach (payload[i]) p.words.push_back(payload[i]);
+    p.words.push_back(packet_crc(p.words, p.words.size()));
+    return p;
+  endfunction
+
+  function void mask_words(const ref int eps[$], ref bit [31:0] payload[$]);
+    bit [31:0] mask[5];
+    foreach (mask[i]) mask[i] = 0;
+    foreach (eps[i]) if (eps[i] < 160) mask[eps[i]/32][eps[i]%32] = 1;
+    foreach (mask[i]) payload.push_back(mask[i]);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Control packets
+
+  function ctm_packet cfg(bit all, const ref int eps[$], input bit [7:0] address,
+                          input bit [15:0] value);
+    bit [31:0] payload[$];
+    payload.push_back({all, 23'h0, address});
+    payload.push_back({16'h0, value});
+    if (!all) mask_words(eps, payload);
+    return make_packet(PktCfg, 0, payload, $sformatf("CFG reg 'h%02h val 'h%04h", address, value));
+  endfunction
+
+  function ctm_packet status(bit all, bit root, const ref int eps[$]);
+    bit [31:0] payload[$];
+    payload.push_back({all, root, 22'h0, status_tag});
+    if (!all) mask_words(eps, payload);
+    status_tag++;
+    return make_packet(PktStatus, 0, payload, "STATUS");
+  endfunction
+
+  function ctm_packet unload(int e, int cycles);
+    bit [31:0] payload[$];
+    payload.push_back({8'h0, 8'(e), 16'(cycles)});
+    return make_packet(PktUnload, 0, payload, $sformatf("UNLOAD endpoint %0d", e));
+  endfunction
+
+  function ctm_packet wrap(int e, int count);
+    bit [31:0] payload[$];
+    payload.push_back({24'h0, 8'(e)});
+    for (int i = 1; i < count; i++) payload.push_back(random_word());
+    return make_packet(PktWrap, 0, payload, $sformatf("WRAP endpoint %0d", e));
+  endfunction
+
+  // Configure a group with three endpoint-register writes
+  function void group(int id, const ref int eps[$], input int chains, input int length,
+                      input int divider, input bit compare, ref ctm_packet out[$]);
+    ctm_group g;
+    bit all;
+    if (groups[id] != null && groups[id].remaining() > 0)
+      error($sformatf("g%0d regrouped with data", id));
+    g = new(id);
+    g.eps = eps;
+    g.chains = chains;
+    g.length = length;
+    g.divider = divider;
+    g.compare = compare;
+    g.period_ns = 0.0;
+    foreach (eps[i]) if (core_period_ns[eps[i]] > g.period_ns) g.period_ns = core_period_ns[eps[i]];
+    groups[id] = g;
+    all = eps.size() == num_ep;
+    out.push_back(cfg(all, eps, RegEpGroup, 16'h10 | 16'(id)));
+    out.push_back(cfg(all, eps, RegEpShape, {8'(divider), 2'b0, compare, 5'(chains)}));
+    out.push_back(cfg(all, eps, RegEpLength, 16'(length)));
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Shift data
+
+  // Pack stimulus, expected and mask bits cycle by cycle from bit 0 upward
+  function void prepare(ctm_group g, int pattern);
+    int cycle_bits;
+    int total;
+    bit [31:0] word;
+    int filled;
+    chain_bits_t stimulus[Chans];
+    chain_bits_t response[Chans];
+    if (g.remaining() > 0 || (g.stream.size() > 0 && !g.loaded)) begin
+      error($sformatf("g%0d starts pattern %0d before the last one was launched", g.id, pattern));
+    end
+    if (!patterns.has(g.chains, g.length, pattern, 0)) begin
+      error($sformatf("no pattern %0d for shape %0dx%0d", pattern, g.chains, g.length));
+    end
+    g.stream.delete();
+    g.sent = 0;
+    g.pattern = pattern;
+    g.loaded = 0;
+    cycle_bits = g.bits_per_cycle();
+    g.bits_total = cycle_bits * g.length;
+    word = 0;
+    filled = 0;
+    for (int c = 0; c < g.chains; c++) begin
+      stimulus[c] = patterns.get(g.chains, g.length, pattern, 0, c);
+      response[c] = g.last_pattern >= 0 ?
+          patterns.get(g.chains, g.length, g.last_pattern, g.last_pulses, c) : '0;
+    end
+    for (int t = 0; t < g.length; t++) begin
+      bit cycle[$];
+      int flop;
+      flop = g.length - 1 - t;
+      for (int c = 0; c < g.chains; c++) cycle.push_back(stimulus[c][flop]);
+      if (g.compare) begin
+        for (int c = 0; c < g.chains; c++) cycle.push_back(response[c][flop]);
+        for (int c = 0; c < g.chains; c++) cycle.push_back((random_word() & 7) != 0);
+      end
+      foreach (cycle[i]) begin
+        word[filled] = cycle[i];
+        filled++;
+        if (filled == 32) begin
+          g.stream.push_back(word);
+          word   = 0;
+          filled = 0;
+        end
+      end
+    end
+    if (filled != 0) g.stream.push_back(word);
+  endfunction
+
+  // Packet length for a frame layout, up to the last real word
+  function int layout_length(int count, const ref int n[8], const ref int w[8]);
+    int frame;
+    int offset;
+    int last;
+    frame = 0;
+    for (int k = 0; k < count; k++) frame += w[k];
+    offset = 0;
+    last   = 0;
+    for (int k = 0; k < count; k++) begin
+      int position;
+      position = ((n[k] - 1) / w[k]) * frame + offset + (n[k] - 1) % w[k];
+      if (position + 1 > last) last = position + 1;
+      offset += w[k];
+    end
+    return last;
+  endfunction
+
+  // Emit SHIFT packets until every primary group has sent its pattern. Other groups with data
+  // ride along with the words their shift rate consumes over the packet's period.
+  function void emit_shift(bit primary[16], int packets, ref ctm_packet out[$], input int hold = 0);
+    int emitted;
+    emitted = 0;
+    forever begin
+      ctm_group member[8];
+      int n[8];
+      int w[8];
+      int count;
+      int total;
+      real period;
+      int best_frames;
+      int best_cost;
+      int most;
+      ctm_packet p;
+      bit [31:0] payload[$];
+      int taken[8];
+      int frame;
+      int length;
+      bit any;
+
+      // Primary groups
+      any = 0;
+      count = 0;
+      period = 0.0;
+      for (int id = 0; id < 16; id++) begin
+        ctm_group g;
+        g = groups[id];
+        if (!primary[id] || g == null || g.remaining() == 0) continue;
+        any = 1;
+        if (count == 8) continue;
+        member[count] = g;
+        n[count] = (g.remaining() + packets - 1) / packets;
+        if (n[count] > max_shift_words) n[count] = max_shift_words;
+        if (n[count] * 32.0 / g.rate() > period) period = n[count] * 32.0 / g.rate();
+        count++;
+      end
+      if (!any || (hold > 0 && emitted == hold)) break;
+      emitted++;
+      period += launch_gap_ns;
+
+      // Groups that ride along
+      for (int id = 0; id < 16; id++) begin
+        ctm_group g;
+        real target;
+        int words;
+        g = groups[id];
+        if (primary[id] || g == null || g.remaining() == 0) continue;
+        target = g.deficit + g.rate() * period / 32.0;
+        words  = int'(target + 0.5);
+        if (words > g.remaining()) words = g.remaining();
+        if (words <= 0 || count == 8) begin
+          g.deficit = target;
+          continue;
+        end
+        g.deficit = target - words;
+        member[count] = g;
+        n[count] = words;
+        count++;
+      end
+
+      // Frame layout with the least padding, finer frames preferred
+      most = 0;
+      for (int k = 0; k < count; k++) if (n[k] > most) most = n[k];
+      best_frames = 1;
+      best_cost   = -1;
+      for (int frames = 1; frames <= most; frames++) begin
+        bit fits;
+        int cost;
+        fits = 1;
+        for (int k = 0; k < count; k++) begin
+          int cap;
+          w[k] = (n[k] + frames - 1) / frames;
+          cap  = (16 * member[k].bits_per_cycle()) / 64;
+          if (cap < 1) cap = 1;
+          if (w[k] > 255 || (count > 1 && w[k] > cap && !primary[member[k].id])) fits = 0;
+        end
+        if (!fits) continue;
+        total = 0;
+        for (int k = 0; k < count; k++) total += n[k];
+        cost = layout_length(count, n, w) - total;
+        if (best_cost < 0 || cost <= best_cost) begin
+          best_cost   = cost;
+          best_frames = frames;
+        end
+      end
+      for (int k = 0; k < count; k++) w[k] = (n[k] + best_frames - 1) / best_frames;
+      length = layout_length(count, n, w);
+
+      // Descriptors and frames
+      p = new();
+      p.kind = PktShift;
+      p.what = "SHIFT";
+      frame = 0;
+      for (int k = 0; k < count; k++) begin
+        ctm_group g;
+        bit start;
+        bit finish;
+        g = member[k];
+        start = g.sent == 0;
+        finish = g.sent + n[k] == g.stream.size();
+        payload.push_back({16'(n[k]), 8'(w[k]), start, finish, 2'b0, 4'(g.id)});
+        payload.push_back({16'h0, 16'(g.pattern)});
+        frame += w[k];
+        taken[k] = 0;
+        p.what   = {p.what, $sformatf(" g%0d:%0d/%0d", g.id, n[k], w[k])};
+      end
+      for (int i = 0; i < length; i++) begin
+        int slot;
+        int offset;
+        slot   = i % frame;
+        offset = 0;
+        for (int k = 0; k < count; k++) begin
+          if (slot >= offset && slot < offset + w[k]) begin
+            ctm_group g;
+            g = member[k];
+            if (taken[k] < n[k]) begin
+              payload.push_back(g.stream[g.sent]);
+              p.payload_bits += g.bits_in_word(g.sent);
+              g.sent++;
+              taken[k]++;
+            end else begin
+              payload.push_back(random_word());
+            end
+          end
+          offset += w[k];
+        end
+      end
+      for (int k = 0; k < count; k++) if (member[k].remaining() == 0) member[k].loaded = 1;
+      begin
+        ctm_packet made;
+        int bits;
+        bits = p.payload_bits;
+        made = make_packet(PktShift, 4'(count), payload, p.what);
+        made.payload_bits = bits;
+        out.push_back(made);
+      end
+      if (packets > 1) packets--;
+    end
+  endfunction
+
+  function void shift(const ref int ids[$], input int pattern, input int packets, input int hold,
+                      input bit defer, ref ctm_packet out[$]);
+    bit primary[16];
+    foreach (primary[i]) primary[i] = 0;
+    foreach (ids[i]) begin
+      if (groups[ids[i]] == null) begin
+        error($sformatf("shift to unknown group g%0d", ids[i]));
+        continue;
+      end
+      prepare(groups[ids[i]], pattern);
+      primary[ids[i]] = !defer;
+    end
+    if (!defer) emit_shift(primary, packets, out, hold);
+  endfunction
+
+  function void launch(const ref int ids[$], input int pulses, ref ctm_packet out[$]);
+    bit primary[16];
+    bit [15:0] mask;
+    bit [31:0] payload[$];
+    foreach (primary[i]) primary[i] = 0;
+    mask = 0;
+    foreach (ids[i]) begin
+      if (groups[ids[i]] == null) continue;
+      primary[ids[i]] = 1;
+      mask[ids[i]] = 1;
+    end
+    emit_shift(primary, 1, out);
+    foreach (ids[i]) begin
+      ctm_group g;
+      g = groups[ids[i]];
+      if (g == null) continue;
+      g.last_pattern = g.pattern;
+      g.last_pulses  = pulses;
+      g.stream.delete();
+      g.sent = 0;
+    end
+    payload.push_back({14'h0, 2'(pulses), mask});
+    out.push_back(make_packet(PktLaunch, 0, payload, $sformatf("LAUNCH mask 'h%04h", mask)));
+  endfunction
+
+  function void flush(ref ctm_packet out[$]);
+    bit primary[16];
+    foreach (primary[i]) primary[i] = groups[i] != null;
+    emit_shift(primary, 1, out);
+  endfunction
+
+  // Forget the last capture of every group, used after events that leave the chains unknown
+  function void forget_captures();
+    foreach (groups[i]) if (groups[i] != null) groups[i].last_pattern = -1;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Error injection
+
+  function void corrupt(ctm_packet p, string kind);
+    int length;
+    length = p.words[0][15:0];
+    case (kind)
+      "crc":   p.words[1+length/2] ^= 32'h0000_0100;
+      "desc":  p.words[1] ^= 32'h0000_0008;
+      "len":   p.words[0] ^= 32'h0000_0010;
+      "type": begin
+        p.words[0] = make_header(4'd7, p.words[0][19:16], p.words[0][15:0]);
+        p.words[length+1] = packet_crc(p.words, length + 1);
+      end
+      "typecrc": begin
+        p.words[0] = make_header(4'd7, p.words[0][19:16], p.words[0][15:0]);
+        p.words[length+1] = ~packet_crc(p.words, length + 1);
+      end
+      "fit": begin
+        p.words.insert(length + 1, random_word());
+        p.words[0] = make_header(p.words[0][31:28], p.words[0][19:16], 16'(length + 1));
+        p.words[length+2] = packet_crc(p.words, length + 2);
+      end
+      default: error($sformatf("unknown injection %s", kind));
+    endcase
+    p.what = {p.what, " with ", kind, " error"};
+  endfunction
+endclass

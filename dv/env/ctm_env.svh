@@ -1,0 +1,1031 @@
+// Top-level test environment
+
+class ctm_env_cfg;
+  string name;
+  int num_branches;
+  int hops;
+  int num_ep;
+  int chains[MaxEp];
+  int lengths[MaxEp];
+  real core_period_ns[MaxEp];
+  longint watchdog_cycles;
+
+  function new(string name, int num_branches, int hops);
+    this.name = name;
+    this.num_branches = num_branches;
+    this.hops = hops;
+    num_ep = num_branches * hops;
+    watchdog_cycles = 200000;
+    for (int e = 0; e < MaxEp; e++) begin
+      chains[e] = 1;
+      lengths[e] = 1;
+      core_period_ns[e] = 5.0;
+    end
+  endfunction
+endclass
+
+class ctm_env;
+  virtual ctm_tb_if vif;
+  ctm_env_cfg cfg;
+  ctm_patterns patterns;
+  ctm_ate ate;
+  ctm_ref_model model;
+  int unsigned seed;
+  bit dry_run;
+
+  int passed;
+  int failed;
+
+  // Tester stream
+  bit [31:0] tx_q[$];
+  longint words_sent;
+  longint mark_index;
+  realtime mark_time;
+  bit mark_next;
+  bit after_reset;
+  bit hold_tx;
+
+  // Efficiency window
+  bit window_on;
+  longint window_words;
+  longint window_bits;
+
+  // Tester output
+  bit [31:0] rx_q[$];
+  int responses;
+  int stalls[MaxEp];
+  realtime last_cfg_done;
+  int cfg_done_count;
+
+  function new(virtual ctm_tb_if vif, ctm_env_cfg cfg);
+    string path;
+    this.vif = vif;
+    this.cfg = cfg;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    dry_run = $test$plusargs("dry_run");
+    patterns = new();
+    path = {ctm_env_getenv("CTM_ROOT"), "/build/test/", cfg.name, "/gen/patterns.txt"};
+    if (!patterns.load(path)) $display("[env] no pattern file at %s", path);
+    ate = new(patterns, cfg.num_ep);
+    ate.seed ^= seed;
+    for (int e = 0; e < MaxEp; e++) ate.core_period_ns[e] = cfg.core_period_ns[e];
+    model = new(cfg.num_branches, cfg.hops, patterns, cfg.chains, cfg.lengths);
+    for (int e = 0; e < cfg.num_ep; e++) begin
+      model.ep[e].chain_known = 0;
+    end
+  endfunction
+
+  function void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("[%0t ns] FAIL: %s", $time / 1000, what);
+    end
+  endfunction
+
+  function void say(string text);
+    $display("[%0t ns] %s", $time / 1000, text);
+  endfunction
+
+  // -----------------------------------------------------------------------------------------------
+  // Start-up
+
+  task start();
+    fork
+      tester();
+      monitor();
+      watchdog();
+    join_none
+  endtask
+
+  // Clocks with a spread of 0.5 % around nominal and random phase, then every reset released
+  task power_on();
+    int unsigned state;
+    state = 32'h9E37_79B9 ^ seed;
+    vif.tck_run = 1;
+    vif.tp_clk_run = 1;
+
+    // Draw the core clocks before the harness starts them at 1 ps
+    for (int e = 0; e < MaxEp; e++) begin
+      real nominal;
+      int  spread;
+      state = state * 1664525 + 1013904223;
+      spread = int'(state >> 22) % 1001 - 500;
+      nominal = cfg.core_period_ns[e] * 1000.0;
+      core_period_ps[e] = int'(nominal * (1.0 + spread / 100000.0));
+      state = state * 1664525 + 1013904223;
+      core_phase_ps[e] = (state >> 8) % core_period_ps[e];
+      core_clk_run[e] = 1;
+      fault_en[e] = 0;
+    end
+
+    // Start every reset high and give it a falling edge at 1 ps, since the flops start random
+    vif.trst_n = 1;
+    vif.tp_rst_n = 1;
+    vif.net_rst_n = 1;
+    vif.core_rst_n = '1;
+    vif.tms = 1;
+    vif.tdi = 0;
+    vif.tp_valid = 0;
+    vif.tp_data = '0;
+    #1;
+    vif.trst_n = 0;
+    vif.tp_rst_n = 0;
+    vif.net_rst_n = 0;
+    vif.core_rst_n = '0;
+    #50ns;
+
+    // Keep every reset asserted until the harness has turned the assertions on
+    wait (vif.assertions_on);
+    #10ns;
+    vif.core_rst_n = '1;
+    vif.tp_rst_n = 1;
+    vif.trst_n = 1;
+    #20ns;
+    vif.net_rst_n = 1;
+    #2us;
+    tap_reset();
+    model.settle();
+    say("reset released");
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // Tester port
+
+  // Present one 64-bit word per tp_clk, using at most 4 words of skid after tp_stop_o
+  task tester();
+    int credit;
+    credit = 0;
+    forever begin
+      @(posedge vif.tp_clk);
+      if (dry_run) begin
+        words_sent += tx_q.size();
+        tx_q.delete();
+        continue;
+      end
+      if (vif.tp_rst_n !== 1'b1) begin
+        credit = 0;
+        vif.tp_valid <= 1'b0;
+        continue;
+      end
+
+      // Spend no skid after a reset or cut, because words before tp_stop_o falls can be dropped
+      if (hold_tx || after_reset) credit = 0;
+      if (hold_tx) begin
+        vif.tp_valid <= 1'b0;
+        continue;
+      end
+      if (after_reset && vif.tp_stop === 1'b0) after_reset = 0;
+      if (vif.tp_stop === 1'b0) credit = 4;
+      if (tx_q.size() >= 2 && (vif.tp_stop === 1'b0 || credit > 0)) begin
+        if (vif.tp_stop !== 1'b0) begin
+          credit--;
+          model.hit("skid word presented after tp_stop_o");
+        end
+        vif.tp_valid <= 1'b1;
+        vif.tp_data  <= {tx_q[1], tx_q[0]};
+        void'(tx_q.pop_front());
+        void'(tx_q.pop_front());
+        words_sent += 2;
+        if (words_sent > mark_index && words_sent - 2 <= mark_index) mark_time = $realtime;
+      end else begin
+        vif.tp_valid <= 1'b0;
+      end
+    end
+  endtask
+
+  function void queue_words(const ref bit [31:0] words[$], input int count);
+    for (int i = 0; i < count; i++) begin
+      model.stream_position = words_sent + tx_q.size();
+      tx_q.push_back(words[i]);
+      model.word(words[i]);
+    end
+    if (window_on) window_words += count;
+  endfunction
+
+  // Queue a packet and one or two idle words, keeping 64-bit alignment
+  function void queue_packet(ctm_packet p);
+    bit [31:0] words[$];
+    if (mark_next) begin
+      mark_index = words_sent + tx_q.size() + p.words.size() - 1;
+      mark_next  = 0;
+    end
+    words = p.words;
+    words.push_back(0);
+    if (words.size() % 2 != 0) words.push_back(0);
+    queue_words(words, words.size());
+    if (window_on) window_bits += p.payload_bits;
+  endfunction
+
+  function void queue_sync();
+    bit [31:0] words[$];
+    words = '{SyncWord0, SyncWord1, SyncWord2, 32'h0};
+    queue_words(words, 4);
+  endfunction
+
+  // Wait until every queued word has been presented
+  task drain();
+    while (tx_q.size() != 0) @(posedge vif.tp_clk);
+    repeat (2) @(posedge vif.tp_clk);
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // Tester output and scoreboard
+
+  task monitor();
+    forever begin
+      @(posedge vif.tp_clk);
+      if (vif.tp_rst_n !== 1'b1) begin
+        rx_q.delete();
+        continue;
+      end
+      if (vif.tp_out_valid === 1'b1) begin
+        rx_q.push_back(vif.tp_out_data[31:0]);
+        rx_q.push_back(vif.tp_out_data[63:32]);
+        parse_output();
+      end else if (vif.tp_out_valid !== 1'b0) begin
+        check(0, "tp_out_valid_o is not a known value");
+      end
+    end
+  endtask
+
+  function void parse_output();
+    forever begin
+      bit [31:0] header;
+      int length;
+      int total;
+      int padded;
+      ctm_rsp rsp;
+      if (rx_q.size() < 2) return;
+      header = rx_q[0];
+      if (header == 0) begin
+        check(rx_q[1] == 0, $sformatf("response starts in the high half (%08h)", rx_q[1]));
+        void'(rx_q.pop_front());
+        void'(rx_q.pop_front());
+        continue;
+      end
+      length = header[15:0];
+      if (!header_ok(
+              header
+          ) || header[31:28] < RspCfgDone || header[31:28] > RspError || length < 1 ||
+              length > 6) begin
+        check(0, $sformatf("bad response header %08h", header));
+        void'(rx_q.pop_front());
+        void'(rx_q.pop_front());
+        continue;
+      end
+      total  = length + 2;
+      padded = total + total % 2;
+      if (rx_q.size() < padded) return;
+      check(packet_crc(rx_q, length + 1) == rx_q[length+1], $sformatf(
+            "response CRC for header %08h", header));
+      if (total % 2 != 0) check(rx_q[total] == 0, "idle word after an odd response");
+      rsp = new();
+      rsp.kind = header[31:28];
+      rsp.sequence_number = rx_q[1][31:16];
+      rsp.code = rx_q[1][15:8];
+      rsp.source = rx_q[1][7:0];
+      for (int i = 2; i <= length; i++) rsp.data.push_back(rx_q[i]);
+      rsp.arrival = $realtime;
+      repeat (padded) void'(rx_q.pop_front());
+      receive(rsp);
+    end
+  endfunction
+
+  // Compare with the head of the source's own queue, since only per-source order is fixed
+  function void receive(ctm_rsp rsp);
+    ctm_exp expected;
+    bit root;
+    root = rsp.source == RootId;
+    responses++;
+    model.hit($sformatf("response type %0d", rsp.kind));
+    if (rsp.kind == RspCfgDone) begin
+      last_cfg_done = rsp.arrival;
+      cfg_done_count++;
+    end
+    if (rsp.kind == RspStatus && !root && rsp.source < MaxEp && rsp.data.size() == 5) begin
+      stalls[rsp.source] = rsp.data[2][31:16];
+    end
+    if (!root && rsp.source >= cfg.num_ep) begin
+      check(0, {"response from an unknown source: ", rsp.image()});
+      return;
+    end
+    forever begin
+      if (root ? model.root_q.size() == 0 : model.ep_q[rsp.source].size() == 0) begin
+        check(0, {"unexpected response: ", rsp.image()});
+        return;
+      end
+      expected = root ? model.root_q[0] : model.ep_q[rsp.source][0];
+
+      // Bound the framer word count by the words presented since the CRC word
+      if (expected.range_word >= 0) begin
+        longint later;
+        later = words_sent - expected.range_stream - 1;
+        expected.range_high = expected.range_low + (later > 0 ? later : 0);
+      end
+
+      // Unload data is compared once its last chunk has arrived
+      if (expected.kind == RspUnload && rsp.kind == RspUnload) begin
+        check(
+            rsp.sequence_number == expected.chunks_seen && rsp.data.size() >= 1 &&
+              rsp.data.size() <= 5,
+            $sformatf("UNLOAD_DATA chunk %0d: %s", expected.chunks_seen, rsp.image()));
+        expected.chunks_seen++;
+        foreach (rsp.data[i]) expected.collected.push_back(rsp.data[i]);
+        if (rsp.code == 1) begin
+          bit same;
+          if (expected.chunks_seen > 1) model.hit("UNLOAD_DATA in more than one chunk");
+          same = expected.collected.size() == expected.data.size();
+          foreach (expected.data[i]) begin
+            if (same && ((expected.collected[i] ^ expected.data[i]) & expected.care[i]) != 0)
+              same = 0;
+          end
+          check(same, $sformatf(
+                "%s: %0d words, %0d expected",
+                expected.what,
+                expected.collected.size(),
+                expected.data.size()
+                ));
+          pop(root, rsp.source);
+        end
+        return;
+      end
+      if (expected.agrees(
+              rsp
+          ) || (expected.alternative != null && expected.alternative.agrees(
+              rsp
+          ))) begin
+        check(1, expected.what);
+        pop(root, rsp.source);
+        return;
+      end
+      if (expected.optional) begin
+        pop(root, rsp.source);
+        continue;
+      end
+      check(0, $sformatf(
+            "%s\n    expected %s\n    received %s", expected.what, expected.image(), rsp.image()));
+      pop(root, rsp.source);
+      return;
+    end
+  endfunction
+
+  function void pop(bit root, int source);
+    if (root) void'(model.root_q.pop_front());
+    else void'(model.ep_q[source].pop_front());
+  endfunction
+
+  // Wait until every predicted response has arrived
+  task wait_idle(int timeout_us = 200);
+    realtime limit;
+    drain();
+    if (dry_run) return;
+    limit = $realtime + timeout_us * 1us;
+    while (model.outstanding() != 0 && $realtime < limit) #100ns;
+    check(model.outstanding() == 0, $sformatf("%0d responses still missing", model.outstanding()));
+    #200ns;
+  endtask
+
+  // Count network cycles in steps of one microsecond to keep the simulation fast
+  task watchdog();
+    longint cycles;
+    cycles = 0;
+    forever begin
+      #1us;
+      cycles += 600;
+      if (cycles % 30000 == 0)
+        say($sformatf("progress: %0d responses checked, %0d failures", responses, failed));
+      if (cycles >= cfg.watchdog_cycles) begin
+        check(0, $sformatf("watchdog expired after %0d network cycles", cycles));
+        report_missing();
+        finish();
+      end
+    end
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // JTAG
+
+  task tap_step(bit tms, bit tdi, output bit tdo);
+    @(negedge vif.tck);
+    vif.tms = tms;
+    vif.tdi = tdi;
+    @(posedge vif.tck);
+    tdo = vif.tdo;
+  endtask
+
+  task tap_reset();
+    bit tdo;
+    repeat (5) tap_step(1, 0, tdo);
+    tap_step(0, 0, tdo);
+  endtask
+
+  task ir_scan(bit [3:0] value, output bit [3:0] captured);
+    bit tdo;
+    tap_step(1, 0, tdo);
+    tap_step(1, 0, tdo);
+    tap_step(0, 0, tdo);
+    tap_step(0, 0, tdo);
+    for (int i = 0; i < 4; i++) begin
+      tap_step(i == 3, value[i], tdo);
+      captured[i] = tdo;
+      check(vif.tdo_en === 1'b1, "tdo_en_o high in Shift-IR");
+    end
+    tap_step(1, 0, tdo);
+    tap_step(0, 0, tdo);
+  endtask
+
+  task dr_scan(int bits, bit [63:0] value, output bit [63:0] captured);
+    bit tdo;
+    captured = '0;
+    tap_step(1, 0, tdo);
+    tap_step(0, 0, tdo);
+    tap_step(0, 0, tdo);
+    for (int i = 0; i < bits; i++) begin
+      tap_step(i == bits - 1, value[i], tdo);
+      captured[i] = tdo;
+    end
+    tap_step(1, 0, tdo);
+    tap_step(0, 0, tdo);
+  endtask
+
+  task tap_ctrl(bit [7:0] value);
+    bit [ 3:0] ir;
+    bit [63:0] dr;
+    ir_scan(4'h8, ir);
+    dr_scan(8, 64'(value), dr);
+    repeat (4) @(posedge vif.tck);
+  endtask
+
+  task tap_status(output bit [31:0] value);
+    bit [ 3:0] ir;
+    bit [63:0] dr;
+    ir_scan(4'h9, ir);
+    dr_scan(32, 0, dr);
+    value = dr[31:0];
+  endtask
+
+  // Enable the tester port and wait for tp_stop_o to fall
+  task tap_enable();
+    realtime limit;
+    tap_ctrl(8'h01);
+    limit = $realtime + 5us;
+    while (vif.tp_stop !== 1'b0 && $realtime < limit) @(posedge vif.tp_clk);
+    check(vif.tp_stop === 1'b0, "tp_stop_o falls after ENABLE");
+  endtask
+
+  // IR capture, IDCODE, BYPASS and TAM_CTRL read-back
+  task check_jtag(bit [31:0] idcode);
+    bit [ 3:0] ir;
+    bit [63:0] dr;
+    bit [63:0] data;
+    tap_reset();
+    dr_scan(32, 0, dr);
+    check(dr[31:0] == idcode, $sformatf("IDCODE after Test-Logic-Reset reads %08h", dr[31:0]));
+    ir_scan(4'h1, ir);
+    check(ir == 4'b0001, $sformatf("Capture-IR loads 0001, read %04b", ir));
+    dr_scan(32, 0, dr);
+    check(dr[31:0] == idcode, $sformatf("IDCODE instruction reads %08h", dr[31:0]));
+    data = 64'h0000_0000_0000_00B5;
+    for (int k = 0; k < 3; k++) begin
+      bit [3:0] code;
+      code = k == 0 ? 4'hF : (k == 1 ? 4'h3 : 4'h0);
+      ir_scan(code, ir);
+      dr_scan(9, data, dr);
+      check(dr[0] == 0 && dr[8:1] == data[7:0], $sformatf(
+            "BYPASS for code %h reads %03h", code, dr[8:0]));
+    end
+    ir_scan(4'h8, ir);
+    dr_scan(8, 64'hA5, dr);
+    dr_scan(8, 64'h01, dr);
+    check(dr[7:0] == 8'hA5, $sformatf("TAM_CTRL reads back %02h", dr[7:0]));
+    repeat (4) @(posedge vif.tck);
+  endtask
+
+  // Compare TAM_STATUS with the model at a quiet point
+  task check_tam_status();
+    bit [31:0] value;
+    tap_status(value);
+    check(
+        value[0] == model.synced && value[1] == 0 && value[7:2] == 0 &&
+          value[15:8] == 8'(model.packet_errors) && value[23:16] == 8'(model.link_errors) &&
+          (!model.lost_known || value[31:24] == 8'(model.lost)),
+        $sformatf(
+        "TAM_STATUS %08h, sync %0d packet errors %0d link errors %0d",
+        value,
+        model.synced,
+        model.packet_errors,
+        model.link_errors
+        ));
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // Resets and cuts
+
+  task link_event(string kind);
+    say({"event ", kind});
+    hold_tx = 1;
+    case (kind)
+      "trst": begin
+        vif.trst_n = 0;
+        model.cut();
+        #100ns;
+        vif.trst_n = 1;
+        tap_reset();
+        tap_enable();
+      end
+      "tp_reset": begin
+        vif.tp_rst_n = 0;
+        model.cut();
+        model.lost_known = 0;
+        foreach (model.root_q[i]) model.root_q[i].optional = 1;
+        #100ns;
+        vif.tp_rst_n = 1;
+        @(posedge vif.tp_clk);
+      end
+      "disable": begin
+        model.cut();
+        tap_ctrl(8'h00);
+        #200ns;
+        tap_enable();
+      end
+      "net_reset": begin
+        vif.net_rst_n = 0;
+        net_reset_done();
+        #100ns;
+        vif.net_rst_n = 1;
+      end
+      "srst": begin
+        tap_ctrl(8'h03);
+        net_reset_done();
+        #100ns;
+        tap_ctrl(8'h01);
+      end
+      default: check(0, {"unknown event ", kind});
+    endcase
+    after_reset = 1;
+    hold_tx = 0;
+  endtask
+
+  // Responses still owed by the network die with it
+  function void net_reset_done();
+    model.root_q.delete();
+    for (int e = 0; e < cfg.num_ep; e++) model.ep_q[e].delete();
+    model.net_reset();
+    ate.forget_captures();
+  endfunction
+
+  // -----------------------------------------------------------------------------------------------
+  // Checks against the model
+
+  function void check_common();
+    int previous;
+    previous = failed;
+    for (int e = 0; e < cfg.num_ep; e++) begin
+      if (model.ep[e].down) continue;
+      for (int r = 0; r < NumCommon; r++) begin
+        check(vif.common[e][r] === model.ep[e].common[r], $sformatf(
+              "common_o[%0d][%0d] = 'h%04h, model 'h%04h",
+              e,
+              r,
+              vif.common[e][r],
+              model.ep[e].common[r]
+              ));
+      end
+    end
+
+    // Print the whole table once something differs
+    if (failed != previous) begin
+      for (int e = 0; e < cfg.num_ep; e++) begin
+        say($sformatf(
+            "  common_o[%0d] = %04h %04h %04h %04h, model %04h %04h %04h %04h",
+            e,
+            vif.common[e][0],
+            vif.common[e][1],
+            vif.common[e][2],
+            vif.common[e][3],
+            model.ep[e].common[0],
+            model.ep[e].common[1],
+            model.ep[e].common[2],
+            model.ep[e].common[3]
+            ));
+      end
+    end
+  endfunction
+
+  function void check_counts();
+    for (int e = 0; e < cfg.num_ep; e++) begin
+      ctm_ep_model s;
+      s = model.ep[e];
+      if (s.pulses_known) begin
+        check(vif.shift_pulses[e] == s.pulses, $sformatf(
+              "endpoint %0d fired %0d scan pulses, model %0d", e, vif.shift_pulses[e], s.pulses));
+      end
+      check(vif.captures[e] == s.captures, $sformatf(
+            "endpoint %0d ran %0d captures, model %0d", e, vif.captures[e], s.captures));
+      if (s.ctl_written) begin
+        check(vif.captures_at_ctl[e] == s.captures_at_ctl, $sformatf(
+              "endpoint %0d TILE_CTL changed after %0d captures, model %0d",
+              e,
+              vif.captures_at_ctl[e],
+              s.captures_at_ctl
+              ));
+      end
+      check(vif.model_errors[e] == 0, $sformatf("endpoint %0d broke the scan or capture protocol", e
+            ));
+    end
+  endfunction
+
+  function void check_wrapper();
+    for (int e = 0; e < cfg.num_ep; e++) begin
+      check(vif.wrstn[e] === 1'b0 && vif.wrap_any[e] === 1'b0, $sformatf(
+            "wrapper outputs of endpoint %0d held low", e));
+    end
+  endfunction
+
+  // -----------------------------------------------------------------------------------------------
+  // Pattern programs
+
+  function string option(const ref string tokens[$], input string name, input string default_value);
+    foreach (tokens[i]) begin
+      if (tokens[i].len() > name.len() && tokens[i].substr(0, name.len()) == {name, "="}) begin
+        return tokens[i].substr(name.len() + 1, tokens[i].len() - 1);
+      end
+    end
+    return default_value;
+  endfunction
+
+  function bit flag(const ref string tokens[$], input string name);
+    foreach (tokens[i]) if (tokens[i] == name) return 1;
+    return 0;
+  endfunction
+
+  function void group_list(string text, ref int ids[$]);
+    string parts[$];
+    ids.delete();
+    split(text, ",", parts);
+    foreach (parts[i]) ids.push_back(parts[i].substr(1, parts[i].len() - 1).atoi());
+  endfunction
+
+  function bit [7:0] register(string name);
+    case (name)
+      "TILE_CTL": return RegTileCtl;
+      "COMMON1": return 8'h01;
+      "COMMON2": return 8'h02;
+      "COMMON3": return 8'h03;
+      "CLEAR": return RegClear;
+      "EP_GROUP": return RegEpGroup;
+      "EP_SHAPE": return RegEpShape;
+      "EP_LENGTH": return RegEpLength;
+      "EP_TIMEOUT": return RegEpTimeout;
+      default: return 8'(parse_number(name));
+    endcase
+  endfunction
+
+  task run_file(string name);
+    string path;
+    int fd;
+    string text;
+    string line;
+    path = name;
+    if (name.len() == 0 || name[0] != "/")
+      path = {ctm_env_getenv("CTM_ROOT"), "/dv/tests/cases/", name};
+    fd = $fopen(path, "r");
+    check(fd != 0, {"program ", name, " found"});
+    if (fd == 0) return;
+    text = "";
+    while ($fgets(line, fd)) text = {text, line};
+    $fclose(fd);
+    say({"program ", name});
+    run(text);
+  endtask
+
+  task run(string text);
+    string lines[$];
+    split(text, "\n", lines);
+    foreach (lines[i]) begin
+      string commands[$];
+      string line;
+      int hash;
+      line = lines[i];
+      hash = -1;
+      for (int k = 0; k < line.len(); k++) if (line[k] == "#" && hash < 0) hash = k;
+      if (hash == 0) continue;
+      if (hash > 0) line = line.substr(0, hash - 1);
+      split(line, ";", commands);
+      foreach (commands[k]) command(commands[k]);
+    end
+  endtask
+
+  task command(string text);
+    string tokens[$];
+    ctm_packet packets[$];
+    int eps[$];
+    int ids[$];
+    split(text, " ", tokens);
+    if (tokens.size() == 0) return;
+    say({"> ", text});
+    case (tokens[0])
+      "sync": queue_sync();
+      "idle": begin
+        bit [31:0] words[$];
+        repeat (2 * tokens[1].atoi()) words.push_back(0);
+        queue_words(words, words.size());
+      end
+      "ir": if (tokens[1] == "TAM_EN") tap_enable();
+      "tap": begin
+        case (tokens[1])
+          "enable": tap_enable();
+          "disable": begin
+            model.cut();
+            tap_ctrl(8'h00);
+          end
+          default:  check(0, {"unknown tap command ", tokens[1]});
+        endcase
+      end
+      "cfg": begin
+        bit [ 7:0] address;
+        bit [15:0] value;
+        address = register(option(tokens, "reg", "0"));
+        value   = 16'(parse_number(option(tokens, "val", "0")));
+        parse_ep_list(option(tokens, "dom", "all"), cfg.num_ep, eps);
+        if (flag(tokens, "serial")) begin
+          foreach (eps[i]) begin
+            int one[$];
+            one = '{eps[i]};
+            packets.push_back(ate.cfg(0, one, address, value));
+          end
+        end else begin
+          packets.push_back(
+              ate.cfg(
+              flag(tokens, "bcast") && option(tokens, "dom", "all") == "all", eps, address, value));
+        end
+      end
+      "group": begin
+        parse_ep_list(option(tokens, "ep", "all"), cfg.num_ep, eps);
+        ate.group(tokens[1].substr(1, tokens[1].len() - 1).atoi(), eps, option(tokens, "chans", "1"
+                  ).atoi(), option(tokens, "len", "1").atoi(), option(tokens, "div", "1").atoi(),
+                  option(tokens, "cmp", "on") == "on", packets);
+      end
+      "shift": begin
+        string name;
+        int pattern;
+        group_list(tokens[1], ids);
+        name = option(tokens, "pat", "0");
+        pattern = name.len() > 5 && name.substr(0, 4) == "atpg_" ?
+            name.substr(5, name.len() - 1).atoi() : name.atoi();
+        ate.shift(ids, pattern, option(tokens, "packets", "1").atoi(), option(tokens, "hold", "0"
+                  ).atoi(), flag(tokens, "defer"), packets);
+      end
+      "launch": begin
+        group_list(tokens[1], ids);
+        ate.launch(ids, option(tokens, "pulses", "1").atoi(), packets);
+      end
+      "flush": ate.flush(packets);
+      "status": begin
+        bit all;
+        bit root;
+        all  = flag(tokens, "all") || flag(tokens, "fails");
+        root = flag(tokens, "root") || flag(tokens, "fails");
+        parse_ep_list(option(tokens, "ep", "all"), cfg.num_ep, eps);
+        if (option(tokens, "ep", "") != "") all = 0;
+        else if (!root) all = 1;
+        if (!all && option(tokens, "ep", "") == "") eps.delete();
+        packets.push_back(ate.status(all, root, eps));
+      end
+      "unload": begin
+        packets.push_back(ate.unload(
+                          option(tokens, "ep", "0").atoi(), option(tokens, "cycles", "1").atoi()));
+      end
+      "wrap": begin
+        packets.push_back(ate.wrap(
+                          option(tokens, "ep", "0").atoi(), option(tokens, "words", "1").atoi()));
+      end
+      "wait": begin
+        if (flag(tokens, "idle")) wait_idle();
+        else #(option(tokens, "ns", "0").atoi() * 1ns);
+      end
+      "clock": begin
+        parse_ep_list(option(tokens, "ep", "0"), cfg.num_ep, eps);
+        drain();
+        if (!flag(tokens, "busy")) #500ns;
+        foreach (eps[i]) begin
+          if (tokens[1] == "stop") begin
+            core_clk_run[eps[i]] = 0;
+            model.domain_down(eps[i], !flag(tokens, "busy"));
+          end else begin
+            core_clk_run[eps[i]] = 1;
+            model.domain_up(eps[i]);
+          end
+        end
+      end
+      "core_reset": begin
+        parse_ep_list(option(tokens, "ep", "0"), cfg.num_ep, eps);
+        drain();
+        #500ns;
+        foreach (eps[i]) begin
+          vif.core_rst_n[eps[i]] = 0;
+          model.core_reset(eps[i]);
+        end
+        #(option(tokens, "ns", "100").atoi() * 1ns);
+        foreach (eps[i]) begin
+          vif.core_rst_n[eps[i]] = 1;
+          model.domain_up(eps[i]);
+        end
+      end
+      "fault": begin
+        parse_ep_list(option(tokens, "ep", "0"), cfg.num_ep, eps);
+        drain();
+        foreach (eps[i]) begin
+          bit enable;
+          enable = tokens[1] != "clear";
+          fault_en[eps[i]] = enable;
+          fault_chain[eps[i]] = option(tokens, "chain", "0").atoi();
+          fault_flop[eps[i]] = option(tokens, "flop", "0").atoi();
+          fault_value[eps[i]] = option(tokens, "val", "0").atoi();
+          model.set_fault(eps[i], enable, fault_chain[eps[i]], fault_flop[eps[i]],
+                          fault_value[eps[i]]);
+        end
+      end
+      "event": begin
+        drain();
+        #500ns;
+        link_event(tokens[1]);
+      end
+      "settle": begin
+        #2us;
+        model.settle();
+      end
+      "check": begin
+        case (tokens[1])
+          "common": check_common();
+          "counts": check_counts();
+          "wrapper": check_wrapper();
+          "tam": check_tam_status();
+          default: check(0, {"unknown check ", tokens[1]});
+        endcase
+      end
+      "window": window_on = tokens[1] == "on";
+      "mark": mark_next = 1;
+      default: check(0, {"unknown command: ", text});
+    endcase
+    if (packets.size() != 0) send_packets(packets, tokens);
+  endtask
+
+  // Send compiled packets with any injection, pause or cut that the command asks for
+  task send_packets(ref ctm_packet packets[$], input string tokens[$]);
+    string inject;
+    string cut;
+    string pause;
+    int inject_at;
+    int cut_at;
+    int cut_words;
+    int pause_at;
+    int pause_words;
+    int pause_ns;
+    inject = option(tokens, "inject", "");
+    cut = option(tokens, "cut", "");
+    pause = option(tokens, "pause", "");
+    inject_at = 1;
+    cut_at = 1;
+    cut_words = -1;
+    pause_at = 1;
+    pause_words = -1;
+    pause_ns = 0;
+    split_at(inject, inject_at, pause_ns);
+    split_at(cut, cut_at, cut_words);
+    split_at(pause, pause_at, pause_words);
+    if (pause != "") pause_ns = pause.atoi();
+    foreach (packets[i]) begin
+      ctm_packet p;
+      int n;
+      p = packets[i];
+      n = i + 1;
+      if (inject != "" && n == inject_at) ate.corrupt(p, inject);
+      say($sformatf("  send %s, %0d words", p.what, p.words.size()));
+      if (cut != "" && n == cut_at) begin
+        int count;
+        count = cut_words > 0 ? cut_words : p.words.size() / 2;
+        count -= count % 2;
+        queue_words(p.words, count);
+        drain();
+        #1us;
+        link_event(cut);
+        return;
+      end
+      if (pause != "" && n == pause_at) begin
+        int count;
+        bit [31:0] rest[$];
+        count = pause_words > 0 ? pause_words : p.words.size() / 2;
+        count -= count % 2;
+        queue_words(p.words, count);
+        drain();
+        say($sformatf("  tester clock paused for %0d ns", pause_ns));
+        vif.tp_clk_run = 0;
+        model.hit("tester clock paused mid-packet");
+        #(pause_ns * 1ns);
+        vif.tp_clk_run = 1;
+        for (int k = count; k < p.words.size(); k++) rest.push_back(p.words[k]);
+        rest.push_back(0);
+        if (rest.size() % 2 != 0) rest.push_back(0);
+        queue_words(rest, rest.size());
+        if (window_on) window_bits += p.payload_bits;
+        continue;
+      end
+      queue_packet(p);
+      if (inject != "" && n == inject_at) queue_sync();
+    end
+  endtask
+
+  // Split KIND@N:K into its parts
+  function void split_at(ref string text, ref int at, ref int words);
+    int at_position;
+    int colon;
+    at_position = -1;
+    colon = -1;
+    for (int i = 0; i < text.len(); i++) begin
+      if (text[i] == "@") at_position = i;
+      if (text[i] == ":") colon = i;
+    end
+    if (colon > 0) begin
+      words = text.substr(colon + 1, text.len() - 1).atoi();
+      text  = text.substr(0, colon - 1);
+    end
+    if (at_position > 0) begin
+      at   = text.substr(at_position + 1, text.len() - 1).atoi();
+      text = text.substr(0, at_position - 1);
+    end
+  endfunction
+
+  // -----------------------------------------------------------------------------------------------
+  // Figures
+
+  // Time from the CRC word of the next packet to the last CFG_DONE, in network cycles
+  task timed_cfg(string text, output real cycles);
+    wait_idle();
+    mark_next = 1;
+    run(text);
+    wait_idle();
+    cycles = (last_cfg_done - mark_time) / 1666.67ps;
+  endtask
+
+  // Time from the start of a program to its last CFG_DONE, in network cycles
+  task timed_program(string text, output real cycles);
+    realtime start_time;
+    wait_idle();
+    start_time = $realtime;
+    run(text);
+    wait_idle();
+    cycles = (last_cfg_done - start_time) / 1666.67ps;
+  endtask
+
+  function real efficiency();
+    return window_words == 0 ? 0.0 : real'(window_bits) / (32.0 * window_words);
+  endfunction
+
+  function int max_stalls();
+    int most;
+    most = 0;
+    for (int e = 0; e < cfg.num_ep; e++) if (stalls[e] > most) most = stalls[e];
+    return most;
+  endfunction
+
+  // -----------------------------------------------------------------------------------------------
+  // End of test
+
+  function void report_missing();
+    foreach (model.root_q[i])
+    if (!model.root_q[i].optional) say({"  missing ", model.root_q[i].image()});
+    for (int e = 0; e < cfg.num_ep; e++) begin
+      foreach (model.ep_q[e][i]) say({"  missing ", model.ep_q[e][i].image()});
+    end
+  endfunction
+
+  // Wait for every response, compare the final state and close with the summary line
+  task end_test();
+    wait_idle();
+    if (dry_run) begin
+      say("dry run, predicted responses follow");
+      report_missing();
+      finish();
+    end
+    report_missing();
+    check_counts();
+    check_common();
+    finish();
+  endtask
+
+  function void finish();
+    int errors;
+    errors = ctm_env_error_count();
+    check(errors == 0, $sformatf("%0d assertion or $error messages during the run", errors));
+    foreach (ate.errors[i]) check(0, {"pattern program: ", ate.errors[i]});
+    foreach (model.notes[i]) say({"model: ", model.notes[i]});
+    foreach (model.coverage[name]) say($sformatf("cover %s: %0d", name, model.coverage[name]));
+    say($sformatf("%0d responses checked", responses));
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  endfunction
+endclass

@@ -1,0 +1,31 @@
+// Top-level test environment package
+
+package ctm_env_pkg;
+  timeunit 1ps; timeprecision 1ps;
+
+  import "DPI-C" function int unsigned ctm_zlib_crc32_word(
+    input int unsigned crc,
+    input int unsigned word
+  );
+  import "DPI-C" function string ctm_env_getenv(input string name);
+  import "DPI-C" function int ctm_env_error_count();
+
+  `include "ctm_env_util.svh"
+
+  // Clock and fault settings that the harness reads procedurally. They sit here rather than in
+  // the interface because every interface member written from a class adds a trigger that the
+  // simulator evaluates at every time step.
+  int unsigned core_period_ps[MaxEp];
+  int unsigned core_phase_ps[MaxEp];
+  int unsigned core_grid_ps = 1;
+  bit core_clk_run[MaxEp];
+  bit fault_en[MaxEp];
+  int unsigned fault_chain[MaxEp];
+  int unsigned fault_flop[MaxEp];
+  bit fault_value[MaxEp];
+
+  `include "ctm_patterns.svh"
+  `include "ctm_ref_model.svh"
+  `include "ctm_ate.svh"
+  `include "ctm_env.svh"
+endpackage

@@ -1,0 +1,197 @@
+// Packet formats and helpers
+
+localparam int unsigned MaxEp = 136;
+localparam int unsigned Chans = 16;
+localparam int unsigned MaxLen = 2048;
+localparam int unsigned NumCommon = 4;
+localparam bit [7:0] RootId = 8'hFF;
+
+typedef bit [MaxLen-1:0] chain_bits_t;
+
+// Packet types
+localparam bit [3:0] PktCfg = 4'd1;
+localparam bit [3:0] PktShift = 4'd2;
+localparam bit [3:0] PktLaunch = 4'd3;
+localparam bit [3:0] PktUnload = 4'd4;
+localparam bit [3:0] PktStatus = 4'd5;
+localparam bit [3:0] PktWrap = 4'd6;
+localparam bit [3:0] RspCfgDone = 4'd8;
+localparam bit [3:0] RspStatus = 4'd9;
+localparam bit [3:0] RspUnload = 4'd10;
+localparam bit [3:0] RspWrap = 4'd11;
+localparam bit [3:0] RspError = 4'd12;
+
+localparam bit [31:0] SyncWord0 = 32'hF5A5_C33C;
+localparam bit [31:0] SyncWord1 = 32'hFA5A_3CC3;
+localparam bit [31:0] SyncWord2 = 32'hF0F0_9669;
+
+// Registers
+localparam bit [7:0] RegTileCtl = 8'h00;
+localparam bit [7:0] RegClear = 8'h04;
+localparam bit [7:0] RegEpGroup = 8'h10;
+localparam bit [7:0] RegEpShape = 8'h11;
+localparam bit [7:0] RegEpLength = 8'h12;
+localparam bit [7:0] RegEpTimeout = 8'h13;
+
+// ERROR codes
+localparam bit [7:0] ErrHeader = 8'd1;
+localparam bit [7:0] ErrCrc = 8'd2;
+localparam bit [7:0] ErrLength = 8'd3;
+localparam bit [7:0] ErrType = 8'd4;
+localparam bit [7:0] ErrCut = 8'd5;
+
+// CRC-8 (x^8 + x^2 + x + 1) over {type, aux, length}, most significant bit first
+function automatic bit [7:0] header_check(bit [3:0] kind, bit [3:0] aux, bit [15:0] length);
+  bit [23:0] field;
+  bit [ 7:0] crc;
+  field = {kind, aux, length};
+  crc   = '0;
+  for (int i = 23; i >= 0; i--) begin
+    bit feedback;
+    feedback = crc[7] ^ field[i];
+    crc = {crc[6:0], 1'b0};
+    if (feedback) crc ^= 8'h07;
+  end
+  return crc;
+endfunction
+
+function automatic bit [31:0] make_header(bit [3:0] kind, bit [3:0] aux, bit [15:0] length);
+  return {kind, header_check(kind, aux, length), aux, length};
+endfunction
+
+function automatic bit header_ok(bit [31:0] word);
+  return word[27:20] == header_check(word[31:28], word[19:16], word[15:0]);
+endfunction
+
+// zlib CRC over the header and payload words
+function automatic bit [31:0] packet_crc(const ref bit [31:0] words[$], input int count);
+  int unsigned crc;
+  crc = 0;
+  for (int i = 0; i < count; i++) crc = ctm_zlib_crc32_word(crc, words[i]);
+  return crc;
+endfunction
+
+function automatic int unsigned saturate16(longint unsigned value);
+  return value > 65535 ? 65535 : int'(value);
+endfunction
+
+// Parse 'h1f, 0x1f or decimal
+function automatic int unsigned parse_number(string text);
+  if (text.len() > 2 && text.substr(0, 1) == "'h") return text.substr(2, text.len() - 1).atohex();
+  if (text.len() > 2 && text.substr(0, 1) == "0x") return text.substr(2, text.len() - 1).atohex();
+  if (text.len() > 2 && text.substr(0, 1) == "'d") return text.substr(2, text.len() - 1).atoi();
+  return text.atoi();
+endfunction
+
+// Split on a separator character, dropping empty fields
+function automatic void split(string text, byte separator, ref string fields[$]);
+  string current;
+  fields.delete();
+  current = "";
+  for (int i = 0; i < text.len(); i++) begin
+    if (text[i] == separator || (separator == " " && (text[i] == "\t" || text[i] == "\r"))) begin
+      if (current.len() > 0) fields.push_back(current);
+      current = "";
+    end else begin
+      current = {current, string'(text[i])};
+    end
+  end
+  if (current.len() > 0) fields.push_back(current);
+endfunction
+
+// Parse endpoint lists such as all, 0..127 or 130,133
+function automatic void parse_ep_list(string text, int unsigned num_ep, ref int eps[$]);
+  string parts[$];
+  eps.delete();
+  if (text == "all") begin
+    for (int e = 0; e < num_ep; e++) eps.push_back(e);
+    return;
+  end
+  split(text, ",", parts);
+  foreach (parts[i]) begin
+    int dots;
+    dots = -1;
+    for (int k = 0; k + 1 < parts[i].len(); k++) if (parts[i].substr(k, k + 1) == "..") dots = k;
+    if (dots > 0) begin
+      int first;
+      int last;
+      first = parts[i].substr(0, dots - 1).atoi();
+      last  = parts[i].substr(dots + 2, parts[i].len() - 1).atoi();
+      for (int e = first; e <= last; e++) eps.push_back(e);
+    end else begin
+      eps.push_back(parts[i].atoi());
+    end
+  end
+endfunction
+
+// One response read from the tester output
+class ctm_rsp;
+  bit [3:0] kind;
+  bit [7:0] source;
+  bit [15:0] sequence_number;
+  bit [7:0] code;
+  bit [31:0] data[$];
+  realtime arrival;
+
+  function string image();
+    string text;
+    text = $sformatf("type %0d source 'h%02h seq %0d code %0d data", kind, source, sequence_number,
+                     code);
+    foreach (data[i]) text = {text, $sformatf(" %08h", data[i])};
+    return text;
+  endfunction
+endclass
+
+// One response the reference model predicts
+class ctm_exp;
+  bit [3:0] kind;
+  bit [7:0] source;
+  bit [15:0] sequence_number;
+  bit [7:0] code;
+  bit [31:0] data[$];
+  bit [31:0] care[$];
+  bit optional;
+  ctm_exp alternative;
+
+  // Data word checked against a range, the upper end set when the response arrives
+  int range_word = -1;
+  longint unsigned range_low;
+  longint unsigned range_high;
+  longint range_stream;
+  string what;
+
+  // Unload data arrives in chunks and is compared as one stream
+  int chunks_seen;
+  bit [31:0] collected[$];
+
+  function new(bit [3:0] kind, bit [7:0] source, string what);
+    this.kind   = kind;
+    this.source = source;
+    this.what   = what;
+  endfunction
+
+  function void add(bit [31:0] value, bit [31:0] mask = '1);
+    data.push_back(value);
+    care.push_back(mask);
+  endfunction
+
+  function bit agrees(ctm_rsp rsp);
+    if (rsp.kind != kind || rsp.source != source || rsp.code != code) return 0;
+    if (rsp.sequence_number != sequence_number) return 0;
+    if (rsp.data.size() != data.size()) return 0;
+    foreach (data[i]) if (((rsp.data[i] ^ data[i]) & care[i]) != 0) return 0;
+    if (range_word >= 0 && (rsp.data[range_word] < range_low || rsp.data[range_word] > range_high))
+      return 0;
+    return 1;
+  endfunction
+
+  function string image();
+    string text;
+    text = $sformatf("type %0d source 'h%02h seq %0d code %0d data", kind, source, sequence_number,
+                     code);
+    foreach (data[i]) text = {text, $sformatf(" %08h/%08h", data[i], care[i])};
+    if (range_word >= 0)
+      text = {text, $sformatf(" (word %0d from %0d to %0d)", range_word, range_low, range_high)};
+    return text;
+  endfunction
+endclass

@@ -1,0 +1,878 @@
+// Transaction-level reference model
+
+typedef enum int {
+  PatIdle,
+  PatLoading,
+  PatLoaded,
+  PatSkip
+} pat_state_e;
+
+// One endpoint, network side and core side
+class ctm_ep_model;
+  int id;
+  int tile_chains;
+  int tile_length;
+
+  // Endpoint registers
+  bit member;
+  bit [3:0] group_id;
+  int divider;
+  bit compare;
+  int chains;
+  int length;
+  int timeout;
+
+  // Domain
+  bit down;
+  bit maybe_down;
+  bit come_up_pending;
+  int dropped;
+  bit dropped_known;
+  bit missed;
+  bit missed_known;
+
+  // Core side registers and committed results
+  bit [15:0] common[NumCommon];
+  bit fail;
+  int fail_count;
+  bit [15:0] first_pattern;
+  int first_cycle;
+  int first_channel;
+  int aborts;
+  int unchecked;
+  bit results_known;
+  bit aborts_known;
+  bit unchecked_known;
+  bit chain_valid;
+  bit chain_valid_known;
+
+  // Open pattern
+  pat_state_e state;
+  bit [15:0] pattern;
+  int cycle;
+  bit suppress;
+  bit stimulus_ok;
+  bit [127:0] buffer;
+  int buffered;
+
+  // Results of the current packet
+  bit pending_fail;
+  int pending_count;
+  bit [15:0] pending_pattern;
+  int pending_cycle;
+  int pending_channel;
+  int pending_unchecked;
+
+  // Chain contents, bit f of a chain is flop f
+  chain_bits_t chain[Chans];
+  bit chain_known;
+  chain_bits_t loaded[Chans];
+
+  // Counters checked against the tile models
+  int pulses;
+  bit pulses_known;
+  int captures;
+  int captures_at_ctl;
+  bit ctl_written;
+
+  // Capture fault
+  bit fault_en;
+  int fault_chain;
+  int fault_flop;
+  bit fault_value;
+
+  function new(int id, int tile_chains, int tile_length);
+    this.id = id;
+    this.tile_chains = tile_chains;
+    this.tile_length = tile_length;
+    pulses_known = 1;
+    reset_network();
+    reset_core();
+    chain_known = 0;
+  endfunction
+
+  function void reset_network();
+    member = 0;
+    group_id = 0;
+    divider = 1;
+    compare = 0;
+    chains = 1;
+    length = 1;
+    timeout = 256;
+    dropped = 0;
+    dropped_known = 1;
+    missed = 0;
+    missed_known = 1;
+  endfunction
+
+  function void reset_core();
+    foreach (common[r]) common[r] = '0;
+    clear_results();
+    chain_valid = 0;
+    chain_valid_known = 1;
+    state = PatIdle;
+    clear_pending();
+  endfunction
+
+  function void clear_results();
+    fail = 0;
+    fail_count = 0;
+    first_pattern = 0;
+    first_cycle = 0;
+    first_channel = 0;
+    aborts = 0;
+    unchecked = 0;
+    results_known = 1;
+    aborts_known = 1;
+    unchecked_known = 1;
+  endfunction
+
+  function void clear_pending();
+    pending_fail = 0;
+    pending_count = 0;
+    pending_pattern = 0;
+    pending_cycle = 0;
+    pending_channel = 0;
+    pending_unchecked = 0;
+  endfunction
+
+  function bit is_open();
+    return state == PatLoading || state == PatLoaded;
+  endfunction
+
+  function int bits_per_cycle();
+    return compare ? 3 * chains : chains;
+  endfunction
+endclass
+
+class ctm_ref_model;
+  int num_ep;
+  int num_branches;
+  int hops;
+  ctm_patterns patterns;
+  ctm_ep_model ep[MaxEp];
+
+  // Root counters
+  int packet_errors;
+  int link_errors;
+  int header_errors;
+  int lost;
+  bit lost_known;
+  int write_tag;
+  bit last_cfg_valid;
+  bit last_cfg_complete;
+  bit [7:0] last_first_missed;
+  bit [7:0] last_missed_count;
+  longint unsigned accepted;
+  bit accepted_known;
+  longint stream_position;
+
+  // Framer
+  bit synced;
+  int sync_position;
+  bit in_packet;
+  bit [31:0] packet[$];
+  int expected_words;
+
+  // Predicted responses, per source
+  ctm_exp root_q[$];
+  ctm_exp ep_q[MaxEp][$];
+
+  // Every predicted common-register write, for the final check
+  int cfg_packets;
+  bit stalls_zero;
+  string notes[$];
+  int coverage[string];
+
+  function new(int num_branches, int hops, ctm_patterns patterns, const ref int chains[MaxEp],
+               const ref int lengths[MaxEp]);
+    this.num_branches = num_branches;
+    this.hops = hops;
+    this.num_ep = num_branches * hops;
+    this.patterns = patterns;
+    for (int e = 0; e < num_ep; e++) ep[e] = new(e, chains[e], lengths[e]);
+    reset_root();
+    accepted_known = 1;
+  endfunction
+
+  function void hit(string name);
+    if (coverage.exists(name)) coverage[name]++;
+    else coverage[name] = 1;
+  endfunction
+
+  function void note(string text);
+    notes.push_back($sformatf("%s at %0t ns", text, $time / 1000));
+  endfunction
+
+  function void reset_root();
+    packet_errors = 0;
+    link_errors = 0;
+    header_errors = 0;
+    lost = 0;
+    lost_known = 1;
+    write_tag = 1;
+    last_cfg_valid = 0;
+    last_cfg_complete = 0;
+    last_first_missed = 8'hFF;
+    last_missed_count = 0;
+    accepted = 0;
+    synced = 0;
+    sync_position = 0;
+    in_packet = 0;
+    packet.delete();
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Framing
+
+  function void word(bit [31:0] value);
+    accepted++;
+    if (!synced) begin
+      hunt(value);
+      return;
+    end
+    if (!in_packet) begin
+      if (value == 0 || value == SyncWord0 || value == SyncWord1 || value == SyncWord2) return;
+      if (!header_ok(value)) begin
+        header_errors = saturate16(header_errors + 1);
+        discard(ErrHeader, {value[31:8], ErrHeader});
+        synced = 0;
+        sync_position = 0;
+        return;
+      end
+      in_packet = 1;
+      packet.delete();
+      packet.push_back(value);
+      expected_words = value[15:0] + 2;
+      return;
+    end
+    packet.push_back(value);
+    if (packet.size() == expected_words) begin
+      in_packet = 0;
+      finish_packet();
+    end
+  endfunction
+
+  function void hunt(bit [31:0] value);
+    case (sync_position)
+      0: sync_position = value == SyncWord0 ? 1 : 0;
+      1: sync_position = value == SyncWord1 ? 2 : (value == SyncWord0 ? 1 : 0);
+      default: begin
+        if (value == SyncWord2) begin
+          synced = 1;
+          sync_position = 0;
+        end else begin
+          sync_position = value == SyncWord0 ? 1 : 0;
+        end
+      end
+    endcase
+  endfunction
+
+  // The link was cut by TRST, a tester reset or a TAM disable
+  function void cut();
+    link_errors = saturate16(link_errors + 1);
+    accepted_known = 0;
+    if (in_packet) begin
+      if (packet[0][31:28] == PktShift && length_fits(packet[0])) begin
+        shift_packet(0, 0);
+      end
+      discard(ErrCut, packet[0]);
+    end
+    in_packet = 0;
+    synced = 0;
+    sync_position = 0;
+  endfunction
+
+  function bit length_fits(bit [31:0] header);
+    int length;
+    length = header[15:0];
+    case (header[31:28])
+      PktCfg: return length == 2 || length == 7;
+      PktShift: return header[19:16] >= 1 && header[19:16] <= 8 && length >= 2 * header[19:16];
+      PktLaunch, PktUnload: return length == 1;
+      PktStatus: return length == 1 || length == 6;
+      PktWrap: return length >= 1 && length <= 63;
+      default: return 1;
+    endcase
+  endfunction
+
+  function void finish_packet();
+    bit [31:0] header;
+    bit [3:0] kind;
+    bit crc_good;
+    int length;
+    header = packet[0];
+    kind = header[31:28];
+    length = header[15:0];
+    crc_good = packet_crc(packet, length + 1) == packet[length+1];
+    if (kind == PktShift && length_fits(header)) begin
+      shift_packet(1, crc_good);
+      if (!crc_good) discard(ErrCrc, header);
+    end else if (!crc_good) begin
+      discard(ErrCrc, header);
+    end else if (kind < PktCfg || kind > PktWrap) begin
+      discard(ErrType, header);
+    end else if (!length_fits(header)) begin
+      discard(ErrLength, header);
+    end else begin
+      case (kind)
+        PktCfg: cfg_packet();
+        PktLaunch: launch_packet();
+        PktUnload: unload_packet();
+        PktStatus: status_packet();
+        default: ;
+      endcase
+    end
+  endfunction
+
+  // A discarded packet answers with ERROR and aborts every open pattern
+  function void discard(bit [7:0] code, bit [31:0] detail);
+    ctm_exp rsp;
+    packet_errors = saturate16(packet_errors + 1);
+    hit($sformatf("ERROR code %0d", code));
+    rsp = new(RspError, RootId, $sformatf("ERROR code %0d", code));
+    rsp.sequence_number = packet_errors;
+    rsp.code = code;
+    rsp.add(detail);
+    root_q.push_back(rsp);
+    for (int e = 0; e < num_ep; e++) abort(e);
+  endfunction
+
+  function void abort(int e);
+    ctm_ep_model s;
+    s = ep[e];
+    if (s.down) return;
+    s.chain_valid = 0;
+    if (s.is_open()) begin
+      hit("pattern aborted");
+      s.aborts = saturate16(s.aborts + 1);
+      s.state  = PatSkip;
+    end
+    s.clear_pending();
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Control packets
+
+  function void selection(int first_mask_word, bit all, ref bit selected[MaxEp]);
+    for (int e = 0; e < MaxEp; e++) selected[e] = 0;
+    for (int e = 0; e < num_ep; e++) begin
+      selected[e] = all ? 1 : packet[1+first_mask_word+e/32][e%32];
+    end
+  endfunction
+
+  function void cfg_packet();
+    bit all;
+    bit [7:0] address;
+    bit [15:0] value;
+    bit selected[MaxEp];
+    int missed;
+    bit [7:0] first_missed;
+    ctm_exp rsp;
+    all = packet[1][31];
+    address = packet[1][7:0];
+    value = packet[2][15:0];
+    selection(2, all, selected);
+    missed = 0;
+    first_missed = 8'hFF;
+    for (int e = 0; e < num_ep; e++) begin
+      ctm_ep_model s;
+      s = ep[e];
+
+      // Every CFG packet rewrites the missed flag, whatever it selects
+      s.missed = 0;
+      if (!selected[e]) continue;
+      if (address <= RegClear) begin
+        if (s.down) begin
+          missed++;
+          if (first_missed == 8'hFF) first_missed = e;
+          s.missed = 1;
+          s.dropped_known = 0;
+          continue;
+        end
+        if (address == RegClear) begin
+          s.clear_results();
+        end else begin
+          s.common[address] = value;
+          if (address == RegTileCtl) begin
+            s.captures_at_ctl = s.captures;
+            s.ctl_written = 1;
+          end
+        end
+      end else if (address >= RegEpGroup && address <= RegEpTimeout) begin
+        if (address != RegEpTimeout) begin
+          if (s.is_open() && !s.down) hit("group register write during a pattern");
+          abort(e);
+        end
+        case (address)
+          RegEpGroup: begin
+            s.member   = value[4];
+            s.group_id = value[3:0];
+          end
+          RegEpShape: begin
+            s.divider = value[15:8] == 0 ? 1 : value[15:8];
+            s.compare = value[5];
+            s.chains  = value[4:0] == 0 ? 1 : (value[4:0] > 16 ? 16 : value[4:0]);
+          end
+          RegEpLength: s.length = value == 0 ? 1 : value;
+          default: s.timeout = value;
+        endcase
+      end
+    end
+    rsp = new(RspCfgDone, RootId, $sformatf("CFG_DONE reg 'h%02h", address));
+    rsp.sequence_number = write_tag;
+    rsp.code = missed == 0 ? 0 : 1;
+    hit(missed == 0 ? "CFG_DONE complete" : "CFG_DONE incomplete");
+    rsp.add({8'h00, address, first_missed, 8'(missed)});
+    root_q.push_back(rsp);
+    last_cfg_valid = 1;
+    last_cfg_complete = missed == 0;
+    last_first_missed = first_missed;
+    last_missed_count = 8'(missed);
+    write_tag = (write_tag + 1) % 65536;
+    cfg_packets++;
+  endfunction
+
+  function void launch_packet();
+    int pulses;
+    bit [15:0] groups;
+    pulses = packet[1][17:16];
+    groups = packet[1][15:0];
+    for (int e = 0; e < num_ep; e++) begin
+      ctm_ep_model s;
+      s = ep[e];
+      if (!s.member || !groups[s.group_id]) continue;
+      if (s.down) begin
+        s.dropped_known = 0;
+        continue;
+      end
+      launch(e, pulses);
+    end
+  endfunction
+
+  function void launch(int e, int pulses);
+    ctm_ep_model s;
+    s = ep[e];
+    case (s.state)
+      PatLoaded: begin
+        hit($sformatf("capture with %0d pulses", pulses));
+        s.captures++;
+        s.chain_valid = 1;
+        s.state = PatIdle;
+        if (s.stimulus_ok && s.chain_known && patterns.has(
+                s.chains, s.tile_length, s.pattern, pulses
+            )) begin
+          for (int c = 0; c < s.tile_chains; c++) begin
+            s.chain[c] = patterns.get(s.chains, s.tile_length, s.pattern, pulses, c);
+          end
+          if (s.fault_en) s.chain[s.fault_chain][s.fault_flop] = s.fault_value;
+        end else begin
+          s.chain_known = 0;
+        end
+      end
+      PatLoading: begin
+        note($sformatf("endpoint %0d launched with an incomplete pattern", e));
+        s.results_known = 0;
+        s.chain_known = 0;
+        s.state = PatIdle;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function void unload_packet();
+    int e;
+    int cycles;
+    ctm_ep_model s;
+    ctm_exp rsp;
+    bit [31:0] value;
+    bit [31:0] mask;
+    int filled;
+    e = packet[1][23:16];
+    cycles = packet[1][15:0];
+    if (e >= num_ep) return;
+    s = ep[e];
+    if (s.down) begin
+      s.dropped_known = 0;
+      return;
+    end
+    rsp = new(RspUnload, e, $sformatf("UNLOAD_DATA of endpoint %0d", e));
+    value = 0;
+    mask = 0;
+    filled = 0;
+    for (int t = 0; t < cycles; t++) begin
+      for (int c = 0; c < s.chains; c++) begin
+        value[filled] = s.chain[c][s.tile_length-1];
+        mask[filled]  = s.chain_known;
+        filled++;
+        if (filled == 32) begin
+          rsp.add(value, mask);
+          value  = 0;
+          mask   = 0;
+          filled = 0;
+        end
+      end
+      for (int c = 0; c < s.tile_chains; c++) s.chain[c] = {s.chain[c][MaxLen-2:0], 1'b0};
+    end
+    if (filled != 0) rsp.add(value, mask | ~((32'd1 << filled) - 1));
+    s.pulses += cycles;
+    s.chain_valid = 0;
+    ep_q[e].push_back(rsp);
+  endfunction
+
+  function void status_packet();
+    bit all;
+    bit root;
+    bit [7:0] tag;
+    bit selected[MaxEp];
+    all  = packet[1][31];
+    root = packet[1][30];
+    tag  = packet[1][7:0];
+    selection(1, all, selected);
+    for (int e = 0; e < num_ep; e++) if (selected[e]) ep_q[e].push_back(ep_status(e, tag));
+    if (root) root_q.push_back(root_status(tag));
+  endfunction
+
+  function ctm_exp ep_status(int e, bit [7:0] tag);
+    ctm_ep_model s;
+    ctm_exp rsp;
+    bit [31:0] word0;
+    bit [31:0] care0;
+    s = ep[e];
+    if (s.maybe_down && !s.down) begin
+      s.maybe_down = 0;
+      s.down = 1;
+      rsp = ep_status(e, tag);
+      s.down = 0;
+      rsp.alternative = ep_status(e, tag);
+      return rsp;
+    end
+    rsp = new(RspStatus, e, $sformatf("STATUS_RSP of endpoint %0d", e));
+    rsp.sequence_number = tag;
+    if (s.down) begin
+      hit("domain-down status answer");
+      rsp.code = 1;
+      rsp.add({29'b0, s.missed, 2'b10}, {29'h1FFF_FFFF, s.missed_known, 2'b11});
+      rsp.add(0);
+      rsp.add(0);
+      rsp.add(0);
+      rsp.add(s.dropped, s.dropped_known ? '1 : '0);
+      return rsp;
+    end
+    rsp.code = 0;
+    word0 = {16'(s.fail_count), 11'b0, s.is_open(), s.chain_valid, s.missed, 1'b0, s.fail};
+    care0 = {
+      {16{s.results_known}},
+      11'h7FF,
+      1'b1,
+      s.chain_valid_known,
+      s.missed_known,
+      1'b1,
+      s.results_known
+    };
+    rsp.add(word0, care0);
+    if (s.fail) rsp.add({16'(s.first_cycle), s.first_pattern}, s.results_known ? '1 : '0);
+    else rsp.add(0, s.results_known ? '1 : '0);
+    rsp.add({16'h0, 12'h0, s.fail ? 4'(s.first_channel) : 4'h0}, {
+            stalls_zero ? 16'hFFFF : 16'h0, 12'hFFF, s.results_known ? 4'hF : 4'h0});
+    rsp.add({16'(s.unchecked), 16'(s.aborts)}, {
+            s.unchecked_known ? 16'hFFFF : 16'h0, s.aborts_known ? 16'hFFFF : 16'h0});
+    rsp.add({16'h0, 16'(s.dropped)}, {16'hFFFF, s.dropped_known ? 16'hFFFF : 16'h0});
+    return rsp;
+  endfunction
+
+  function ctm_exp root_status(bit [7:0] tag);
+    ctm_exp rsp;
+    rsp = new(RspStatus, RootId, "STATUS_RSP of the root");
+    rsp.sequence_number = tag;
+    rsp.code = 0;
+    rsp.add({16'(link_errors), 16'(packet_errors)});
+    rsp.add({16'(header_errors), 16'(lost)}, {16'hFFFF, lost_known ? 16'hFFFF : 16'h0});
+    rsp.add({16'h0, 8'h0, 8'(write_tag - 1)}, {16'hFFFF, 8'h00, last_cfg_valid ? 8'hFF : 8'h00});
+    rsp.add({15'h0, last_cfg_complete, last_first_missed, last_missed_count},
+            last_cfg_valid ? '1 : 32'hFFFE_0000);
+
+    // Words after the CRC word may also be counted by the time the answer is formed
+    rsp.add(32'(accepted), 32'h0);
+    if (accepted_known) begin
+      rsp.range_word = 4;
+      rsp.range_low = accepted;
+      rsp.range_stream = stream_position;
+    end
+    return rsp;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Shift packets
+
+  // Slice a SHIFT packet, complete or cut short, and close it with its END verdict
+  function void shift_packet(bit complete, bit good);
+    int groups;
+    int length;
+    int payload;
+    int width[8];
+    int words[8];
+    int offset[8];
+    int sent[8];
+    bit start[8];
+    bit [3:0] id[8];
+    bit [15:0] pattern_id[8];
+    int frame;
+    bit sane;
+    bit [31:0] group_words[8][$];
+    groups = packet[0][19:16];
+    length = packet[0][15:0];
+    hit($sformatf("SHIFT packet with %0d groups", groups));
+    payload = complete ? length : packet.size() - 1;
+    frame = 0;
+    sane = 1;
+    for (int k = 0; k < groups; k++) begin
+      bit [31:0] d0;
+      bit [31:0] d1;
+      if (1 + 2 * k + 1 >= packet.size()) begin
+        groups = k;
+        break;
+      end
+      d0 = packet[1+2*k];
+      d1 = packet[2+2*k];
+      words[k] = d0[31:16];
+      width[k] = d0[15:8];
+      start[k] = d0[7];
+      id[k] = d0[3:0];
+      pattern_id[k] = d1[15:0];
+      offset[k] = frame;
+      frame += width[k];
+      sent[k] = 0;
+      if (width[k] == 0) sane = 0;
+    end
+    if (!sane || frame == 0) begin
+      note("SHIFT packet with a zero frame width, endpoint state unknown");
+      for (int e = 0; e < num_ep; e++) begin
+        ep[e].results_known = 0;
+        ep[e].chain_known   = 0;
+        ep[e].pulses_known  = 0;
+      end
+    end else begin
+      for (int i = 0; i < payload - 2 * groups; i++) begin
+        int slot;
+        slot = i % frame;
+        for (int k = 0; k < groups; k++) begin
+          if (slot >= offset[k] && slot < offset[k] + width[k]) begin
+            if (sent[k] < words[k]) group_words[k].push_back(packet[1+2*groups+i]);
+            sent[k]++;
+          end
+        end
+      end
+      for (int e = 0; e < num_ep; e++) begin
+        ctm_ep_model s;
+        s = ep[e];
+        if (!s.member) continue;
+        for (int k = 0; k < groups; k++) begin
+          if (id[k] != s.group_id) continue;
+          if (s.down) begin
+            s.dropped_known = 0;
+            continue;
+          end
+          feed(e, start[k], pattern_id[k], group_words[k]);
+        end
+      end
+    end
+
+    // END marker
+    for (int e = 0; e < num_ep; e++) begin
+      if (!complete) break;
+      if (good) commit(e);
+      else abort(e);
+    end
+  endfunction
+
+  function void feed(int e, bit start, bit [15:0] pattern_id, const ref bit [31:0] words[$]);
+    ctm_ep_model s;
+    s = ep[e];
+    if (start) begin
+      if (s.is_open()) begin
+        note($sformatf("endpoint %0d started a pattern while one was open", e));
+        s.results_known = 0;
+      end
+      s.state = PatLoading;
+      s.pattern = pattern_id;
+      s.cycle = 0;
+      s.buffered = 0;
+      s.suppress = !s.chain_valid;
+      s.stimulus_ok = patterns.has(s.chains, s.tile_length, pattern_id, 0) &&
+          s.chains == s.tile_chains && s.length == s.tile_length;
+      if (s.stimulus_ok) begin
+        for (int c = 0; c < s.chains; c++) begin
+          s.loaded[c] = patterns.get(s.chains, s.tile_length, pattern_id, 0, c);
+        end
+      end
+      if (s.suppress && s.compare) begin
+        s.unchecked = saturate16(s.unchecked + 1);
+        hit("unchecked load");
+      end
+      if (!s.chain_valid_known) s.results_known = 0;
+      if (s.come_up_pending) s.come_up_pending = 0;
+    end
+    if (s.state != PatLoading) return;
+    if (!start) hit("pattern continued in a later packet");
+    foreach (words[i]) begin
+      s.buffer[s.buffered+:32] = words[i];
+      s.buffered += 32;
+      while (s.state == PatLoading && s.buffered >= s.bits_per_cycle()) begin
+        shift_cycle(s);
+        s.buffer = s.buffer >> s.bits_per_cycle();
+        s.buffered -= s.bits_per_cycle();
+        if (s.cycle == s.length) begin
+          s.state = PatLoaded;
+          s.buffered = 0;
+        end
+      end
+      if (s.state != PatLoading) break;
+    end
+  endfunction
+
+  function void shift_cycle(ctm_ep_model s);
+    int n;
+    int t;
+    n = s.chains;
+    t = s.cycle;
+    if (s.compare && !s.suppress) begin
+      for (int c = 0; c < n; c++) begin
+        bit observed;
+        bit expected;
+        bit mask;
+        observed = s.chain[c][s.tile_length-1];
+        expected = s.buffer[n+c];
+        mask = s.buffer[2*n+c];
+        if (!mask) continue;
+        if (!s.chain_known) begin
+          s.results_known = 0;
+          continue;
+        end
+        if (observed != expected) begin
+          if (!s.pending_fail) begin
+            s.pending_pattern = s.pattern;
+            s.pending_cycle   = t;
+            s.pending_channel = c;
+          end
+          s.pending_fail = 1;
+          s.pending_count++;
+        end
+      end
+    end
+
+    // Shift the tile chains and remember the loaded stimulus
+    for (int c = 0; c < s.tile_chains; c++) begin
+      bit stimulus;
+      stimulus   = c < n ? s.buffer[c] : 1'b0;
+      s.chain[c] = {s.chain[c][MaxLen-2:0], stimulus};
+    end
+    if (s.stimulus_ok) begin
+      for (int c = 0; c < n; c++)
+      if (s.buffer[c] != s.loaded[c][s.tile_length-1-t]) s.stimulus_ok = 0;
+    end
+    if (t == s.length - 1 && s.length >= s.tile_length) s.chain_known = 1;
+    s.pulses++;
+    s.cycle++;
+  endfunction
+
+  function void commit(int e);
+    ctm_ep_model s;
+    s = ep[e];
+    if (s.down) return;
+    if (s.pending_fail) begin
+      hit("committed fail");
+      if (!s.fail) begin
+        s.first_pattern = s.pending_pattern;
+        s.first_cycle   = s.pending_cycle;
+        s.first_channel = s.pending_channel;
+      end
+      s.fail = 1;
+      s.fail_count = saturate16(s.fail_count + s.pending_count);
+    end
+    s.clear_pending();
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Resets and domains
+
+  function void net_reset();
+    // Words of a cut SHIFT packet that were presented before the reset reached the endpoints
+    if (in_packet && packet[0][31:28] == PktShift && length_fits(packet[0])) shift_packet(0, 0);
+    reset_root();
+    accepted_known = 0;
+    for (int e = 0; e < num_ep; e++) begin
+      ctm_ep_model s;
+      s = ep[e];
+      if (!s.down && s.is_open()) begin
+        s.aborts = saturate16(s.aborts + 1);
+        s.state  = PatSkip;
+      end
+      s.clear_pending();
+      s.chain_valid  = 0;
+      s.pulses_known = 0;
+      s.chain_known  = 0;
+      s.reset_network();
+      s.maybe_down = 1;
+    end
+  endfunction
+
+  // A domain goes down, quiet when nothing was queued for it
+  function void domain_down(int e, bit quiet);
+    ctm_ep_model s;
+    s = ep[e];
+    if (s.down) return;
+    if (s.is_open()) begin
+      s.state = PatSkip;
+      s.aborts_known = 0;
+    end
+    if (!quiet) begin
+      s.results_known = 0;
+      s.unchecked_known = 0;
+      s.pulses_known = 0;
+    end
+    s.aborts_known = 0;
+    s.clear_pending();
+    s.chain_valid = 0;
+    s.chain_known = 0;
+    s.down = 1;
+  endfunction
+
+  function void domain_up(int e);
+    ctm_ep_model s;
+    s = ep[e];
+    s.down = 0;
+    s.maybe_down = 1;
+    s.come_up_pending = 1;
+    if (s.state != PatIdle) s.state = PatSkip;
+  endfunction
+
+  function void core_reset(int e);
+    ctm_ep_model s;
+    s = ep[e];
+    domain_down(e, 1);
+    if (s.common[RegTileCtl] != 0) s.captures_at_ctl = s.captures;
+    s.reset_core();
+    s.aborts_known = 0;
+    s.state = PatSkip;
+  endfunction
+
+  function void settle();
+    for (int e = 0; e < num_ep; e++) ep[e].maybe_down = 0;
+  endfunction
+
+  function void set_fault(int e, bit enable, int chain, int flop, bit value);
+    ep[e].fault_en = enable;
+    ep[e].fault_chain = chain;
+    ep[e].fault_flop = flop;
+    ep[e].fault_value = value;
+  endfunction
+
+  function int outstanding();
+    int count;
+    count = 0;
+    foreach (root_q[i]) if (!root_q[i].optional) count++;
+    for (int e = 0; e < num_ep; e++) foreach (ep_q[e][i]) if (!ep_q[e][i].optional) count++;
+    return count;
+  endfunction
+endclass
