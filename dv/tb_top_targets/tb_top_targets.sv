@@ -1,0 +1,125 @@
+// Payload efficiency, stalls and broadcast latency at full size
+
+module tb_top_targets;
+  timeunit 1ps; timeprecision 1ps;
+  import ctm_env_pkg::*;
+
+  localparam int unsigned Branches = 8;
+  localparam int unsigned Hops = 17;
+  localparam int unsigned NumEp = Branches * Hops;
+  localparam int unsigned NumTiles = 128;
+
+  // Least possible crossing latencies in network cycles: two synchronizer flops and the high half
+  // of the tester word on the way in, two tester-clock synchronizer flops on the way out
+  localparam real IngressCycles = 3.0;
+  localparam real EgressCycles = 4.0;
+  localparam real TesterCycles = 2.0;
+
+  // 128 tiles of 16 chains by 412 cells, four cores of 4 chains by 1980, four idle cores
+  function automatic logic [135:0][4:0] chain_counts();
+    for (int e = 0; e < 136; e++) chain_counts[e] = e < NumTiles ? 5'd16 : (e < 132 ? 5'd4 : 5'd1);
+  endfunction
+
+  function automatic logic [135:0][11:0] chain_lengths();
+    for (int e = 0; e < 136; e++) begin
+      chain_lengths[e] = e < NumTiles ? 12'd412 : (e < 132 ? 12'd1980 : 12'd1);
+    end
+  endfunction
+
+  localparam logic [135:0][4:0] Chains = chain_counts();
+  localparam logic [135:0][11:0] Lengths = chain_lengths();
+
+  ctm_tb_if tbif ();
+
+  ctm_tb_harness #(
+      .NUM_BRANCHES(Branches),
+      .HOPS        (Hops),
+      .EP_CHAINS   (Chains),
+      .EP_LENGTH   (Lengths)
+  ) u_harness (
+      .tbif(tbif)
+  );
+
+  initial begin
+    ctm_env_cfg cfg;
+    ctm_env env;
+    string text;
+    real serial;
+    real broadcast;
+    real at_ports;
+    real target;
+    real slowest;
+    real efficiency;
+    bit full;
+    full = $test$plusargs("full");
+    cfg = new("tb_top_targets", Branches, Hops);
+    cfg.watchdog_cycles = 600000;
+    slowest = 0.0;
+    for (int e = 0; e < NumEp; e++) begin
+      cfg.chains[e] = Chains[e];
+      cfg.lengths[e] = Lengths[e];
+      cfg.core_period_ns[e] = e < NumTiles ? 5.0 : 1.667;
+    end
+    env = new(tbif, cfg);
+    core_grid_ps = 50;
+    env.start();
+    env.power_on();
+
+    // Take the slowest core clock as drawn, spread included
+    for (int e = 0; e < NumEp; e++) begin
+      if (core_period_ps[e] / 1000.0 > slowest) slowest = core_period_ps[e] / 1000.0;
+    end
+    env.run("ir TAM_EN\nsync");
+
+    // Broadcast write to all 136 domains with empty queues, then the same writes one by one
+    env.timed_cfg("cfg bcast dom=all reg=TILE_CTL val='h34d", at_ports);
+
+    // Remove one tester cycle at each end, since the driver and the monitor act one edge away from
+    // the port sampling and launching edges, and then the least crossing latencies
+    broadcast = at_ports - 2.0 * TesterCycles - IngressCycles - EgressCycles;
+    target = 64.0 + 4.0 * slowest / 1.66667;
+
+    // Time the same writes one domain at a time only in the full run, since it takes 14 us
+    serial = 0.0;
+    if (full) begin
+      env.timed_program("cfg serial dom=all reg=COMMON1 val='h26e", serial);
+      env.check_common();
+    end
+
+    // Mixed pattern set with the ingress at full rate
+    text = full ? "targets_full.tam" : "targets_ci.tam";
+    void'($value$plusargs("program=%s", text));
+    env.model.stalls_zero = 1;
+    env.run_file(text);
+    efficiency = env.efficiency();
+
+    env.say($sformatf(
+            "payload efficiency: %0.2f %% (%0d of %0d words), target >= 94 %%",
+            100.0 * efficiency,
+            env.window_bits / 32,
+            env.window_words
+            ));
+    env.say($sformatf("shift stalls: %0d at most per endpoint, target 0", env.max_stalls()));
+    env.say($sformatf(
+            "broadcast write to %0d domains: %0.1f network cycles at most (%0.1f at the ports), target %0.1f",
+            NumEp,
+            broadcast,
+            at_ports,
+            target
+            ));
+    if (full) begin
+      env.say($sformatf(
+              "serial writes to %0d domains: %0.1f network cycles, no target (%0.1f times the broadcast)",
+              NumEp,
+              serial,
+              serial / broadcast
+              ));
+    end else begin
+      env.say("serial writes: not run, select them with +full");
+    end
+    env.check(efficiency >= 0.94, "payload efficiency of at least 94 %");
+    env.check(broadcast <= target, "broadcast write latency");
+    env.check(env.max_stalls() == 0, "no shift stalls");
+    env.end_test();
+  end
+endmodule
