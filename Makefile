@@ -11,7 +11,7 @@ KNOWN_FAIL := $(shell sed -n 's/^:\(tb_[a-z0-9_]*\): .*/\1/p' doc/known_issues.r
 
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: all lint test elab model mutants clean $(addprefix test-,$(TESTS))
+.PHONY: all lint test elab model mutants targets-full clean $(addprefix test-,$(TESTS))
 
 all: lint test elab
 
@@ -37,6 +37,10 @@ test:
 
 $(addprefix test-,$(TESTS)): test-%:
 	scripts/run_test.sh $*
+
+# The full-size target measurement, outside CI
+targets-full:
+	TEST_ARGS=+full scripts/run_test.sh tb_top_targets
 
 model:
 	scripts/run_models.sh

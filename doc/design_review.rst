@@ -6,7 +6,7 @@ plan. They worked concrete cases through it, recomputed its budgets and reported
 case that shows it. Rows 1 to 14 come from that review and rows 15 to 20 from a second review of the
 corrected plan. The plan was then fixed as the table states, and the interface specification carries
 the result. Rows 21 to 24 were found later, in the design, by unit tests, the protocol models and a
-reading of the RTL against the specification. A test named in the last column must contain the case of its row.
+reading of the RTL against the specification. The last column names the test or run that was written to cover the case.
 
 .. list-table::
    :header-rows: 1

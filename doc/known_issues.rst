@@ -8,9 +8,27 @@ tests from the list below and reports them without failing the run.
 Failing tests
 -------------
 
-Each line names a testbench that fails on the design as it stands, with the reason.
+Each line names a testbench that fails on the design as it stands, with the reason. Lines of the
+form ``:tb_name: reason`` are read by ``make test``. The run below is not part of ``make test``.
 
-None.
+- ``make targets-full`` (``tb_top_targets`` with ``+full``) fails the stall target, see below.
+
+Targets not met
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - best figure
+     - state
+   * - zero shift stalls with 128 tiles at 200 MHz and four cores at 100 MHz, tester at full rate
+     - 304 to 435 stalls per tile and 324 to 363 per core over the full mixed set
+       (``make targets-full``). With the tiles alone, 1 to 8 stalls on 49 of the 128 tiles over six
+       patterns. The cores alone do not stall.
+     - missed on the first measurement. The cause is not found. The tiles-alone figure points at
+       the pacing of the broadcast lane at pattern starts, and the mixed figure also depends on how
+       the ATE compiler sets W and N around launch gaps.
 
 Features not built
 ------------------

@@ -39,7 +39,9 @@ args=()
 [ -f "$dir/args" ] && read -r -a args <"$dir/args"
 echo "[$name] running with seed $seed"
 set +e
-"$out/obj/$name" +verilator+rand+reset+2 +verilator+seed+"$seed" "${args[@]}" 2>&1 | tee "$out/run.log"
+read -r -a extra <<<"${TEST_ARGS:-}"
+"$out/obj/$name" +verilator+rand+reset+2 +verilator+seed+"$seed" "${args[@]}" "${extra[@]}" 2>&1 |
+  tee "$out/run.log"
 status=${PIPESTATUS[0]}
 set -e
 
