@@ -5,7 +5,7 @@ The plan was reviewed before any design work by reviewers who had only the requi
 plan. They worked concrete cases through it, recomputed its budgets and reported each fault with the
 case that shows it. Rows 1 to 14 come from that review and rows 15 to 20 from a second review of the
 corrected plan. The plan was then fixed as the table states, and the interface specification carries
-the result. Rows 21 to 24 were found later, in the design, by unit tests, the protocol models and a
+the result. Rows 21 to 25 were found later, in the design, by unit tests, the protocol models and a
 reading of the RTL against the specification. The last column names the test or run that was written to cover the case.
 
 .. list-table::
@@ -196,3 +196,11 @@ reading of the RTL against the specification. The last column names the test or 
      - serious
      - Each endpoint takes the branch count of its fabric as a parameter.
      - ``tb_fabric_ep``, top-level tests
+   * - 25
+     - A fast tile reaches the next pattern start while the slowest tiles are still in their capture
+       handshake with full queues, so its first-pulse hold releases at once and it carries a lead of
+       up to about ten cycles into the pattern. With the drift of the pattern and the queue's
+       pointer round trip, a 16-entry command queue runs dry and the tile stalls.
+     - serious
+     - The command queue holds 32 entries (1,664 bits of flops per endpoint).
+     - ``tb_fabric_ep`` (broadcast drift scenario, which stalls with 16 entries)

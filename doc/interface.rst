@@ -621,7 +621,7 @@ fires a pulse only for a shift cycle whose data it has received. A pulse slot of
 which the data has not arrived is a stall: no pulse fires and the stall is counted.
 
 The endpoint holds the first pulse of each pattern until its queue holds the rest of the pattern or
-is nearly full (15 of its 16 entries), until a command other than shift data is at the head of its
+is nearly full (31 of its 32 entries), until a command other than shift data is at the head of its
 queue, or until its queue has not grown for 64 core cycles. This keeps a faster tile from draining
 its queue ahead of slower tiles on the same broadcast lane. Stalls are counted only after the first
 pulse of a pattern.

@@ -113,7 +113,7 @@ issued tag with ``done`` set, sums the missed counts and takes the lowest first 
 Command queue
 -------------
 
-The network side of an endpoint pushes ``cmd_t`` entries into a 16-entry ``ctm_async_fifo``.
+The network side of an endpoint pushes ``cmd_t`` entries into a 32-entry ``ctm_async_fifo``.
 
 .. list-table::
    :header-rows: 1

@@ -380,6 +380,9 @@ module tb_fabric_ep;
         board.error($sformatf("ep %0d is down but counts no dropped command", ep));
       end
       if (expected[ep].dropped_nonzero) dropped_seen[ep] = 1'b1;
+      if (expect_no_stalls && words[4][31:16] != 16'h0) begin
+        board.error($sformatf("ep %0d stalled %0d times", ep, words[4][31:16]));
+      end
       $display(
           "[tb_fabric_ep] %0t ep %0d status code %0d fails %0d stalls %0d aborts %0d dropped %0d",
           $realtime, ep, source.code, words[2][31:16], words[4][31:16], words[5][15:0],
@@ -389,6 +392,31 @@ module tb_fabric_ep;
     for (int e = 0; e < NE; e++) begin
       if (expected[e] != null) board.error($sformatf("ep %0d gave no status answer", e));
     end
+  endtask
+
+  // Broadcast a pattern series to tiles on clocks 0.5 % apart, with launches between patterns
+  bit expect_no_stalls = 1'b0;
+
+  task automatic scenario_drift(int patterns);
+    begin_scenario("broadcast drift, 412 cycles at divider 1", 5000, 5);
+    group_list = '{5};
+    group_length[5] = 412;
+    group_chains[5] = 16;
+    group_compare[5] = 1'b1;
+    foreach (ep_group[e]) ep_group[e] = 5;
+    configure();
+    cfg(REG_EP_SHAPE, {8'd1, 2'b00, 1'b1, 5'd16}, '1);
+    for (int e = 0; e < NE; e++) model[e].divider = 1;
+    gap_percent = 0;
+    for (int r = 0; r < patterns; r++) begin
+      round(group_list, 1'b0);
+      launch(group_list, 1'b0);
+    end
+    expect_no_stalls = 1'b1;
+    status('1);
+    expect_no_stalls = 1'b0;
+    gap_percent = 10;
+    end_scenario();
   endtask
 
   // Build one pattern per group, shifted through a copy of the group's chains
@@ -675,7 +703,7 @@ module tb_fabric_ep;
 
   // Scenarios
   task automatic scenario_broadcast();
-    begin_scenario("broadcast to all six", 2500, 30);
+    begin_scenario("broadcast to every endpoint", 2500, 30);
     group_list = '{5};
     group_length[5] = 24;
     group_chains[5] = 16;
@@ -886,6 +914,7 @@ module tb_fabric_ep;
     board.armed = 1'b1;
     $display("[tb_fabric_ep] seed %0d", seed);
 
+    scenario_drift(8);
     scenario_broadcast();
     scenario_mixed("mixed groups", rng.range(3, 8));
     ready_percent = 25;

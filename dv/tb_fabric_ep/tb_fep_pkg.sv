@@ -4,9 +4,9 @@ package tb_fep_pkg;
   import ctm_pkg::*;
 
   localparam int unsigned NB = 2;
-  localparam int unsigned HOP_COUNT = 3;
+  localparam int unsigned HOP_COUNT = 4;
   localparam int unsigned NE = NB * HOP_COUNT;
-  localparam int unsigned CHAIN_MAX = 256;
+  localparam int unsigned CHAIN_MAX = 512;
 
   // Endpoint ids follow the fabric of this testbench: hop * NB + branch
   function automatic int net_id(int ep);

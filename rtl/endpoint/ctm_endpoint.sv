@@ -58,7 +58,9 @@ module ctm_endpoint
     input  logic wso_i
 );
 
-  localparam int unsigned CMD_DEPTH = 16;
+  // Size the command queue for a fast tile's lead over the slowest tile on its broadcast lane. The
+  // lead carried into a pattern, the drift within it and the pointer round trip need about 28 entries.
+  localparam int unsigned CMD_DEPTH = 32;
   localparam int unsigned CMD_PTR_W = $clog2(CMD_DEPTH) + 1;
   localparam int unsigned RSP_DEPTH = 8;
   localparam int unsigned RSP_PTR_W = $clog2(RSP_DEPTH) + 1;

@@ -18,10 +18,10 @@ module ctm_ep_core
     input logic flush_hard_i,
 
     // Command queue, read side
-    input  logic       cmd_valid_i,
-    input  cmd_t       cmd_i,
-    output logic       cmd_ready_o,
-    input  logic [4:0] cmd_fill_i,
+    input  logic                         cmd_valid_i,
+    input  cmd_t                         cmd_i,
+    output logic                         cmd_ready_o,
+    input  logic [$clog2(QUEUE_DEPTH):0] cmd_fill_i,
 
     // Response queue, write side
     output logic rsp_valid_o,
@@ -651,7 +651,7 @@ module ctm_ep_core
                            unload_arg.divider, unload_arg.reserved_mode};
 
   // Checks
-  `CTM_ASSERT_INIT(queue_depth_fits_fill, (QUEUE_DEPTH >= 2) && (QUEUE_DEPTH <= 16))
+  `CTM_ASSERT_INIT(queue_depth_fits_fill, (QUEUE_DEPTH >= 2) && (QUEUE_DEPTH <= 64))
   `CTM_ASSERT(buffer_in_range, core_clk_i, core_rst_ni, buffer_count_q <= 2'(BUFFER_DEPTH))
   `CTM_ASSERT(consume_needs_head, core_clk_i, core_rst_ni, consume |-> head_valid)
   `CTM_ASSERT(one_response_source, core_clk_i, core_rst_ni, !(status_active_q && chunk_valid))
