@@ -23,12 +23,14 @@ Targets not met
      - best figure
      - state
    * - zero shift stalls with 128 tiles at 200 MHz and four cores at 100 MHz, tester at full rate
-     - 304 to 435 stalls per tile and 324 to 363 per core over the full mixed set
-       (``make targets-full``). With the tiles alone, 1 to 8 stalls on 49 of the 128 tiles over six
-       patterns. The cores alone do not stall.
-     - missed on the first measurement. The cause is not found. The tiles-alone figure points at
-       the pacing of the broadcast lane at pattern starts, and the mixed figure also depends on how
-       the ATE compiler sets W and N around launch gaps.
+     - up to 317 stalls per endpoint over the full mixed set (``make targets-full``). With the
+       tiles alone (``targets_tiles.tam``) and with the cores alone, no stall.
+     - missed. The first measurement gave 304 to 435 stalls per tile, and 1 to 8 on 49 tiles with
+       the tiles alone. The tiles-alone stalls came from a fast tile's lead carried into each pattern
+       and were removed by a 32-entry command queue (design review row 25). The stalls of the mixed
+       set remain. Their cause is not found; they appear only when tiles and cores share the lane,
+       which points at how the ATE compiler sets W and N around the launch gaps of the other
+       group (design review row 8).
 
 Features not built
 ------------------

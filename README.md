@@ -78,16 +78,16 @@ synthesis, before placement, with ideal clocks.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| worst setup slack, network clock, slow corner | 0 ps or more at 600 MHz | +455 ps | `make timing` |
-| worst setup slack, core clocks, slow corner | 0 ps or more at 600 MHz | +540 ps | `make timing` |
-| worst setup slack, tester clock, slow corner | 0 ps or more at 300 MHz | +2380 ps | `make timing` |
+| worst setup slack, network clock, slow corner | 0 ps or more at 600 MHz | +478 ps | `make timing` |
+| worst setup slack, core clocks, slow corner | 0 ps or more at 600 MHz | +518 ps | `make timing` |
+| worst setup slack, tester clock, slow corner | 0 ps or more at 300 MHz | +2369 ps | `make timing` |
 | worst setup slack, TCK, slow corner | 0 ps or more at 50 MHz | +5911 ps | `make timing` |
 | worst hold slack of internal paths, fast corner | 0 ps or more | +31 ps | `make timing` |
 | cells of the layout configuration | | about 187,000 | `make synth` |
 | broadcast write model | no violation, under 5 minutes | 3.1 million states, 54 s | `make model` |
 | fabric credit model | no violation, under 5 minutes | 186,000 states, 53 s | `make model` |
 | payload efficiency, 128 tiles in broadcast and four cores | at least 94 % | 97.42 % | `make targets-full` |
-| shift stalls, 128 tiles at 200 MHz and four cores at 100 MHz, tester at full rate | 0 | 304 to 435 per tile, 324 to 363 per core (missed) | `make targets-full` |
+| shift stalls, 128 tiles at 200 MHz and four cores at 100 MHz, tester at full rate | 0 | up to 317 per endpoint over the mixed set (missed), 0 with the tiles alone | `make targets-full` |
 | broadcast write to all 136 domains | 64 network cycles plus 4 cycles of the slowest core, 76.1 cycles here | at most 75.0 network cycles (86.0 at the ports) | `make test` (`tb_top_targets`) |
 | the same writes sent one domain at a time | | 8595 network cycles | `make targets-full` |
 
