@@ -87,7 +87,8 @@ synthesis, before placement, with ideal clocks.
 | broadcast write model | no violation, under 5 minutes | 3.1 million states, 54 s | `make model` |
 | fabric credit model | no violation, under 5 minutes | 186,000 states, 53 s | `make model` |
 | payload efficiency, 128 tiles in broadcast and four cores | at least 94 % | 97.42 % | `make targets-full` |
-| shift stalls, 128 tiles at 200 MHz and four cores at 100 MHz, tester at full rate | 0 | up to 317 per endpoint over the mixed set (missed), 0 with the tiles alone | `make targets-full` |
+| shift stalls, 128 tiles at 200 MHz and four cores at 100 MHz, tester at full rate | 0 | up to 317 per endpoint over the mixed set (missed) | `make targets-full` |
+| shift stalls, the same 128 tiles alone | 0 | 0 | `TEST_ARGS=+program=targets_tiles.tam make test-tb_top_targets` |
 | broadcast write to all 136 domains | 64 network cycles plus 4 cycles of the slowest core, 76.1 cycles here | at most 75.0 network cycles (86.0 at the ports) | `make test` (`tb_top_targets`) |
 | the same writes sent one domain at a time | | 8595 network cycles | `make targets-full` |
 
