@@ -48,7 +48,7 @@ Features not built
    * - ``coverage`` and ``formal`` make targets
      - not built. They join CI once every unit runs at the top level.
    * - ``make pnr``
-     - not run. The layout configuration synthesizes to about 187,000 cells, which is past what the
+     - not run. The layout configuration synthesizes to about 225,000 cells, which is past what the
        flow routes in the time available here.
    * - full-size synthesis and timing
      - not run. ``make timing`` covers the layout configuration only.

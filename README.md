@@ -83,7 +83,7 @@ synthesis, before placement, with ideal clocks.
 | worst setup slack, tester clock, slow corner | 0 ps or more at 300 MHz | +2369 ps | `make timing` |
 | worst setup slack, TCK, slow corner | 0 ps or more at 50 MHz | +5911 ps | `make timing` |
 | worst hold slack of internal paths, fast corner | 0 ps or more | +31 ps | `make timing` |
-| cells of the layout configuration | | about 187,000 | `make synth` |
+| cells of the layout configuration | | about 225,000 | `make synth` |
 | broadcast write model | no violation, under 5 minutes | 3.1 million states, 54 s | `make model` |
 | fabric credit model | no violation, under 5 minutes | 186,000 states, 53 s | `make model` |
 | payload efficiency, 128 tiles in broadcast and four cores | at least 94 % | 97.42 % | `make targets-full` |
