@@ -1,8 +1,7 @@
 Verification
 ============
 
-The block is verified at two levels. The hardest units have testbenches of their own, written by
-their designers. The top-level testbenches drive ``ctm_top_pin`` only through its ports and check
+The block is verified at two levels. The hardest units have testbenches of their own. The top-level testbenches drive ``ctm_top_pin`` only through its ports and check
 every response against one transaction-level reference model, which is written from the interface
 specification alone. Expected values never come from the design. Packet CRCs come from zlib through
 DPI-C, and scan responses come from kyupy simulating the same gate-level netlist that the tile models
@@ -136,28 +135,43 @@ Testbenches
      - checks
    * - ``tb_async_fifo``
      - unit
-     - asynchronous FIFO
+     - unrelated clocks in both ratios, full and empty limits, order, a reset of either side in mid-
+       traffic, no transfer in reset, an access in the first cycle after it
    * - ``tb_framer``
      - unit
-     - framer
+     - random streams with idle and SYNC words, header and CRC errors, flipped length bits, the SYNC
+       hunt, cuts, backpressure, one word per cycle, counter saturation, every CRC from zlib
    * - ``tb_tp_port``
      - unit
-     - tester port
+     - full rate, tester clock pauses, the stop allowance, tester and network resets, TAM disable, a
+       response cut by a tester reset
    * - ``tb_tap``
      - unit
-     - TAP
+     - every instruction, the 32 transitions against a table, Test-Logic-Reset from every state,
+       TRST, TDO timing and its rest value, the TAM_CTRL crossing
    * - ``tb_sequencer``
      - unit
-     - packet sequencer
+     - every packet type with the broadcast root and the egress, random masks, CFG holding later
+       packets, CFG_DONE, ERROR and abort after every bad packet, SHIFT cut-through rate, root
+       status, egress CRC against zlib, resets
    * - ``tb_fabric``
      - unit
-     - fabric
+     - 8 x 17, 2 x 3 and 1 x 8, every word at every endpoint in order, mask substitution, endpoint
+       backpressure, packet-atomic return merges, the acknowledgment chain, throughput
+   * - ``tb_fabric_ep``
+     - 2 x 4
+     - fabric with real endpoints and scan chains: every stimulus bit at every selected chain in
+       order, broadcast over eight patterns on clocks 0.5 % apart with no stall, mixed groups,
+       lengths 1 to 3, slow cores, a clock stop and a network reset
    * - ``tb_endpoint``
      - unit
-     - endpoint
+     - random group layouts, CFG acknowledgments with the domain up, down and masked, every status
+       answered once, heartbeat timeout, a write taken just before a clock stop never lands, network
+       reset
    * - ``tb_ep_core``
      - unit
-     - endpoint core side
+     - chains of length 1 to 3, dividers 1, 2 and 5, stalls, the first-pulse hold, aborts and chain-
+       valid, launch, common registers, status and unload answers, flush and core reset
    * - ``tb_top_smoke``
      - 2 x 3
      - IDCODE, Capture-IR, BYPASS on used and unused codes, TAM_CTRL read-back, enable through
