@@ -5,6 +5,8 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 table=${MUTANT_TABLE:-$root/dv/mutants/mutants.tsv}
 out=$root/build/mutants
+# Each copy builds its tests in its own folder
+unset CTM_BUILD
 jobs=${MUTANT_JOBS:-2}
 limit=${MUTANT_TIME_LIMIT:-900}
 

@@ -6,7 +6,8 @@ name=$1
 seed=${SEED:-1}
 root=$(cd "$(dirname "$0")/.." && pwd)
 dir=$root/dv/$name
-out=$root/build/test/$name
+export CTM_BUILD=${CTM_BUILD:-$root/build}
+out=$CTM_BUILD/test/$name
 export CTM_ROOT=$root
 
 # Generate the test's inputs, where it has a preparation step
