@@ -41,6 +41,7 @@ module ctm_ep_net
 
     output logic        query_valid_o,
     output logic [ 7:0] query_tag_o,
+    output logic        query_wrap_o,
     input  logic        query_ready_i,
     output logic        missed_o,
     output logic [15:0] dropped_count_o
@@ -50,6 +51,8 @@ module ctm_ep_net
   localparam int unsigned TIMER_W = 16;
   localparam logic [TIMER_W-1:0] TIMEOUT_RESET = TIMER_W'(256);
   localparam int unsigned INDEX_W = 2;
+  localparam int unsigned WRAP_LEFT_W = 12;
+  localparam logic [3:0] WRAP_NO_OP = 4'hF;
 
   // Input buffer
   logic [1:0] count_q, count_d;
@@ -78,6 +81,18 @@ module ctm_ep_net
   logic cfg_reg_write;
   cmd_cfg_t cfg_arg;
   cmd_unload_t unload_arg;
+
+  // WRAP message
+  logic wrap_live_q;
+  logic wrap_pop;
+  logic [WRAP_LEFT_W-1:0] wrap_left_q;
+  logic wrap_is_op;
+  logic wrap_shifts;
+  logic [16:0] wrap_bits_rounded;
+  wrap_op_t wrap_op;
+  cmd_wrap_t wrap_arg;
+  cmd_wrap_t wrap_empty_arg;
+  cmd_wdata_t wdata_arg;
 
   // Registers
   ep_group_t group_q;
@@ -145,7 +160,8 @@ module ctm_ep_net
   end
 
   // Ignore reserved fields
-  assign unused_fields = ^{hdr_q.mtype, hdr_q.reserved, head_launch.reserved, head_launch.pulses};
+  assign unused_fields = ^{hdr_q.mtype, hdr_q.reserved, head_launch.reserved, head_launch.pulses,
+                           wrap_op.reserved, wrap_bits_rounded[4:0]};
 
   // Decode the head word
   assign head_hdr = msg_hdr_t'(head.data);
@@ -170,12 +186,36 @@ module ctm_ep_net
     unload_arg.divider = (shape_q.divider == '0) ? 8'd1 : shape_q.divider;
   end
 
+  // Split a WRAP message into operations and their data words
+  assign wrap_op = wrap_op_t'(head.data);
+  assign wrap_is_op = wrap_left_q == '0;
+  assign wrap_shifts = (wrap_op.op == WOP_WIR) || (wrap_op.op == WOP_WDR);
+  assign wrap_bits_rounded = {1'b0, wrap_op.bits} + 17'd31;
+
+  always_comb begin
+    wrap_arg = '0;
+    wrap_arg.final_cmd = head.eop;
+    wrap_arg.divider = shape_q.divider;
+    wrap_arg.op = wrap_op.op;
+    wrap_arg.wir_select = wrap_op.wir_select;
+    wrap_arg.bits = wrap_op.bits;
+
+    wrap_empty_arg = '0;
+    wrap_empty_arg.final_cmd = 1'b1;
+    wrap_empty_arg.op = WRAP_NO_OP;
+
+    wdata_arg = '0;
+    wdata_arg.final_cmd = head.eop;
+    wdata_arg.data = head.data;
+  end
+
   always_comb begin
     head_ready = 1'b1;
     word_valid_o = 1'b0;
     req_valid_o = 1'b0;
     req_o = '0;
     query_valid_o = 1'b0;
+    query_wrap_o = 1'b0;
 
     if (head_valid && head.sop) begin
       if (head_hdr.mtype == MSG_LAUNCH && launch_hit) begin
@@ -223,7 +263,30 @@ module ctm_ep_net
             query_valid_o = query_ready_i && req_ready_i;
           end
         end
-        MSG_LAUNCH, MSG_WRAP, MSG_ABORT: ;
+        // Own a WRAP packet from its mask word, like a status query. Words of a packet whose
+        // domain went down are dropped, also once the domain is back up, because the packet has
+        // had its answer.
+        MSG_WRAP: begin
+          if (index_q == INDEX_W'(1) && own_bit) begin
+            query_wrap_o = 1'b1;
+            if (head.eop && ep_up) begin
+              req_valid_o   = query_ready_i;
+              req_o.cmd     = CMD_WRAP;
+              req_o.arg     = CMD_ARG_W'(wrap_empty_arg);
+              head_ready    = query_ready_i && req_ready_i;
+              query_valid_o = query_ready_i && req_ready_i;
+            end else begin
+              head_ready    = query_ready_i;
+              query_valid_o = query_ready_i;
+            end
+          end else if (index_q != INDEX_W'(1) && selected_q && (wrap_live_q || !ep_up)) begin
+            req_valid_o = 1'b1;
+            req_o.cmd   = wrap_is_op ? CMD_WRAP : CMD_WDATA;
+            req_o.arg   = wrap_is_op ? CMD_ARG_W'(wrap_arg) : CMD_ARG_W'(wdata_arg);
+            head_ready  = req_ready_i;
+          end
+        end
+        MSG_LAUNCH, MSG_ABORT: ;
         default: ;
       endcase
     end
@@ -260,6 +323,32 @@ module ctm_ep_net
         if (index_q == INDEX_W'(1)) begin
           selected_q <= own_bit;
         end
+      end
+    end
+  end
+
+  // Follow the operations of a WRAP message
+  assign wrap_pop = pop && !head.sop && in_msg_q && (msg_type_q == MSG_WRAP);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wrap_live_q <= 1'b0;
+      wrap_left_q <= '0;
+    end else begin
+      if (wrap_pop) begin
+        if (index_q == INDEX_W'(1)) begin
+          wrap_left_q <= '0;
+        end else if (wrap_is_op) begin
+          wrap_left_q <= wrap_shifts ? wrap_bits_rounded[16:5] : '0;
+        end else begin
+          wrap_left_q <= wrap_left_q - 1'b1;
+        end
+      end
+
+      if (wrap_pop && (index_q == INDEX_W'(1))) begin
+        wrap_live_q <= own_bit && ep_up;
+      end else if (!ep_up) begin
+        wrap_live_q <= 1'b0;
       end
     end
   end
@@ -407,7 +496,10 @@ module ctm_ep_net
   `CTM_ASSERT(no_push_when_full, clk_i, rst_ni, push |-> count_q != 2'd2)
   `CTM_ASSERT(fwd_held, clk_i, rst_ni, fwd_valid_i && !fwd_ready_o |=> fwd_valid_i && $stable(fwd_i
                                                                                                  ))
-  `CTM_ASSERT(query_with_command, clk_i, rst_ni, query_valid_o |-> req_valid_o && req_ready_i)
+  `CTM_ASSERT(query_with_command, clk_i, rst_ni,
+              query_valid_o && !query_wrap_o |-> req_valid_o && req_ready_i)
+  `CTM_ASSERT(wrap_query_on_mask_word, clk_i, rst_ni,
+              query_valid_o && query_wrap_o |-> index_q == INDEX_W'(1) && own_bit && pop)
   `CTM_ASSERT(flush_while_down, clk_i, rst_ni, down_q |-> !ep_up)
   `CTM_ASSERT(wait_only_when_open, clk_i, rst_ni, wait_ack_q |-> !ack_q.done)
   `CTM_ASSERT_INIT(hop_in_range, HOP < BRANCH_HOPS)

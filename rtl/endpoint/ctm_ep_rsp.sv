@@ -15,6 +15,7 @@ module ctm_ep_rsp
 
     input  logic       query_valid_i,
     input  logic [7:0] query_tag_i,
+    input  logic       query_wrap_i,
     output logic       query_ready_o,
 
     input logic        missed_i,
@@ -37,6 +38,9 @@ module ctm_ep_rsp
   localparam int unsigned FIRST_DATA = 2;
   localparam int unsigned STATUS_LAST = 6;
   localparam word_t STATUS_HDR = make_hdr(PKT_STATUS_RSP, 4'h0, 16'd6);
+  localparam word_t WRAP_EMPTY_HDR = make_hdr(PKT_WRAP_DATA, 4'h0, 16'd1);
+  localparam logic [7:0] WRAP_FINAL = 8'h01;
+  localparam logic [7:0] WRAP_DOWN = 8'h03;
 
   typedef enum logic [2:0] {
     ASM_IDLE,
@@ -49,6 +53,7 @@ module ctm_ep_rsp
   // Outstanding queries
   logic [QUERIES-1:0][7:0] query_tag_q;
   logic [QUERIES-1:0] query_bound_q;
+  logic [QUERIES-1:0] query_wrap_q;
   logic [QUERY_PTR_W-1:0] query_head_q;
   logic [QUERY_PTR_W-1:0] query_tail_q;
   logic [QUERY_COUNT_W-1:0] query_count_q;
@@ -57,6 +62,7 @@ module ctm_ep_rsp
   logic head_valid;
   logic head_bound;
   logic [7:0] head_tag;
+  logic head_wrap;
 
   // Assembly buffer
   asm_state_e state_q;
@@ -67,6 +73,11 @@ module ctm_ep_rsp
   pkt_type_e chunk_type_q;
   logic chunk_final_q;
   logic [15:0] chunk_seq_q;
+  logic [15:0] wrap_seq_q;
+  logic empty_chunk;
+  logic wrap_chunk_done;
+  logic wrap_final_done;
+  rsp_src_t wrap_src;
   core_rsp_hdr_t core_hdr;
   logic core_pop;
   logic local_answer;
@@ -84,6 +95,7 @@ module ctm_ep_rsp
   assign head_valid = query_count_q != '0;
   assign head_bound = query_bound_q[query_head_q];
   assign head_tag = query_tag_q[query_head_q];
+  assign head_wrap = query_wrap_q[query_head_q];
   assign query_ready_o = query_count_q != QUERY_COUNT_W'(QUERIES);
   assign query_push = query_valid_i && query_ready_o;
 
@@ -116,7 +128,8 @@ module ctm_ep_rsp
 
   always_ff @(posedge clk_i) begin
     if (query_push) begin
-      query_tag_q[query_tail_q] <= query_tag_i;
+      query_tag_q[query_tail_q]  <= query_tag_i;
+      query_wrap_q[query_tail_q] <= query_wrap_i;
     end
   end
 
@@ -132,7 +145,14 @@ module ctm_ep_rsp
   assign core_pop = core_valid_i && core_ready_o;
   assign status_done = core_pop && (state_q == ASM_STATUS) && core_i.last;
   assign chunk_done = core_pop && (state_q == ASM_CHUNK) && core_i.last;
-  assign query_pop = local_answer || status_done;
+  assign query_pop = local_answer || status_done || wrap_final_done;
+
+  // A final WRAP_DATA chunk without data words comes as a lone header
+  assign empty_chunk = core_pop && (state_q == ASM_IDLE) && core_i.last &&
+      (core_hdr.ptype == PKT_WRAP_DATA);
+  assign wrap_chunk_done = empty_chunk || (chunk_done && (chunk_type_q == PKT_WRAP_DATA));
+  assign wrap_final_done = (empty_chunk && core_hdr.final_chunk) ||
+      (chunk_done && (chunk_type_q == PKT_WRAP_DATA) && chunk_final_q);
 
   // Fill in the words the network side owns
   always_comb begin
@@ -153,9 +173,15 @@ module ctm_ep_rsp
     status_src.source = ep_id_t'(EP_ID);
 
     chunk_src = '0;
-    chunk_src.seq = chunk_seq_q;
+    chunk_src.seq = (chunk_type_q == PKT_WRAP_DATA) ? wrap_seq_q : chunk_seq_q;
     chunk_src.code = 8'(chunk_final_q);
     chunk_src.source = ep_id_t'(EP_ID);
+
+    // Number the domain-down answer of a WRAP packet after its chunks already sent
+    wrap_src = '0;
+    wrap_src.seq = wrap_seq_q;
+    wrap_src.code = local_answer ? WRAP_DOWN : (core_hdr.final_chunk ? WRAP_FINAL : 8'h00);
+    wrap_src.source = ep_id_t'(EP_ID);
 
     chunk_length = 16'(write_idx_q);
   end
@@ -170,13 +196,17 @@ module ctm_ep_rsp
       chunk_type_q  <= PKT_UNLOAD_DATA;
       chunk_final_q <= 1'b0;
       chunk_seq_q   <= '0;
+      wrap_seq_q    <= '0;
     end else begin
       case (state_q)
         ASM_IDLE: begin
           read_idx_q  <= '0;
           write_idx_q <= WORD_IDX_W'(FIRST_DATA);
           if (local_answer) begin
-            last_idx_q <= WORD_IDX_W'(STATUS_LAST);
+            last_idx_q <= head_wrap ? WORD_IDX_W'(1) : WORD_IDX_W'(STATUS_LAST);
+            state_q    <= ASM_SEND;
+          end else if (empty_chunk) begin
+            last_idx_q <= WORD_IDX_W'(1);
             state_q    <= ASM_SEND;
           end else if (core_pop && !core_i.last) begin
             if (core_hdr.ptype == PKT_STATUS_RSP && head_valid) begin
@@ -234,15 +264,28 @@ module ctm_ep_rsp
 
       if (!ep_up_i) begin
         chunk_seq_q <= '0;
-      end else if (chunk_done) begin
+      end else if (chunk_done && (chunk_type_q == PKT_UNLOAD_DATA)) begin
         chunk_seq_q <= chunk_final_q ? '0 : chunk_seq_q + 1'b1;
+      end
+
+      // WRAP chunks are counted per packet, and the count survives the domain going down
+      if (query_pop) begin
+        wrap_seq_q <= '0;
+      end else if (wrap_chunk_done) begin
+        wrap_seq_q <= wrap_seq_q + 1'b1;
       end
     end
   end
 
   // Store the words
   always_ff @(posedge clk_i) begin
-    if (local_answer) begin
+    if (local_answer && head_wrap) begin
+      buffer_q[0] <= WRAP_EMPTY_HDR;
+      buffer_q[1] <= word_t'(wrap_src);
+    end else if (empty_chunk) begin
+      buffer_q[0] <= WRAP_EMPTY_HDR;
+      buffer_q[1] <= word_t'(wrap_src);
+    end else if (local_answer) begin
       buffer_q[0] <= STATUS_HDR;
       buffer_q[1] <= word_t'(status_src);
       buffer_q[2] <= word_t'(local_word0);
@@ -284,5 +327,12 @@ module ctm_ep_rsp
       status_tag_matches, clk_i, rst_ni,
       core_pop && state_q == ASM_IDLE && core_hdr.ptype == PKT_STATUS_RSP && head_valid |-> core_hdr.tag == head_tag)
   `CTM_ASSERT(send_ends_on_last, clk_i, rst_ni, state_q == ASM_SEND |-> read_idx_q <= last_idx_q)
+  `CTM_ASSERT(
+      wrap_chunk_owned, clk_i, rst_ni,
+      core_pop && state_q == ASM_IDLE && core_hdr.ptype == PKT_WRAP_DATA |-> head_valid && head_wrap && head_bound)
+  `CTM_ASSERT(
+      status_answer_owned, clk_i, rst_ni,
+      core_pop && state_q == ASM_IDLE && core_hdr.ptype == PKT_STATUS_RSP |-> head_valid && !head_wrap && head_bound)
+  `CTM_ASSERT(wrap_final_pops, clk_i, rst_ni, wrap_final_done |-> head_valid && head_wrap)
 
 endmodule

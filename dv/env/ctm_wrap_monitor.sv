@@ -1,0 +1,140 @@
+// Wrapper pin monitor
+
+module ctm_wrap_monitor #(
+    parameter  int unsigned                 NUM_IN     = 8,
+    parameter  int unsigned                 NUM_OUT    = 8,
+    parameter  int unsigned                 NUM_CELL2  = 1,
+    parameter  logic        [   NUM_IN-1:0] SAFE_IN    = '0,
+    parameter  logic        [  NUM_OUT-1:0] SAFE_OUT   = '0,
+    parameter  logic        [NUM_CELL2-1:0] SAFE_CELL2 = '0,
+    localparam int unsigned                 Length     = NUM_IN + NUM_OUT + 2 * NUM_CELL2
+) (
+    input  logic                 core_clk_i,
+    input  logic                 check_i,
+    input  logic                 wrck_i,
+    input  logic                 wrstn_i,
+    input  logic                 select_wir_i,
+    input  logic                 shift_wr_i,
+    input  logic                 capture_wr_i,
+    input  logic                 update_wr_i,
+    input  logic                 transfer_dr_i,
+    input  logic                 wsi_i,
+    input  logic                 wso_i,
+    input  logic [   NUM_IN-1:0] func_in_i,
+    input  logic [   NUM_IN-1:0] core_in_i,
+    input  logic [  NUM_OUT-1:0] core_out_i,
+    input  logic [  NUM_OUT-1:0] func_out_i,
+    input  logic [NUM_CELL2-1:0] func_cell2_i,
+    input  logic [NUM_CELL2-1:0] core_cell2_i,
+    output int unsigned          errors_o,
+    output int unsigned          held_o
+);
+  timeunit 1ps; timeprecision 1ps;
+
+  logic [         3:0] wir_shift_q;
+  logic [         3:0] wir_q;
+  logic                wby_q;
+  logic [  Length-1:0] wbr_q;
+  logic [  Length-1:0] update_q;
+  logic                bypass;
+  logic                safe;
+  logic                boundary;
+  logic [   NUM_IN-1:0] expected_core_in;
+  logic [  NUM_OUT-1:0] expected_func_out;
+  logic [NUM_CELL2-1:0] expected_cell2;
+  logic                expected_wso;
+
+  initial begin
+    errors_o = 0;
+    held_o   = 0;
+  end
+
+  // Decode the instruction, unlisted codes as bypass
+  assign boundary = wir_q == 4'h1 || wir_q == 4'h2;
+  assign safe = wir_q == 4'h3;
+  assign bypass = !(boundary || safe || wir_q == 4'h4);
+
+  // Shadow wrapper on WRCK
+  always @(posedge wrck_i or negedge wrstn_i) begin
+    if (!wrstn_i) begin
+      wir_shift_q <= '0;
+      wir_q       <= '0;
+      wby_q       <= 1'b0;
+      wbr_q       <= '0;
+      update_q    <= '0;
+    end else if (select_wir_i) begin
+      if (shift_wr_i) begin
+        wir_shift_q <= {wsi_i, wir_shift_q[3:1]};
+      end else begin
+        if (capture_wr_i) wir_shift_q <= wir_q;
+        if (update_wr_i) wir_q <= wir_shift_q <= 4'h4 ? wir_shift_q : 4'h0;
+      end
+    end else if (boundary) begin
+      if (shift_wr_i) begin
+        wbr_q <= {wsi_i, wbr_q[Length-1:1]};
+      end else if (capture_wr_i) begin
+        wbr_q[NUM_IN-1:0] <= func_in_i;
+        wbr_q[NUM_IN+:NUM_OUT] <= core_out_i;
+        for (int k = 0; k < NUM_CELL2; k++) wbr_q[NUM_IN+NUM_OUT+2*k] <= func_cell2_i[k];
+      end else if (transfer_dr_i) begin
+        for (int k = 0; k < NUM_CELL2; k++) begin
+          wbr_q[NUM_IN+NUM_OUT+2*k]   <= wbr_q[NUM_IN+NUM_OUT+2*k+1];
+          wbr_q[NUM_IN+NUM_OUT+2*k+1] <= wbr_q[NUM_IN+NUM_OUT+2*k];
+        end
+      end
+      if (update_wr_i && !shift_wr_i) begin
+        for (int i = 0; i < NUM_IN + NUM_OUT; i++) update_q[i] <= wbr_q[i];
+        for (int k = 0; k < NUM_CELL2; k++) begin
+          update_q[NUM_IN+NUM_OUT+2*k] <= wbr_q[NUM_IN+NUM_OUT+2*k];
+        end
+      end
+    end else begin
+      if (shift_wr_i) wby_q <= wsi_i;
+      else if (capture_wr_i) wby_q <= 1'b0;
+    end
+  end
+
+  // Expected cell outputs and serial output
+  always_comb begin
+    for (int i = 0; i < NUM_IN; i++) begin
+      expected_core_in[i] = bypass ? func_in_i[i] : (safe ? SAFE_IN[i] : update_q[i]);
+    end
+    for (int j = 0; j < NUM_OUT; j++) begin
+      expected_func_out[j] = bypass ? core_out_i[j] : (safe ? SAFE_OUT[j] : update_q[NUM_IN+j]);
+    end
+    for (int k = 0; k < NUM_CELL2; k++) begin
+      expected_cell2[k] = bypass ? func_cell2_i[k] :
+          (safe ? SAFE_CELL2[k] : update_q[NUM_IN+NUM_OUT+2*k]);
+    end
+    expected_wso = select_wir_i ? wir_shift_q[0] : (boundary ? wbr_q[0] : wby_q);
+  end
+
+  // Flag any wrapped output that moves while ShiftWR is high
+  always @(core_in_i or func_out_i or core_cell2_i) begin
+    if (check_i && shift_wr_i === 1'b1) begin
+      errors_o++;
+      $error("%m: wrapped output changed during shift (core_in %h func_out %h cell2 %h)",
+             core_in_i, func_out_i, core_cell2_i);
+    end
+  end
+
+  // Compare the outputs with the shadow between core edges
+  always @(negedge core_clk_i) begin
+    if (check_i && !$isunknown(wrstn_i)) begin
+      if (core_in_i !== expected_core_in || func_out_i !== expected_func_out ||
+          core_cell2_i !== expected_cell2) begin
+        errors_o++;
+        if (errors_o <= 10)
+          $error("%m: instruction %h, core_in %h func_out %h cell2 %h, expected %h %h %h",
+                 wir_q, core_in_i, func_out_i, core_cell2_i, expected_core_in,
+                 expected_func_out, expected_cell2);
+      end else if (shift_wr_i === 1'b1 && !bypass && !boundary) begin
+        held_o++;
+      end
+      if (wso_i !== expected_wso) begin
+        errors_o++;
+        if (errors_o <= 10) $error("%m: wso %b, expected %b", wso_i, expected_wso);
+      end
+    end
+  end
+endmodule
