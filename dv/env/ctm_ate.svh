@@ -60,6 +60,7 @@ class ctm_ate;
   int unsigned seed;
   bit [7:0] status_tag;
   real launch_gap_ns;
+  real clock_tolerance;
   int max_shift_words;
   string errors[$];
 
@@ -68,7 +69,10 @@ class ctm_ate;
     this.num_ep = num_ep;
     seed = 32'h1234_5678;
     status_tag = 0;
-    launch_gap_ns = 60.0;
+    // The capture handshake of a 200 MHz tile takes about 14 core cycles, and every core clock
+    // may run 0.5 % slow
+    launch_gap_ns = 72.0;
+    clock_tolerance = 0.005;
     max_shift_words = 8192;
     for (int e = 0; e < MaxEp; e++) core_period_ns[e] = 5.0;
   endfunction
@@ -131,11 +135,29 @@ class ctm_ate;
     return make_packet(PktUnload, 0, payload, $sformatf("UNLOAD endpoint %0d", e));
   endfunction
 
+  // WRAP packet of a given length, filled with WIR shifts and a final WIR capture
   function ctm_packet wrap(int e, int count);
     bit [31:0] payload[$];
     payload.push_back({24'h0, 8'(e)});
-    for (int i = 1; i < count; i++) payload.push_back(random_word());
+    while (payload.size() + 2 <= count) begin
+      payload.push_back(wrap_op(WopWir, 4));
+      payload.push_back(random_word() & 32'hF);
+    end
+    if (payload.size() < count) payload.push_back(wrap_op(WopCapture, 0, 1));
     return make_packet(PktWrap, 0, payload, $sformatf("WRAP endpoint %0d", e));
+  endfunction
+
+  function bit [31:0] wrap_op(bit [3:0] code, int bits, bit select_wir = 0);
+    return {code, 11'h0, select_wir, 16'(bits)};
+  endfunction
+
+  // WRAP packet from a list of operation and data words
+  function ctm_packet wrap_ops(int e, const ref bit [31:0] ops[$], input string what);
+    bit [31:0] payload[$];
+    payload.push_back({24'h0, 8'(e)});
+    foreach (ops[i]) payload.push_back(ops[i]);
+    if (payload.size() > 63) error($sformatf("WRAP packet of %0d words", payload.size()));
+    return make_packet(PktWrap, 0, payload, $sformatf("WRAP endpoint %0d:%s", e, what));
   endfunction
 
   // Configure a group with three endpoint-register writes
@@ -251,6 +273,7 @@ class ctm_ate;
       int frame;
       int length;
       bit any;
+      bit finishing;
 
       // Primary groups
       any = 0;
@@ -265,23 +288,57 @@ class ctm_ate;
         member[count] = g;
         n[count] = (g.remaining() + packets - 1) / packets;
         if (n[count] > max_shift_words) n[count] = max_shift_words;
-        if (n[count] * 32.0 / g.rate() > period) period = n[count] * 32.0 / g.rate();
+        if (n[count] * 32.0 * (1.0 + clock_tolerance) / g.rate() > period) begin
+          period = n[count] * 32.0 * (1.0 + clock_tolerance) / g.rate();
+        end
         count++;
       end
       if (!any || (hold > 0 && emitted == hold)) break;
       emitted++;
-      period += launch_gap_ns;
 
-      // Groups that ride along
+      // End the packet where a group that rides along runs out of data, because its last words
+      // would otherwise be spread over the whole frame and arrive slower than it shifts. The
+      // primary groups continue in the next packet.
+      for (int id = 0; id < 16; id++) begin
+        ctm_group g;
+        real target;
+        real last;
+        g = groups[id];
+        if (primary[id] || g == null || g.remaining() == 0) continue;
+        target = g.deficit + g.rate() * (period + launch_gap_ns) / 32.0;
+        last = g.remaining() * 32.0 / g.rate();
+        if (int'(target + 0.5) > g.remaining() && last < period) period = last;
+      end
+      for (int k = 0; k < count; k++) begin
+        int cut;
+        cut = int'($ceil(period * member[k].rate() / (32.0 * (1.0 + clock_tolerance)) - 0.001));
+        if (cut < 1) cut = 1;
+        if (cut < n[k]) n[k] = cut;
+      end
+
+      // A launch gap follows only the packet that ends the primary groups' pattern
+      finishing = 1;
+      for (int k = 0; k < count; k++) if (n[k] < member[k].remaining()) finishing = 0;
+      if (finishing) period += launch_gap_ns;
+
+      // Groups that ride along. A group carries no deficit past the end of its pattern, since it
+      // stops shifting there.
       for (int id = 0; id < 16; id++) begin
         ctm_group g;
         real target;
         int words;
         g = groups[id];
-        if (primary[id] || g == null || g.remaining() == 0) continue;
+        if (primary[id] || g == null) continue;
+        if (g.remaining() == 0) begin
+          g.deficit = 0.0;
+          continue;
+        end
         target = g.deficit + g.rate() * period / 32.0;
         words  = int'(target + 0.5);
-        if (words > g.remaining()) words = g.remaining();
+        if (words >= g.remaining()) begin
+          words = g.remaining();
+          target = words;
+        end
         if (words <= 0 || count == 8) begin
           g.deficit = target;
           continue;

@@ -6,7 +6,15 @@ class ep_expected_rsp;
   bit is_status;
   bit is_unload;
   int dropped_low;
+  bit is_wrap;
+  int wrap_packet;
+  int wrap_seq;
 endclass
+
+// Testbench wrapper: a 4-bit WIR and one data register, both entering at the top
+localparam int unsigned WRAP_DR_LEN = 9;
+localparam logic [3:0] WRAP_WIR_CAPTURE = 4'b1001;
+localparam logic [WRAP_DR_LEN-1:0] WRAP_DR_CAPTURE = 9'h1A5;
 
 class ep_model;
   int unsigned ep_id;
@@ -31,6 +39,11 @@ class ep_model;
 
   bit missed;
   int dropped;
+
+  // Wrapper state and WRAP packets
+  logic [3:0] wir;
+  logic [WRAP_DR_LEN-1:0] dr;
+  int wrap_packets;
 
   // Expected outputs
   cmd_t commands[$];
@@ -57,6 +70,9 @@ class ep_model;
     commands.delete();
     responses.delete();
     ack_missed = 0;
+    wir = '0;
+    dr = '0;
+    wrap_packets = 0;
   endfunction
 
   function void emit(cmd_e cmd, logic [CMD_ARG_W-1:0] arg);
@@ -76,12 +92,30 @@ class ep_model;
   // Domain transitions happen only while the lane is quiet
   function void set_up(bit now_up);
     if (!now_up) begin
+      int lost_packet = -1;
+      word_t none[$];
       discard();
       foreach (responses[i]) begin
         if (responses[i].is_status && status_code(responses[i]) == STS_OK) begin
           responses[i] = status_rsp(responses[i].words[1][23:16], 1'b0);
         end
       end
+
+      // A WRAP packet still owed chunks ends with the domain-down answer, numbered after the
+      // chunks already sent
+      for (int i = 0; i < responses.size(); i++) begin
+        if (responses[i].is_wrap && (responses[i].wrap_packet == lost_packet)) begin
+          responses.delete(i);
+          i--;
+        end else if (responses[i].is_wrap && (status_code(responses[i]) != 8'h03)) begin
+          lost_packet = responses[i].wrap_packet;
+          responses[i] = wrap_chunk(lost_packet, responses[i].wrap_seq, none, 8'h03);
+        end
+      end
+
+      // The flush takes WRSTN low
+      wir = '0;
+      dr = '0;
     end
     up = now_up;
   endfunction
@@ -136,22 +170,165 @@ class ep_model;
     responses.push_back(rsp);
   endfunction
 
-  // Unpack complete shift cycles
-  function void unpack();
-    while (active && cycles_left > 0 && acc.size() >= bits) begin
-      cmd_shift_t entry;
-      bit cycle[$];
-      entry = '0;
-      for (int i = 0; i < bits; i++) cycle.push_back(acc.pop_front());
-      for (int c = 0; c < chains; c++) begin
-        entry.stim[c] = cycle[c];
-        if (compare) begin
-          entry.expect_bits[c] = cycle[chains+c];
-          entry.mask[c] = cycle[2*chains+c];
-        end
+  function ep_expected_rsp wrap_chunk(int packet, int seq, word_t data[$], logic [7:0] code);
+    ep_expected_rsp rsp = new();
+    rsp_src_t src;
+    src = '0;
+    src.seq = 16'(seq);
+    src.code = code;
+    src.source = ep_id_t'(ep_id);
+    rsp.is_wrap = 1;
+    rsp.wrap_packet = packet;
+    rsp.wrap_seq = seq;
+    rsp.words.push_back(make_hdr(PKT_WRAP_DATA, 4'h0, 16'(1 + data.size())));
+    rsp.words.push_back(word_t'(src));
+    foreach (data[i]) rsp.words.push_back(data[i]);
+    foreach (rsp.words[i]) rsp.care.push_back('1);
+    return rsp;
+  endfunction
+
+  // Shift one WIR or WDR operation through the wrapper and return the words shifted out
+  function void wrap_shift(bit to_wir, int bits, word_t data[$], ref word_t out[$]);
+    word_t acc = '0;
+    for (int i = 0; i < bits; i++) begin
+      logic in_bit;
+      in_bit = (i / 32 < data.size()) ? data[i/32][i%32] : 1'b0;
+      if (to_wir) begin
+        acc[i%32] = wir[0];
+        wir = {in_bit, wir[3:1]};
+      end else begin
+        acc[i%32] = dr[0];
+        dr = {in_bit, dr[WRAP_DR_LEN-1:1]};
       end
-      emit(CMD_SHIFT, CMD_ARG_W'(entry));
-      cycles_left--;
+      if ((i % 32 == 31) || (i == bits - 1)) begin
+        out.push_back(acc);
+        acc = '0;
+      end
+    end
+  endfunction
+
+  // Follow a WRAP message: its commands, the wrapper and the chunks that answer it
+  function void wrap_message(fwd_t words[$]);
+    word_t out[$];
+    word_t data[$];
+    int left = 0;
+    wrap_op_t pending;
+    int packet;
+    int total;
+    if (!words[1].data[hop]) return;
+    packet = wrap_packets;
+    wrap_packets++;
+
+    if (!up) begin
+      for (int i = 2; i < words.size(); i++) emit(CMD_WDATA, '0);
+      responses.push_back(wrap_chunk(packet, 0, out, 8'h03));
+      return;
+    end
+
+    if (words.size() == 2) begin
+      cmd_wrap_t none;
+      none = '0;
+      none.final_cmd = 1;
+      none.op = 4'hF;
+      emit(CMD_WRAP, CMD_ARG_W'(none));
+    end
+    for (int i = 2; i < words.size(); i++) begin
+      bit final_cmd = i == words.size() - 1;
+      if (left == 0) begin
+        wrap_op_t op;
+        cmd_wrap_t arg;
+        op = wrap_op_t'(words[i].data);
+        arg = '0;
+        arg.final_cmd = final_cmd;
+        arg.divider = shape.divider;
+        arg.op = op.op;
+        arg.wir_select = op.wir_select;
+        arg.bits = op.bits;
+        emit(CMD_WRAP, CMD_ARG_W'(arg));
+        data.delete();
+        case (op.op)
+          WOP_WIR, WOP_WDR: begin
+            pending = op;
+            left = (op.bits + 31) / 32;
+            if (left == 0 || final_cmd) wrap_shift(op.op == WOP_WIR, op.bits, data, out);
+          end
+          WOP_RESET: begin
+            wir = '0;
+            dr = '0;
+          end
+          WOP_CAPTURE: begin
+            if (op.wir_select) wir = WRAP_WIR_CAPTURE;
+            else dr = WRAP_DR_CAPTURE;
+          end
+          default: ;
+        endcase
+      end else begin
+        cmd_wdata_t arg;
+        arg = '0;
+        arg.final_cmd = final_cmd;
+        arg.data = words[i].data;
+        emit(CMD_WDATA, CMD_ARG_W'(arg));
+        data.push_back(words[i].data);
+        left--;
+        if (left == 0 || final_cmd) wrap_shift(pending.op == WOP_WIR, pending.bits, data, out);
+      end
+    end
+
+    // Five words a chunk, and a final chunk with the rest
+    total = out.size();
+    for (int first = 0, seq = 0; ; first += 5, seq++) begin
+      word_t part[$];
+      bit final_chunk = total - first < 5;
+      for (int w = first; w < first + 5 && w < total; w++) part.push_back(out[w]);
+      responses.push_back(wrap_chunk(packet, seq, part, 8'(final_chunk)));
+      if (final_chunk) break;
+    end
+  endfunction
+
+  // Take the next shift cycle from the accumulated bits
+  function cmd_shift_t take_cycle();
+    cmd_shift_t entry;
+    bit cycle[$];
+    entry = '0;
+    for (int i = 0; i < bits; i++) cycle.push_back(acc.pop_front());
+    for (int c = 0; c < chains; c++) begin
+      entry.stim[c] = cycle[c];
+      if (compare) begin
+        entry.expect_bits[c] = cycle[chains+c];
+        entry.mask[c] = cycle[2*chains+c];
+      end
+    end
+    return entry;
+  endfunction
+
+  // Unpack complete shift cycles. A narrow group packs its cycles by lanes once a whole entry
+  // has arrived, and sends single cycles at the end of its pattern and ahead of an END.
+  function void unpack(bit closing = 0);
+    int lanes;
+    int width;
+    lanes = int'(shift_lanes(5'(chains)));
+    width = 16 / lanes;
+    while (active && cycles_left > 0) begin
+      if (lanes > 1 && cycles_left >= lanes && acc.size() >= lanes * bits) begin
+        cmd_shift_t entry;
+        cmd_shift_t one;
+        entry = '0;
+        for (int l = 0; l < lanes; l++) begin
+          one = take_cycle();
+          for (int b = 0; b < width; b++) begin
+            entry.stim[l*width+b] = one.stim[b];
+            entry.expect_bits[l*width+b] = one.expect_bits[b];
+            entry.mask[l*width+b] = one.mask[b];
+          end
+        end
+        emit(CMD_PACK, CMD_ARG_W'(entry));
+        cycles_left -= lanes;
+      end else if (acc.size() >= bits && (lanes == 1 || cycles_left < lanes || closing)) begin
+        emit(CMD_SHIFT, CMD_ARG_W'(take_cycle()));
+        cycles_left--;
+      end else begin
+        break;
+      end
       if (cycles_left == 0) discard();
     end
   endfunction
@@ -210,6 +387,7 @@ class ep_model;
       slot = (slot + 1 == frame) ? 0 : slot + 1;
     end
 
+    unpack(1);
     emit(CMD_END, CMD_ARG_W'(end_word.good));
     if (!end_word.good) discard();
   endfunction
@@ -273,6 +451,7 @@ class ep_model;
         emit(CMD_ABORT, '0);
         discard();
       end
+      MSG_WRAP: wrap_message(words);
       default:   ;
     endcase
   endfunction

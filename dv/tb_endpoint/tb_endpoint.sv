@@ -59,6 +59,7 @@ module tb_endpoint;
   logic [1:0] cc_pulses;
   logic [NUM_COMMON-1:0][COMMON_W-1:0] common;
   logic wrck, wrstn, select_wir, shift_wr, capture_wr, update_wr, transfer_dr, wsi;
+  logic wso;
 
   ctm_endpoint #(
       .EP_ID(EP_ID),
@@ -92,8 +93,31 @@ module tb_endpoint;
       .update_wr_o  (update_wr),
       .transfer_dr_o(transfer_dr),
       .wsi_o        (wsi),
-      .wso_i        (1'b0)
+      .wso_i        (wso)
   );
+
+  // Wrapper behind the endpoint
+  logic [3:0] wrapper_wir;
+  logic [WRAP_DR_LEN-1:0] wrapper_dr;
+  int wrcks_seen = 0;
+
+  always @(posedge wrck or negedge wrstn) begin
+    if (!wrstn) begin
+      wrapper_wir <= '0;
+      wrapper_dr  <= '0;
+    end else begin
+      wrcks_seen++;
+      if (shift_wr) begin
+        if (select_wir) wrapper_wir <= {wsi, wrapper_wir[3:1]};
+        else wrapper_dr <= {wsi, wrapper_dr[WRAP_DR_LEN-1:1]};
+      end else if (capture_wr) begin
+        if (select_wir) wrapper_wir <= WRAP_WIR_CAPTURE;
+        else wrapper_dr <= WRAP_DR_CAPTURE;
+      end
+    end
+  end
+
+  assign wso = select_wir ? wrapper_wir[0] : wrapper_dr[0];
 
   // Clock controller: acknowledge each capture request after a few core cycles
   int cc_delay = 0;
@@ -378,12 +402,48 @@ module tb_endpoint;
     send(words);
   endtask
 
-  task automatic send_wrap(int count);
+  task automatic send_wrap(word_t body[$], bit selected = 1);
     fwd_t words[$];
-    words.push_back(lane_word(header(MSG_WRAP, 8'd0, 16'(count)), 1, 0));
-    words.push_back(lane_word(mask_word(1), 0, count == 0, 1));
-    for (int i = 0; i < count; i++) words.push_back(lane_word($urandom(), 0, i == count - 1));
+    words.push_back(lane_word(header(MSG_WRAP, 8'd0, 16'(body.size())), 1, 0));
+    words.push_back(lane_word(mask_word(selected), 0, body.size() == 0, 1));
+    foreach (body[i]) words.push_back(lane_word(body[i], 0, i == body.size() - 1));
     send(words);
+  endtask
+
+  function automatic word_t wrap_word(wrap_op_e op, int bits = 0, bit wir_select = 0);
+    wrap_op_t word;
+    word = '0;
+    word.op = op;
+    word.bits = 16'(bits);
+    word.wir_select = wir_select;
+    return word_t'(word);
+  endfunction
+
+  // Add one operation with random data; a short count cuts the packet after it
+  function automatic void add_wrap_op(ref word_t body[$], input wrap_op_e op, input int bits = 0,
+                                      input bit wir_select = 0, input int data_words = -1);
+    int needed = ((op == WOP_WIR) || (op == WOP_WDR)) ? (bits + 31) / 32 : 0;
+    body.push_back(wrap_word(op, bits, wir_select));
+    if (data_words < 0 || data_words > needed) data_words = needed;
+    for (int i = 0; i < data_words; i++) body.push_back($urandom());
+  endfunction
+
+  task automatic send_wrap_random();
+    word_t body[$];
+    int ops = $urandom_range(0, 4);
+    for (int k = 0; k < ops; k++) begin
+      int code = $urandom_range(0, 7);
+      if (code >= 6) begin
+        body.push_back({4'($urandom_range(6, 15)), 28'($urandom())});
+      end else if (code == WOP_WIR || code == WOP_WDR) begin
+        add_wrap_op(body, wrap_op_e'(code), $urandom_range(0, 40), 0,
+                    (k == ops - 1) ? $urandom_range(0, 2) : -1);
+        if (k == ops - 1) break;
+      end else begin
+        add_wrap_op(body, wrap_op_e'(code), 0, 1'($urandom()));
+      end
+    end
+    send_wrap(body);
   endtask
 
   // One SHIFT packet: own group at own_index with own_data, the rest random
@@ -556,7 +616,7 @@ module tb_endpoint;
           send_shift(groups, $urandom_range(0, groups - 1), own_group, pk == 0, pattern_id, part,
                      good, $urandom_range(0, 3));
           if ($urandom_range(24) == 0) send_abort();
-          if ($urandom_range(24) == 0) send_wrap($urandom_range(0, 3));
+          if ($urandom_range(24) == 0) send_wrap_random();
         end
         if ($urandom_range(4) != 0) begin
           logic [15:0] launch_groups = 16'($urandom());
@@ -574,7 +634,11 @@ module tb_endpoint;
   task automatic phase_reset();
     $display("[%0d] reset and domain up", cycle);
     repeat (10) @(posedge net_clk);
-    net_rst_n = 1'b1;
+
+    // WRSTN has been low since time zero, which may have given no falling edge
+    wrapper_wir = '0;
+    wrapper_dr  = '0;
+    net_rst_n   = 1'b1;
     repeat (5) @(posedge core_clk);
     core_rst_n = 1'b1;
     wait_domain(1, "after reset");
@@ -631,7 +695,7 @@ module tb_endpoint;
     longint unsigned first;
     longint unsigned last;
     int seen;
-    $display("[%0d] one entry per network cycle", cycle);
+    $display("[%0d] one shift cycle per network cycle", cycle);
     core_half = 1.5;
     bubble_pct = 0;
     group_value = '0;
@@ -649,9 +713,10 @@ module tb_endpoint;
     send_shift(1, 0, 4'd9, 1, 16'h7777, stream, 1);
     while (commands_seen < seen + 2) @(posedge net_clk);
     first = cycle;
-    while (commands_seen < seen + 321) @(posedge net_clk);
+    // One chain packs four cycles into each entry
+    while (commands_seen < seen + 81) @(posedge net_clk);
     last = cycle;
-    check(last - first <= 330, $sformatf("320 shift entries took %0d cycles", last - first + 1));
+    check(last - first <= 330, $sformatf("320 shift cycles took %0d cycles", last - first + 1));
     wait_quiet("throughput");
     core_half  = 6.85;
     bubble_pct = 30;
@@ -732,6 +797,14 @@ module tb_endpoint;
     send_shift(2, 1, 4'd2, 1, 16'h0203, stream, 1);
     send_launch(16'h0004, 2'd1);
     send_unload(4);
+    begin
+      word_t body[$];
+      add_wrap_op(body, WOP_WDR, 40);
+      add_wrap_op(body, WOP_UPDATE);
+      send_wrap(body);
+      body.delete();
+      send_wrap(body);
+    end
     wait_quiet({what, " traffic while down"});
     wait_responses({what, " query while down"});
 
@@ -855,6 +928,100 @@ module tb_endpoint;
     wait_responses("after network reset");
   endtask
 
+  // Wrapper operations alone and between shift packets
+  task automatic phase_wrap();
+    word_t body[$];
+    ep_shape_t shape_value;
+    $display("[%0d] wrapper operations", cycle);
+    shape_value = '0;
+    shape_value.chains = 5'd4;
+    shape_value.divider = 8'd3;
+    cfg(REG_EP_SHAPE, word_t'(shape_value), 1, "wrap shape");
+    add_wrap_op(body, WOP_RESET);
+    add_wrap_op(body, WOP_WIR, 4);
+    add_wrap_op(body, WOP_UPDATE, 0, 1);
+    add_wrap_op(body, WOP_WDR, WRAP_DR_LEN);
+    add_wrap_op(body, WOP_CAPTURE);
+    add_wrap_op(body, WOP_WDR, WRAP_DR_LEN);
+    add_wrap_op(body, WOP_TRANSFER);
+    add_wrap_op(body, WOP_CAPTURE, 0, 1);
+    add_wrap_op(body, WOP_WIR, 4);
+    send_wrap(body);
+    body.delete();
+    send_wrap(body);
+    send_wrap(body, 0);
+    add_wrap_op(body, WOP_WDR, 300);
+    add_wrap_op(body, WOP_WIR, 64, 0, 1);
+    send_wrap(body);
+    body.delete();
+    for (int k = 0; k < 10; k++) add_wrap_op(body, WOP_WDR, 32);
+    send_wrap(body);
+    body.delete();
+    send_status(8'h61);
+    for (int k = 0; k < 20; k++) send_wrap_random();
+    wait_quiet("wrap");
+    wait_responses("wrap");
+  endtask
+
+  // Take the domain down in the middle of a WRAP packet that has sent some of its chunks
+  task automatic phase_wrap_domain_loss(bit by_reset);
+    word_t body[$];
+    ep_shape_t shape_value;
+    int seen;
+    int waited = 0;
+    string what = by_reset ? "core reset in a WRAP" : "clock stop in a WRAP";
+    $display("[%0d] %s", cycle, what);
+    shape_value = '0;
+    shape_value.chains = 5'd4;
+    shape_value.divider = 8'd4;
+    cfg(REG_EP_SHAPE, word_t'(shape_value), 1, {what, " shape"});
+    add_wrap_op(body, WOP_WIR, 4);
+    add_wrap_op(body, WOP_WDR, 600);
+    send_wrap(body);
+    body.delete();
+    send_status(8'h62);
+    seen = responses_seen;
+    while (responses_seen == seen && waited < WAIT_CYCLES) begin
+      @(posedge net_clk);
+      waited++;
+    end
+    repeat (60) @(posedge net_clk);
+    check(responses_seen == seen + 1, {what, ": one chunk out before the domain goes down"});
+
+    if (by_reset) begin
+      @(negedge core_clk);
+      core_rst_n = 1'b0;
+    end else begin
+      core_run = 0;
+    end
+    #1;
+    if (by_reset) check(!wrstn && !wrck, {what, ": WRSTN low at once"});
+    wait_domain(0, what);
+    repeat (4) @(posedge net_clk);
+    if (!by_reset) check(!wrstn && !wrck, {what, ": WRSTN low once the clock is lost"});
+    wait_responses({what, " answers"});
+
+    // A WRAP while down, and one in the first network cycle after the release
+    add_wrap_op(body, WOP_WDR, 20);
+    send_wrap(body);
+    if (by_reset) begin
+      @(negedge net_clk);
+      core_rst_n = 1'b1;
+      send_wrap(body);
+    end else begin
+      core_run = 1;
+    end
+    wait_domain(1, what);
+    body.delete();
+    add_wrap_op(body, WOP_WDR, WRAP_DR_LEN);
+    add_wrap_op(body, WOP_CAPTURE, 0, 1);
+    add_wrap_op(body, WOP_WIR, 4);
+    send_wrap(body);
+    send_status(8'h63);
+    wait_quiet({what, " after return"});
+    wait_responses({what, " after return"});
+  endtask
+
   initial begin
     fwd_valid = 1'b0;
     rsp_ready = 1'b0;
@@ -862,12 +1029,15 @@ module tb_endpoint;
     phase_reset();
     phase_registers();
     phase_queries();
+    phase_wrap();
     $display("[%0d] random patterns", cycle);
     random_patterns(300, "random");
     phase_throughput();
     phase_regroup();
     phase_domain_loss(1);
     phase_domain_loss(0);
+    phase_wrap_domain_loss(1);
+    phase_wrap_domain_loss(0);
     phase_timeout();
     phase_missed_in_buffer();
     phase_net_reset();

@@ -46,6 +46,7 @@ module tb_ep_core;
   logic                                     update_wr;
   logic                                     transfer_dr;
   logic                                     wsi;
+  logic                                     wso;
 
   ep_model                                  model = new;
 
@@ -94,6 +95,17 @@ module tb_ep_core;
   logic                                     heartbeat_prev = 1'b0;
   int                                       heartbeat_edge = -1;
 
+  // Wrapper behind the endpoint
+  logic      [           3:0]               wrapper_wir;
+  logic      [    DR_LEN-1:0]               wrapper_dr;
+  int                                       wrapper_captures = 0;
+  int                                       wrcks_seen = 0;
+  int                                       last_wrck_edge = -1000;
+  int                                       wrstn_rise_edge = 0;
+  int                                       wrstn_fall_edge = 0;
+  bit                                       wrck_rose = 0;
+  wrap_pins_t                               pins_before = '0;
+
   always #(PERIOD / 2) clk = ~clk;
 
   ctm_ep_core #(
@@ -130,7 +142,7 @@ module tb_ep_core;
       .update_wr_o  (update_wr),
       .transfer_dr_o(transfer_dr),
       .wsi_o        (wsi),
-      .wso_i        (1'b0)
+      .wso_i        (wso)
   );
 
   function automatic int now();
@@ -253,7 +265,8 @@ module tb_ep_core;
     if (gap < expected.divider) begin
       error($sformatf("pulses %0d cycles apart with divider %0d", gap, expected.divider));
     end
-    if (!expected.unload && (expected.index > 0) && (expected.load == last_pulse_load)) begin
+    if (!expected.unload && (expected.index > 0) && (expected.load == last_pulse_load) &&
+        !expected.wrap_gap) begin
       if (expected.plain_gap) begin
         if (gap % expected.divider != 0) begin
           error($sformatf("gap %0d off the divider %0d grid", gap, expected.divider));
@@ -347,6 +360,86 @@ module tb_ep_core;
 
   always @(posedge clk) scan_en_last <= scan_en;
 
+  // Wrapper: a 4-bit WIR and one data register, both entering at the top and leaving at bit 0
+  function automatic wrap_pins_t pins_now();
+    return '{select_wir, shift_wr, capture_wr, update_wr, transfer_dr, wsi};
+  endfunction
+
+  function automatic void on_wrck();
+    wrck_exp_t expected;
+    int gap;
+    wrcks_seen++;
+    wrck_rose = 1;
+    if (pulse_forbidden) error("WRCK pulse after the synchronized flush");
+    if (!rst_n) error("WRCK pulse in reset");
+    if (!wrstn) error("WRCK pulse with WRSTN low");
+    if (now() - wrstn_rise_edge < 2) begin
+      error($sformatf("WRCK pulse %0d cycles after WRSTN rose", now() - wrstn_rise_edge));
+    end
+    if (model.wrcks.size() == 0) begin
+      error($sformatf("unexpected WRCK pulse with controls %b", pins_now()));
+      return;
+    end
+    expected = model.wrcks.pop_front();
+    if (pins_now() !== expected.pins) begin
+      error($sformatf("WRCK pulse with controls %b, expected %b", pins_now(), expected.pins));
+    end
+    gap = now() - last_wrck_edge;
+    if (gap < expected.spacing) error($sformatf("WRCK pulses %0d cycles apart", gap));
+    last_wrck_edge = now();
+  endfunction
+
+  always @(posedge wrck or negedge wrstn) begin
+    if (!wrstn) begin
+      wrapper_wir <= '0;
+      wrapper_dr  <= '0;
+    end else begin
+      on_wrck();
+      if (shift_wr) begin
+        if (select_wir) wrapper_wir <= {wsi, wrapper_wir[3:1]};
+        else wrapper_dr <= {wsi, wrapper_dr[DR_LEN-1:1]};
+      end else if (capture_wr) begin
+        if (select_wir) begin
+          wrapper_wir <= WIR_CAPTURE;
+        end else begin
+          wrapper_dr <= dr_capture(wrapper_captures);
+          wrapper_captures++;
+        end
+      end
+    end
+  end
+
+  assign wso = select_wir ? wrapper_wir[0] : wrapper_dr[0];
+
+  // Controls and WSI may change only at a core edge that carries no WRCK pulse
+  always @(negedge clk) begin
+    if (rst_n && wrck_rose && (pins_now() !== pins_before)) begin
+      error($sformatf("wrapper controls changed from %b to %b at a WRCK edge", pins_before,
+                      pins_now()));
+    end
+    pins_before = pins_now();
+    wrck_rose = 0;
+  end
+
+  // WRSTN stays low for at least two core cycles
+  always @(posedge wrstn) begin
+    wrstn_rise_edge = now();
+    if (rst_n && (now() - wrstn_fall_edge < 2)) begin
+      error($sformatf("WRSTN low for %0d cycles", now() - wrstn_fall_edge));
+    end
+  end
+
+  always @(negedge wrstn) wrstn_fall_edge = now();
+
+  function automatic void check_wrapper_idle();
+    if ((pins_now() !== '0) || (wrck !== 1'b0)) begin
+      error($sformatf("wrapper controls %b and WRCK %b outside an operation", pins_now(), wrck));
+    end
+    if (wrstn !== model.wrstn_high) begin
+      error($sformatf("WRSTN %b, expected %b", wrstn, model.wrstn_high));
+    end
+  endfunction
+
   // Acknowledgments of common-register writes
   function automatic void on_ack();
     cfg_exp_t expected;
@@ -391,8 +484,8 @@ module tb_ep_core;
     if (!rst_n) begin
       heartbeat_prev = 1'b0;
       heartbeat_edge = -1;
-      if (cmd_ready || rsp_valid || scan_en || cc_req || (common != '0) || ack_toggle || heartbeat)
-      begin
+      if (cmd_ready || rsp_valid || scan_en || cc_req || (common != '0) || ack_toggle || heartbeat ||
+          wrstn || wrck || (pins_now() != '0)) begin
         error("outputs not idle in reset");
       end
     end else begin
@@ -406,10 +499,6 @@ module tb_ep_core;
         error("heartbeat stopped");
         heartbeat_edge = now();
       end
-    end
-    if (wrck || wrstn || select_wir || shift_wr || capture_wr || update_wr || transfer_dr || wsi)
-    begin
-      error("wrapper output not held low");
     end
   end
 
@@ -444,7 +533,7 @@ module tb_ep_core;
     return (model.stream.size() == 0) && (queue.size() == 0) && (model.pulses.size() == 0) &&
            (model.rsps.size() == 0) && (model.cfgs.size() == 0) &&
            (model.launches.size() == 0) && (cc_state == CC_IDLE) && !cc_req && !cc_ack &&
-           (rsp_queue.size() == 0);
+           (rsp_queue.size() == 0) && (model.wrcks.size() == 0);
   endfunction
 
   task automatic run_until_drained(int limit = DRAIN_LIMIT);
@@ -467,10 +556,12 @@ module tb_ep_core;
               model.cfgs.size(),
               model.launches.size()
               ));
+        $display("[%0d] %s: %0d WRCK pulses still expected", now(), test_name, model.wrcks.size());
         break;
       end
     end
     repeat (10) @(posedge clk);
+    check_wrapper_idle();
   endtask
 
   // Change the chain length while nothing shifts
@@ -573,6 +664,38 @@ module tb_ep_core;
     build_status();
     run_until_drained();
     end_test();
+  endtask
+
+  // Narrow groups take one lane of a packed entry per pulse, also at a divider of 1
+  task automatic test_packed_entries();
+    int chain_counts[5] = '{1, 3, 4, 6, 8};
+    int dividers[2] = '{1, 3};
+    foreach (chain_counts[c]) begin
+      foreach (dividers[d]) begin
+        int lanes;
+        int length;
+        int stalls_before;
+        begin_test($sformatf("packed_chains%0d_div%0d", chain_counts[c], dividers[d]));
+        set_chain_length(5);
+        lanes = (chain_counts[c] <= 4) ? 4 : 2;
+        length = 12 * lanes + $urandom_range(lanes - 1);
+        stalls_before = stall_min;
+        for (int p = 0; p < 2; p++) begin
+          model.start(length, pattern_id++, dividers[d], 1, chain_counts[c]);
+          for (int i = 0; i + lanes <= length; i += lanes) begin
+            model.shift_pack();
+            if (i == 4 * lanes) model.end_packet(1);
+          end
+          for (int i = 0; i < length % lanes; i++) model.shift();
+          model.end_packet(1);
+          model.launch(1);
+        end
+        build_status();
+        run_until_drained();
+        if (stall_min != stalls_before) error("a packed entry left a pulse slot empty");
+        end_test();
+      end
+    end
   endtask
 
   task automatic test_aborts();
@@ -697,8 +820,8 @@ module tb_ep_core;
     model.fail_rate = 8;
     model.cfg(REG_CLEAR, 0);
     model.launch(1);
-    model.wrapper_entry(0);
-    model.wrapper_entry(1);
+    model.wrap_op(WOP_WDR, 3, 0, 2);
+    model.wrap_send();
     model.cfg(REG_COMMON1, 16'h1234);
     build_status();
     run_until_drained();
@@ -760,8 +883,23 @@ module tb_ep_core;
     model.abort_pattern();
     model.forget_chains();
     model.pulses.delete();
+    model.rsps.delete();
+    model.wrap_lost();
     resync_counts();
     last_pulse_load = -1;
+    check_wrapper_idle();
+  endtask
+
+  // Offer the first command of the stream in the first cycle after a reset or flush ends
+  task automatic offer_first_now();
+    item_t item;
+    item = model.stream.pop_front();
+    queue.push_back(item.cmd);
+    queue_serial.push_back(item.serial);
+    last_pushed_serial = item.serial;
+    cmd_valid <= 1'b1;
+    cmd       <= item.cmd;
+    cmd_fill  <= 5'd1;
   endtask
 
   task automatic test_flush();
@@ -873,6 +1011,176 @@ module tb_ep_core;
     end_test();
   endtask
 
+  // Wrapper operations alone, at several dividers and chunk counts
+  task automatic test_wrapper_operations();
+    int dividers[4] = '{1, 2, 3, 6};
+    begin_test("wrap_basic");
+    model.wrap_op(WOP_RESET);
+    model.wrap_op(WOP_WIR, 4, 0, 1);
+    model.wrap_op(WOP_UPDATE, 0, 1, 1);
+    model.wrap_op(WOP_WDR, DR_LEN, 0, 1);
+    model.wrap_op(WOP_CAPTURE, 0, 0, 1);
+    model.wrap_op(WOP_WDR, DR_LEN, 0, 1);
+    model.wrap_op(WOP_UPDATE, 0, 0, 1);
+    model.wrap_op(WOP_TRANSFER, 0, 0, 1);
+    model.wrap_op(WOP_CAPTURE, 0, 1, 1);
+    model.wrap_op(WOP_WIR, 4, 0, 1);
+    model.wrap_send();
+    run_until_drained();
+    $display("[%0d] %s: %0d WRCK pulses so far", now(), test_name, wrcks_seen);
+    end_test();
+
+    foreach (dividers[d]) begin
+      begin_test($sformatf("wrap_div%0d", dividers[d]));
+      model.wrap_op(WOP_WDR, 70, 0, dividers[d]);
+      model.wrap_op(WOP_CAPTURE, 0, 0, dividers[d]);
+      model.wrap_op(WOP_WDR, 33, 0, dividers[d]);
+      model.wrap_op(WOP_UPDATE, 0, 0, dividers[d]);
+      model.wrap_send();
+      run_until_drained();
+      end_test();
+    end
+
+    // Chunk boundaries: one word per operation
+    begin_test("wrap_chunks");
+    for (int words = 0; words <= 11; words++) begin
+      for (int k = 0; k < words; k++) model.wrap_op((k % 2 == 0) ? WOP_WDR : WOP_WIR, 32, 0, 1);
+      model.wrap_send();
+    end
+    run_until_drained();
+    end_test();
+
+    // Empty packets, skipped codes, zero-length shifts and packets cut short
+    begin_test("wrap_edges");
+    model.wrap_send();
+    model.wrap_op(7);
+    model.wrap_op(15);
+    model.wrap_send();
+    model.wrap_op(WOP_RESET);
+    model.wrap_send();
+    model.wrap_op(WOP_WIR, 0, 0, 1);
+    model.wrap_send();
+    model.wrap_op(WOP_RESET);
+    model.wrap_op(WOP_RESET);
+    model.wrap_op(WOP_WDR, 0, 0, 4);
+    model.wrap_op(WOP_WDR, 1, 0, 4);
+    model.wrap_send();
+    model.wrap_op(WOP_WDR, 45, 0, 2, 0);
+    model.wrap_send();
+    model.wrap_op(WOP_WIR, 4, 0, 1);
+    model.wrap_op(WOP_WDR, 100, 0, 1, 2);
+    model.wrap_send();
+    model.wrap_op(WOP_WDR, 65, 0, 1, 1);
+    model.wrap_send();
+    run_until_drained();
+    end_test();
+
+    // Data words late, and the response path stopped
+    begin_test("wrap_waits");
+    model.wrap_op(WOP_WDR, 96, 0, 1, -1, 0, 60);
+    model.wrap_op(WOP_WIR, 40, 0, 2, -1, 20, 30);
+    model.wrap_send();
+    run_until_drained();
+    consumer_pause = 1;
+    rsp_queue_peak = 0;
+    model.wrap_op(WOP_WDR, 700, 0, 1);
+    model.wrap_send();
+    build_status();
+    producing = 1;
+    repeat (1200) @(posedge clk);
+    if (rsp_queue_peak != RSP_DEPTH) error("response queue never filled");
+    if (model.wrcks.size() == 0) error("WRCK kept running into a full response path");
+    $display("[%0d] %s: stopped with %0d WRCK pulses left, releasing", now(), test_name,
+             model.wrcks.size());
+    consumer_pause = 0;
+    run_until_drained();
+    end_test();
+  endtask
+
+  // Wrapper packets between and inside patterns, with shift data queued behind them
+  task automatic test_wrapper_with_shift();
+    begin_test("wrap_mixed_with_shift");
+    set_chain_length(3);
+    build_load(10, 1, 1, 16);
+    model.launch(1);
+    model.wrap_op(WOP_WIR, 4, 0, 2);
+    model.wrap_op(WOP_UPDATE, 0, 1, 2);
+    model.wrap_send();
+
+    // The status after this pattern expects no stall for the gap that the operation fills
+    model.start(30, pattern_id++, 2, 1, 16);
+    for (int i = 0; i < 12; i++) model.shift();
+    model.end_packet(1);
+    model.wrap_op(WOP_WDR, 64, 0, 3, -1, 0, 80);
+    model.wrap_op(WOP_CAPTURE, 0, 0, 3);
+    model.wrap_send();
+    for (int i = 12; i < 30; i++) model.shift();
+    model.end_packet(1);
+    model.wrap_op(WOP_TRANSFER);
+    model.wrap_send();
+    model.launch(2);
+    model.cfg(REG_COMMON2, 16'h7E57);
+    model.wrap_op(WOP_WDR, DR_LEN, 0, 1);
+    model.wrap_send();
+    build_status();
+    run_until_drained();
+    end_test();
+  endtask
+
+  // Flush and core reset in the middle of an operation, then an operation at once
+  task automatic test_wrapper_resets();
+    int seen;
+    begin_test("wrap_flush_mid_operation");
+    model.wrap_op(WOP_WIR, 4, 0, 1);
+    model.wrap_op(WOP_WDR, 300, 0, 3);
+    model.wrap_send();
+    producing = 1;
+    seen = wrcks_seen;
+    wait (wrcks_seen >= seen + 40);
+    flush_now(6);
+    $display("[%0d] %s: flushed after %0d WRCK pulses", now(), test_name, wrcks_seen - seen);
+    model.wrap_op(WOP_WIR, 4, 0, 1);
+    model.wrap_op(WOP_UPDATE, 0, 1, 1);
+    model.wrap_op(WOP_WDR, DR_LEN, 0, 2);
+    model.wrap_send();
+    offer_first_now();
+    producing = 1;
+    run_until_drained();
+    end_test();
+
+    begin_test("wrap_core_reset_mid_operation");
+    model.wrap_op(WOP_WDR, 200, 0, 2);
+    model.wrap_send();
+    producing = 1;
+    seen = wrcks_seen;
+    wait (wrcks_seen >= seen + 25);
+    @(negedge clk);
+    rst_n = 1'b0;
+    producing = 0;
+    model.stream.delete();
+    #1;
+    if (wrstn || wrck || (pins_now() != '0)) error("wrapper not idle at once in core reset");
+    repeat (5) @(posedge clk);
+    model.reset_all();
+    model.forget_chains();
+    acks_seen = 0;
+    resync_counts();
+    stall_min = 0;
+    stall_max = 0;
+    last_pulse_load = -1;
+    model.wrap_op(WOP_WDR, 40, 0, 1);
+    model.wrap_op(WOP_CAPTURE, 0, 0, 1);
+    model.wrap_op(WOP_WDR, DR_LEN, 0, 1);
+    model.wrap_send();
+    @(negedge clk);
+    rst_n = 1'b1;
+    offer_first_now();
+    build_status();
+    producing = 1;
+    run_until_drained();
+    end_test();
+  endtask
+
   // Mixed traffic on a fixed seed, with control commands between patterns
   task automatic test_random_mix();
     for (int round = 0; round < 6; round++) begin
@@ -906,7 +1214,7 @@ module tb_ep_core;
           0: build_status();
           1: model.cfg($urandom_range(NUM_COMMON), $urandom_range(16'hFFFF));
           2: model.unload($urandom_range(12), $urandom_range(17), 1 + $urandom_range(3));
-          3: model.wrapper_entry($urandom_range(1));
+          3: model.wrap_random(divider);
           default: ;
         endcase
       end
@@ -929,6 +1237,10 @@ module tb_ep_core;
     cc_ack    = 1'b0;
     #1 rst_n = 1'b0;
     repeat (4) @(posedge clk);
+
+    // WRSTN has been low since time zero, which may have given no falling edge
+    wrapper_wir = '0;
+    wrapper_dr  = '0;
     @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(posedge clk);
@@ -936,12 +1248,16 @@ module tb_ep_core;
     test_lengths_and_dividers();
     test_stalls();
     test_first_pulse_hold();
+    test_packed_entries();
     test_aborts();
     test_launches();
     test_common_registers();
     test_answers_with_full_queue();
     test_flush();
     test_core_reset();
+    test_wrapper_operations();
+    test_wrapper_with_shift();
+    test_wrapper_resets();
     test_random_mix();
 
     $display("%0d passed, %0d failed", tests_passed, tests_failed);

@@ -8,6 +8,9 @@ package tb_ep_core_pkg;
   localparam int unsigned QUEUE_DEPTH = 16;
   localparam int unsigned HOLD_FULL = QUEUE_DEPTH - 1;
   localparam int unsigned CHUNK_WORDS = 5;
+  localparam int unsigned DR_LEN = 11;
+  localparam logic [3:0] WIR_CAPTURE = 4'b1001;
+  localparam logic [3:0] WRAP_NO_OP = 4'hF;
 
   typedef logic [MAX_LEN-1:0] chain_t;
   typedef logic [NUM_COMMON-1:0][COMMON_W-1:0] common_t;
@@ -32,7 +35,23 @@ package tb_ep_core_pkg;
     int               cfgs_before;
     int               hold_level;
     int               start_entry;
+    bit               wrap_gap;
   } pulse_t;
+
+  // One expected WRCK pulse: the controls and WSI that it must see, and its spacing
+  typedef struct packed {
+    logic select_wir;
+    logic shift_wr;
+    logic capture_wr;
+    logic update_wr;
+    logic transfer_dr;
+    logic wsi;
+  } wrap_pins_t;
+
+  typedef struct {
+    wrap_pins_t pins;
+    int         spacing;
+  } wrck_exp_t;
 
   // One expected response word, with the bits that are known
   typedef struct {
@@ -74,6 +93,18 @@ package tb_ep_core_pkg;
     return chains;
   endfunction
 
+  // First-pulse hold level: the pattern's entries with its cycles packed by lanes, at most
+  // HOLD_FULL, or half the queue for a packed group
+  function automatic int hold_entries(int length, int chains);
+    int lanes;
+    int entries;
+    int most;
+    lanes = (chains <= 4) ? 4 : ((chains <= 8) ? 2 : 1);
+    entries = (length + lanes - 1) / lanes;
+    most = (lanes == 1) ? HOLD_FULL : QUEUE_DEPTH / 2;
+    return (entries > most) ? most : entries;
+  endfunction
+
   function automatic logic [CHANS-1:0] chain_mask(int chains);
     logic [CHANS-1:0] mask;
     mask = '0;
@@ -83,6 +114,11 @@ package tb_ep_core_pkg;
 
   function automatic int add_saturate(int base, int addend);
     return (base + addend > 16'hFFFF) ? 16'hFFFF : base + addend;
+  endfunction
+
+  // Value that the data register of the testbench's wrapper captures the n-th time
+  function automatic logic [DR_LEN-1:0] dr_capture(int count);
+    return DR_LEN'((count * 683 + 301) ^ (count << 5));
   endfunction
 
   // Transaction-level model of one endpoint core side and its scan chains
@@ -137,11 +173,22 @@ package tb_ep_core_pkg;
     int          start_entry;
     int          fail_rate;
 
+    // Wrapper and WRAP packets
+    logic        [       3:0] wir;
+    logic        [DR_LEN-1:0] dr;
+    int                       captures;
+    bit                       wrstn_high;
+    bit                       after_wrap;
+    wrck_exp_t                wrcks               [$];
+    item_t                    wrap_items          [$];
+    word_t                    wrap_words          [$];
+
     function new();
       len = 1;
       serial = 0;
       load = 0;
       fail_rate = 8;
+      captures = 0;
       reset_all();
     endfunction
 
@@ -165,6 +212,18 @@ package tb_ep_core_pkg;
       rsps.delete();
       cfgs.delete();
       launches.delete();
+      wrap_lost();
+    endfunction
+
+    // A reset or flush takes WRSTN low, which clears the wrapper and loses the packet in flight
+    function void wrap_lost();
+      wir = '0;
+      dr = '0;
+      wrstn_high = 0;
+      after_wrap = 0;
+      wrcks.delete();
+      wrap_items.delete();
+      wrap_words.delete();
     endfunction
 
     function void clear_pending();
@@ -231,7 +290,7 @@ package tb_ep_core_pkg;
       item.timed   = 0;
       stream.push_back(item);
       serial++;
-      if (kind != CMD_SHIFT) plain_gap = 0;
+      if ((kind != CMD_SHIFT) && (kind != CMD_PACK)) plain_gap = 0;
     endfunction
 
     function void abort_pattern();
@@ -276,17 +335,40 @@ package tb_ep_core_pkg;
 
     function void shift(int delay = 0, bit inject = 0);
       cmd_shift_t arg;
+      arg = draw_cycle('1, inject);
+      push(CMD_SHIFT, CMD_ARG_W'(arg), delay);
+      expect_cycle(arg, serial - 1, delay);
+    endfunction
+
+    // Pack one shift cycle into each lane of a CMD_PACK entry, for up to eight chains
+    function void shift_pack(int delay = 0);
+      cmd_shift_t entry;
+      cmd_shift_t arg;
+      int lanes;
+      int width;
+      lanes = (chains <= 4) ? 4 : 2;
+      width = CHANS / lanes;
+      entry = '0;
+      for (int lane = 0; lane < lanes; lane++) begin
+        arg = draw_cycle(CHANS'((32'd1 << width) - 1), 0);
+        expect_cycle(arg, serial, delay);
+        entry.stim[lane*width+:8] |= 8'(arg.stim);
+        entry.expect_bits[lane*width+:8] |= 8'(arg.expect_bits);
+        entry.mask[lane*width+:8] |= 8'(arg.mask);
+      end
+      push(CMD_PACK, CMD_ARG_W'(entry), delay);
+    endfunction
+
+    // Draw one shift cycle within the lane bits, expecting the predicted scan-out
+    function cmd_shift_t draw_cycle(logic [CHANS-1:0] lane_bits, bit inject);
+      cmd_shift_t arg;
       logic [CHANS-1:0] predicted;
       logic [CHANS-1:0] sure;
       logic [CHANS-1:0] errors;
-      logic [CHANS-1:0] fails;
-      pulse_t pulse;
-      bit live;
-      arg.stim = CHANS'($urandom);
-      arg.mask = CHANS'($urandom);
-      arg.expect_bits = CHANS'($urandom);
-      live = open && !aborted && (shifted < length);
-      if (live) begin
+      arg.stim = CHANS'($urandom) & lane_bits;
+      arg.mask = CHANS'($urandom) & lane_bits;
+      arg.expect_bits = CHANS'($urandom) & lane_bits;
+      if (open && !aborted && (shifted < length)) begin
         predicted = scan_out();
         sure = scan_out_known();
         if (check) arg.mask &= sure;
@@ -294,12 +376,16 @@ package tb_ep_core_pkg;
         if (inject || ($urandom_range(fail_rate - 1) == 0)) begin
           errors = CHANS'($urandom) & arg.mask & chain_mask(chains) & sure;
         end
-        arg.expect_bits = ((predicted & sure) ^ errors) | (arg.expect_bits & ~sure);
+        arg.expect_bits = (((predicted & sure) ^ errors) | (arg.expect_bits & ~sure)) & lane_bits;
       end
-      push(CMD_SHIFT, CMD_ARG_W'(arg), delay);
-      if (!live) return;
+      return arg;
+    endfunction
 
-      // Compare the load
+    // Compare the cycle and expect its pulse, when the pattern takes it
+    function void expect_cycle(cmd_shift_t arg, int entry, int delay);
+      logic [CHANS-1:0] fails;
+      pulse_t pulse;
+      if (!(open && !aborted && (shifted < length))) return;
       fails = (scan_out() ^ arg.expect_bits) & arg.mask & chain_mask(chains);
       if (check && (fails != '0)) begin
         if (!pending_fail) begin
@@ -319,10 +405,12 @@ package tb_ep_core_pkg;
       pulse.index = shifted;
       pulse.divider = divider;
       pulse.plain_gap = plain_gap;
-      pulse.entry = serial - 1;
+      pulse.entry = entry;
       pulse.cfgs_before = built_cfgs;
-      pulse.hold_level = first_pulse ? ((length > HOLD_FULL) ? HOLD_FULL : length) : -1;
+      pulse.hold_level = first_pulse ? hold_entries(length, chains) : -1;
       pulse.start_entry = start_entry;
+      pulse.wrap_gap = after_wrap && (delay == 0);
+      after_wrap = 0;
       pulses.push_back(pulse);
       built_pulses++;
       first_pulse = 0;
@@ -485,8 +573,161 @@ package tb_ep_core_pkg;
       end
     endfunction
 
-    function void wrapper_entry(bit data_word);
-      push(data_word ? CMD_WDATA : CMD_WRAP, CMD_ARG_W'($urandom));
+    // Add one operation to the WRAP packet being built. data_words below ceil(bits / 32) cuts the
+    // packet short, which is only legal for its last operation.
+    function void wrap_op(int op, int bits = 0, bit wir_select = 0, int divider = 1,
+                          int data_words = -1, int delay = 0, int data_delay = 0);
+      cmd_wrap_t arg;
+      item_t item;
+      word_t data[$];
+      int words_needed;
+      wrap_pins_t pins;
+      int spacing;
+      word_t out;
+
+      arg = '0;
+      arg.op = 4'(op);
+      arg.wir_select = wir_select;
+      arg.bits = 16'(bits);
+      arg.divider = 8'(divider);
+      item = '{cmd: '{cmd: CMD_WRAP, arg: CMD_ARG_W'(arg)}, delay: delay, serial: 0, timed: 0};
+      wrap_items.push_back(item);
+
+      words_needed = 0;
+      if ((op == WOP_WIR) || (op == WOP_WDR)) words_needed = (bits + 31) / 32;
+      if ((data_words < 0) || (data_words > words_needed)) data_words = words_needed;
+      for (int w = 0; w < data_words; w++) begin
+        cmd_wdata_t wdata;
+        data.push_back(word_t'($urandom));
+        wdata = '0;
+        wdata.data = data[w];
+        item = '{
+            cmd: '{cmd: CMD_WDATA, arg: CMD_ARG_W'(wdata)},
+            delay: (w == 1) ? data_delay : 0,
+            serial: 0,
+            timed: 0
+        };
+        wrap_items.push_back(item);
+      end
+
+      // Follow the wrapper and expect the pulses
+      spacing = (divider < 2) ? 2 : divider;
+      pins = '0;
+      case (op)
+        WOP_RESET: begin
+          wir = '0;
+          dr = '0;
+          wrstn_high = 0;
+        end
+        WOP_WIR, WOP_WDR: begin
+          wrstn_high = 1;
+          out = '0;
+          for (int i = 0; i < bits; i++) begin
+            logic in_bit;
+            logic out_bit;
+            in_bit = (i / 32 < data.size()) ? data[i/32][i%32] : 1'b0;
+            if (op == WOP_WIR) begin
+              out_bit = wir[0];
+              wir = {in_bit, wir[3:1]};
+            end else begin
+              out_bit = dr[0];
+              dr = {in_bit, dr[DR_LEN-1:1]};
+            end
+            out[i%32] = out_bit;
+            if ((i % 32 == 31) || (i == bits - 1)) begin
+              wrap_words.push_back(out);
+              out = '0;
+            end
+            pins = '0;
+            pins.select_wir = op == WOP_WIR;
+            pins.shift_wr = 1;
+            pins.wsi = in_bit;
+            wrcks.push_back('{pins: pins, spacing: spacing});
+          end
+        end
+        WOP_UPDATE, WOP_CAPTURE, WOP_TRANSFER: begin
+          wrstn_high = 1;
+          pins.select_wir = (op != WOP_TRANSFER) && wir_select;
+          pins.update_wr = op == WOP_UPDATE;
+          pins.capture_wr = op == WOP_CAPTURE;
+          pins.transfer_dr = op == WOP_TRANSFER;
+          wrcks.push_back('{pins: pins, spacing: spacing});
+          if (op == WOP_CAPTURE) begin
+            if (wir_select) begin
+              wir = WIR_CAPTURE;
+            end else begin
+              dr = dr_capture(captures);
+              captures++;
+            end
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // Send the packet built so far and expect its chunks
+    function void wrap_send();
+      int total;
+      if (wrap_items.size() == 0) begin
+        cmd_wrap_t arg;
+        arg = '0;
+        arg.op = WRAP_NO_OP;
+        wrap_items.push_back('{cmd: '{cmd: CMD_WRAP, arg: CMD_ARG_W'(arg)}, delay: 0, serial: 0,
+                               timed: 0});
+      end
+
+      // Mark the last command final
+      if (wrap_items[$].cmd.cmd == CMD_WRAP) begin
+        cmd_wrap_t arg;
+        arg = cmd_wrap_t'(wrap_items[$].cmd.arg[CMD_WRAP_W-1:0]);
+        arg.final_cmd = 1;
+        wrap_items[$].cmd.arg = CMD_ARG_W'(arg);
+      end else begin
+        cmd_wdata_t arg;
+        arg = cmd_wdata_t'(wrap_items[$].cmd.arg[CMD_WDATA_W-1:0]);
+        arg.final_cmd = 1;
+        wrap_items[$].cmd.arg = CMD_ARG_W'(arg);
+      end
+      foreach (wrap_items[i]) push(wrap_items[i].cmd.cmd, wrap_items[i].cmd.arg, wrap_items[i].delay);
+      wrap_items.delete();
+
+      // Five words in every chunk but the final one, which holds the rest
+      total = wrap_words.size();
+      for (int first = 0; ; first += CHUNK_WORDS) begin
+        core_rsp_hdr_t header;
+        bit final_chunk;
+        int count;
+        final_chunk = total - first < CHUNK_WORDS;
+        count = final_chunk ? total - first : CHUNK_WORDS;
+        header = '0;
+        header.ptype = PKT_WRAP_DATA;
+        header.final_chunk = final_chunk;
+        expect_word(word_t'(header), count == 0);
+        for (int w = 0; w < count; w++) expect_word(wrap_words[first+w], w == count - 1);
+        if (final_chunk) break;
+      end
+      wrap_words.delete();
+      after_wrap = 1;
+    endfunction
+
+    // A short packet of random operations
+    function void wrap_random(int divider);
+      int ops;
+      ops = $urandom_range(4);
+      for (int k = 0; k < ops; k++) begin
+        int op;
+        op = $urandom_range(7);
+        if (op == 6) op = 6 + $urandom_range(9);
+        if ((op == WOP_WIR) || (op == WOP_WDR)) begin
+          int bits;
+          bits = ($urandom_range(3) == 0) ? $urandom_range(3) : $urandom_range(80);
+          wrap_op(op, bits, 0, divider, (k == ops - 1) ? $urandom_range(3) : -1);
+          if (k == ops - 1) break;
+        end else begin
+          wrap_op(op, 0, $urandom_range(1), divider);
+        end
+      end
+      wrap_send();
     endfunction
 
   endclass

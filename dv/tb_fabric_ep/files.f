@@ -9,6 +9,7 @@ ${CTM_ROOT}/rtl/fabric/ctm_fabric.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_cfg.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_compare.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_shift.sv
+${CTM_ROOT}/rtl/endpoint/ctm_ep_wrap.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_core.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_net.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_slicer.sv

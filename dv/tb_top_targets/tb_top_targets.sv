@@ -40,6 +40,99 @@ module tb_top_targets;
       .tbif(tbif)
   );
 
+  // Stall census by position in the pattern: the first pulses, shortly after a tile or a core
+  // launch, or mid-pattern
+  localparam int unsigned FirstPulses = 64;
+  localparam realtime AfterLaunch = 1us;
+  localparam int unsigned Positions = 4;
+  localparam string PositionNames[Positions] = '{
+      "first pulses", "after a tile launch", "after a core launch", "mid-pattern"
+  };
+
+  realtime tile_launch_time = -1.0s;
+  realtime core_launch_time = -1.0s;
+  int unsigned stall_count[NumEp][Positions];
+
+  bit stall_trace = $test$plusargs("stall_trace");
+  int unsigned tile_launches = 0;
+
+  // With +stall_trace, print the queue levels of tile 0 and the cores at each launch of tile 0
+  function automatic void trace_launch();
+    int unsigned tile_stalls;
+    int unsigned core_stalls;
+    tile_stalls = 0;
+    core_stalls = 0;
+    for (int e = 0; e < NumEp; e++) begin
+      for (int p = 0; p < Positions; p++) begin
+        if (e < NumTiles) tile_stalls += stall_count[e][p];
+        else core_stalls += stall_count[e][p];
+      end
+    end
+    $display("[%0t ns] tile launch %0d: queue levels tile 0 %0d, cores %0d %0d %0d %0d, stalls %0d %0d",
+             $time / 1000, tile_launches,
+             u_harness.u_dut.u_core.g_ep[0].u_endpoint.u_core.queue_level_q,
+             u_harness.u_dut.u_core.g_ep[128].u_endpoint.u_core.queue_level_q,
+             u_harness.u_dut.u_core.g_ep[129].u_endpoint.u_core.queue_level_q,
+             u_harness.u_dut.u_core.g_ep[130].u_endpoint.u_core.queue_level_q,
+             u_harness.u_dut.u_core.g_ep[131].u_endpoint.u_core.queue_level_q,
+             tile_stalls, core_stalls);
+    tile_launches++;
+  endfunction
+
+  for (genvar e = 0; e < NumEp; e++) begin : g_probe
+    always @(posedge tbif.core_clk[e]) begin
+      if (u_harness.u_dut.u_core.g_ep[e].u_endpoint.u_core.u_shift.do_launch) begin
+        if (e < NumTiles) tile_launch_time = $realtime;
+        else core_launch_time = $realtime;
+        if ((e == 0) && stall_trace) trace_launch();
+      end
+      if (u_harness.u_dut.u_core.g_ep[e].u_endpoint.u_core.u_shift.stall_o) begin
+        if (u_harness.u_dut.u_core.g_ep[e].u_endpoint.u_core.u_shift.shifted_q < FirstPulses) begin
+          stall_count[e][0]++;
+        end else if ($realtime - tile_launch_time < AfterLaunch) begin
+          stall_count[e][1]++;
+        end else if ($realtime - core_launch_time < AfterLaunch) begin
+          stall_count[e][2]++;
+        end else begin
+          stall_count[e][3]++;
+        end
+      end
+    end
+  end
+
+  // Print the census for the tiles as a group and for each other endpoint that stalled
+  function automatic void report_stalls(ctm_env env);
+    int unsigned tile_sum[Positions];
+    int unsigned tile_most[Positions];
+    string text;
+    foreach (tile_sum[p]) begin
+      tile_sum[p]  = 0;
+      tile_most[p] = 0;
+    end
+    for (int e = 0; e < NumTiles; e++) begin
+      for (int p = 0; p < Positions; p++) begin
+        tile_sum[p] += stall_count[e][p];
+        if (stall_count[e][p] > tile_most[p]) tile_most[p] = stall_count[e][p];
+      end
+    end
+    text = "stalls of the tiles (total/most per tile):";
+    for (int p = 0; p < Positions; p++) begin
+      text = {text, $sformatf(" %s %0d/%0d", PositionNames[p], tile_sum[p], tile_most[p])};
+    end
+    env.say(text);
+    for (int e = NumTiles; e < NumEp; e++) begin
+      int unsigned total;
+      total = 0;
+      for (int p = 0; p < Positions; p++) total += stall_count[e][p];
+      if (total == 0) continue;
+      text = $sformatf("stalls of endpoint %0d:", e);
+      for (int p = 0; p < Positions; p++) begin
+        text = {text, $sformatf(" %s %0d", PositionNames[p], stall_count[e][p])};
+      end
+      env.say(text);
+    end
+  endfunction
+
   initial begin
     ctm_env_cfg cfg;
     ctm_env env;
@@ -92,6 +185,7 @@ module tb_top_targets;
     env.model.stalls_zero = 1;
     env.run_file(text);
     efficiency = env.efficiency();
+    report_stalls(env);
 
     env.say($sformatf(
             "payload efficiency: %0.2f %% (%0d of %0d words), target >= 94 %%",

@@ -80,6 +80,7 @@ module ctm_endpoint
 
   // Network domain
   logic core_up;
+  logic core_alive_q;
   logic ack_toggle_sync;
   logic heartbeat_sync;
   logic flush;
@@ -105,6 +106,7 @@ module ctm_endpoint
   logic commands_idle;
   logic query_valid;
   logic [7:0] query_tag;
+  logic query_wrap;
   logic query_ready;
   logic missed;
   logic [15:0] dropped_count;
@@ -129,11 +131,21 @@ module ctm_endpoint
   // The flush holds both queues in reset, so it clears them with the core clock stopped
   assign core_queue_rst_n = core_rst_n && !flush;
 
+  // Send the reset state across from a flop of its own, because the released reset fans out to
+  // every core-side flop and is too slow to meet the crossing's maximum delay
+  always_ff @(posedge core_clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      core_alive_q <= 1'b0;
+    end else begin
+      core_alive_q <= 1'b1;
+    end
+  end
+
   // Bring core state into the network domain
   ctm_sync u_core_up_sync (
       .clk_i (net_clk_i),
       .rst_ni(net_rst_ni),
-      .d_i   (core_rst_n),
+      .d_i   (core_alive_q),
       .q_o   (core_up)
   );
 
@@ -184,6 +196,7 @@ module ctm_endpoint
       .dropped_i      (dropped),
       .query_valid_o  (query_valid),
       .query_tag_o    (query_tag),
+      .query_wrap_o   (query_wrap),
       .query_ready_i  (query_ready),
       .missed_o       (missed),
       .dropped_count_o(dropped_count)
@@ -225,6 +238,7 @@ module ctm_endpoint
       .commands_idle_i(commands_idle),
       .query_valid_i  (query_valid),
       .query_tag_i    (query_tag),
+      .query_wrap_i   (query_wrap),
       .query_ready_o  (query_ready),
       .missed_i       (missed),
       .dropped_i      (dropped_count),

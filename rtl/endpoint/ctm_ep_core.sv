@@ -100,6 +100,10 @@ module ctm_ep_core
   logic                             status_done;
   logic                             drop;
   logic                             unload_take;
+  logic                             wrap_head;
+  logic                             wrap_valid;
+  logic                             wrap_ready;
+  logic                             wrap_busy;
   cmd_cfg_t                         cfg_arg;
   cmd_unload_t                      unload_arg;
 
@@ -187,6 +191,10 @@ module ctm_ep_core
   logic                             chunk_valid;
   rsp_t                             chunk_rsp;
 
+  // Wrapper chunks
+  logic                             wrap_rsp_valid;
+  rsp_t                             wrap_rsp;
+
   logic                             unused_inputs;
   logic                             flush_soft;
   logic                             hard_clear_n;
@@ -273,12 +281,13 @@ module ctm_ep_core
 
   // Dispatch in queue order
   assign pipe_busy = shift_pipe_busy || compare_busy;
-  assign blocked   = flush || shift_busy || status_active_q || unload_active_q || cfg_write_q;
+  assign blocked   = flush || shift_busy || status_active_q || unload_active_q || cfg_write_q ||
+                     wrap_busy;
 
   always_comb begin
     to_shift = 1'b0;
     case (head.cmd)
-      CMD_SHIFT, CMD_START, CMD_END, CMD_ABORT, CMD_LAUNCH, CMD_UNLOAD: to_shift = 1'b1;
+      CMD_SHIFT, CMD_PACK, CMD_START, CMD_END, CMD_ABORT, CMD_LAUNCH, CMD_UNLOAD: to_shift = 1'b1;
       CMD_CFG, CMD_STATUS, CMD_WRAP, CMD_WDATA: to_shift = 1'b0;
       default: to_shift = 1'b0;
     endcase
@@ -288,9 +297,15 @@ module ctm_ep_core
   assign cfg_take = head_valid && !blocked && !pipe_busy && (head.cmd == CMD_CFG);
   assign status_begin = head_valid && !blocked && !pipe_busy && (head.cmd == CMD_STATUS);
   assign drop         = head_valid && !blocked && !to_shift && (head.cmd != CMD_CFG) &&
-                        (head.cmd != CMD_STATUS);
+                        (head.cmd != CMD_STATUS) && !wrap_head;
   assign unload_take = shift_valid && shift_ready && (head.cmd == CMD_UNLOAD);
-  assign consume = (shift_valid && shift_ready) || cfg_take || drop || status_done;
+  assign consume = (shift_valid && shift_ready) || cfg_take || drop || status_done ||
+                   (wrap_valid && wrap_ready);
+
+  // The wrapper controller takes its own data words while an operation runs
+  assign wrap_head = (head.cmd == CMD_WRAP) || (head.cmd == CMD_WDATA);
+  assign wrap_valid = head_valid && wrap_head && !flush && !shift_busy && !status_active_q &&
+                      !unload_active_q && !cfg_write_q;
   assign cfg_arg = cmd_cfg_t'(head.arg);
   assign unload_arg = cmd_unload_t'(head.arg);
 
@@ -331,7 +346,7 @@ module ctm_ep_core
       .cmd_valid_i    (shift_valid),
       .cmd_i          (head),
       .cmd_ready_o    (shift_ready),
-      .head_valid_i   (head_valid),
+      .head_valid_i   (head_valid || wrap_busy),
       .queue_level_i  (queue_level_q),
       .unload_room_i  (unload_room),
       .busy_o         (shift_busy),
@@ -633,28 +648,47 @@ module ctm_ep_core
     end
   end
 
-  // Drive the response queue
-  assign rsp_valid_o = status_active_q || chunk_valid;
-  assign status_rsp = rsp_t'{last: status_word_q == 3'(STATUS_WORDS), data: status_data};
-  assign rsp_o = status_active_q ? status_rsp : chunk_rsp;
+  // Run wrapper operations. A lost domain's clear resets the controller without a clock, so
+  // wrstn_o and every control fall with the core clock stopped.
+  ctm_ep_wrap u_wrap (
+      .clk_i        (core_clk_i),
+      .rst_ni       (hard_clear_n),
+      .test_mode_i  (test_mode_i),
+      .flush_i      (flush),
+      .cmd_valid_i  (wrap_valid),
+      .cmd_i        (head),
+      .cmd_ready_o  (wrap_ready),
+      .busy_o       (wrap_busy),
+      .rsp_valid_o  (wrap_rsp_valid),
+      .rsp_o        (wrap_rsp),
+      .rsp_ready_i  (rsp_ready_i),
+      .wrck_o       (wrck_o),
+      .wrstn_o      (wrstn_o),
+      .select_wir_o (select_wir_o),
+      .shift_wr_o   (shift_wr_o),
+      .capture_wr_o (capture_wr_o),
+      .update_wr_o  (update_wr_o),
+      .transfer_dr_o(transfer_dr_o),
+      .wsi_o        (wsi_o),
+      .wso_i        (wso_i)
+  );
 
-  // Hold the wrapper in reset with every control low
-  assign wrck_o = 1'b0;
-  assign wrstn_o = 1'b0;
-  assign select_wir_o = 1'b0;
-  assign shift_wr_o = 1'b0;
-  assign capture_wr_o = 1'b0;
-  assign update_wr_o = 1'b0;
-  assign transfer_dr_o = 1'b0;
-  assign wsi_o = 1'b0;
-  assign unused_inputs = ^{wso_i, cfg_arg.reserved, cfg_arg.tag, unload_arg.reserved,
-                           unload_arg.divider, unload_arg.reserved_mode};
+  // Drive the response queue
+  assign rsp_valid_o = status_active_q || chunk_valid || wrap_rsp_valid;
+  assign status_rsp = rsp_t'{last: status_word_q == 3'(STATUS_WORDS), data: status_data};
+  assign rsp_o = status_active_q ? status_rsp : (chunk_valid ? chunk_rsp : wrap_rsp);
+
+  assign unused_inputs = ^{cfg_arg.reserved, cfg_arg.tag, unload_arg.reserved, unload_arg.divider,
+                           unload_arg.reserved_mode};
 
   // Checks
   `CTM_ASSERT_INIT(queue_depth_fits_fill, (QUEUE_DEPTH >= 2) && (QUEUE_DEPTH <= 64))
   `CTM_ASSERT(buffer_in_range, core_clk_i, core_rst_ni, buffer_count_q <= 2'(BUFFER_DEPTH))
   `CTM_ASSERT(consume_needs_head, core_clk_i, core_rst_ni, consume |-> head_valid)
-  `CTM_ASSERT(one_response_source, core_clk_i, core_rst_ni, !(status_active_q && chunk_valid))
+  `CTM_ASSERT(one_response_source, core_clk_i, core_rst_ni, $onehot0({status_active_q, chunk_valid,
+                                                                      wrap_rsp_valid}))
+  `CTM_ASSERT(wrap_alone, core_clk_i, core_rst_ni,
+              wrap_busy |-> !status_active_q && !unload_active_q && !cfg_write_q)
   `CTM_ASSERT(response_held, core_clk_i, core_rst_ni,
               rsp_valid_o && !rsp_ready_i && !flush |=> rsp_valid_o && $stable(rsp_o))
   `CTM_ASSERT(no_response_before_up, core_clk_i, core_rst_ni, !up_q |-> !rsp_valid_o)

@@ -82,7 +82,14 @@ module ctm_ep_shift
   } event_t;
 
   localparam logic [LEVEL_W-1:0] HOLD_FULL = LEVEL_W'(QUEUE_DEPTH - 1);
+  // A packed group holds for half the queue only. It usually rides along with a wider group, and a
+  // full queue would leave no room for the data that frames deliver ahead of the other group's
+  // launch gaps, so it would pace the lane and starve the wider group.
+  localparam logic [LEVEL_W-1:0] HOLD_PACKED = LEVEL_W'(QUEUE_DEPTH / 2);
   localparam int unsigned HOLD_WAIT_W = 6;
+  localparam int unsigned LANE_FIELD_W = 16;
+  localparam int unsigned QUARTER_W = LANE_FIELD_W / MAX_LANES;
+  localparam int unsigned LANE_IDX_W = $clog2(MAX_LANES);
 
   cmd_shift_t                      shift_arg;
   cmd_start_t                      start_arg;
@@ -100,6 +107,8 @@ module ctm_ep_shift
   logic          [    LEVEL_W-1:0] hold_level_q;
   logic          [    LEVEL_W-1:0] hold_seen_q;
   logic          [HOLD_WAIT_W-1:0] hold_wait_q;
+  logic          [            2:0] lanes_q;
+  logic          [ LANE_IDX_W-1:0] lane_q;
 
   // Unload state
   logic                            unload_q;
@@ -142,6 +151,14 @@ module ctm_ep_shift
   logic                            chain_valid_at_start;
   logic                            gate_enable;
   logic                            unused_fields;
+  logic                            data_head;
+  logic                            entry_last;
+  logic          [ LANE_IDX_W-1:0] quarter;
+  logic          [            2:0] start_lanes;
+  logic          [           16:0] start_entries;
+  logic          [    LEVEL_W-1:0] start_hold;
+  logic          [LANE_FIELD_W-1:0] lane_mask;
+  cmd_shift_t                      lane_arg;
 
   assign shift_arg    = cmd_shift_t'(cmd_i.arg);
   assign start_arg    = cmd_start_t'(cmd_i.arg);
@@ -152,6 +169,36 @@ module ctm_ep_shift
   assign unload_slot  = ({1'b0, since_q} + 9'd1) >= {1'b0, unload_divider_q};
   assign pattern_live = open_q && !aborted_q && (shifted_q != length_q);
   assign hold_met     = !first_hold_q || (queue_level_i >= hold_level_q) || (&hold_wait_q);
+
+  // Take the current lane of a packed entry, which moves in steps of 16 / lanes bits
+  assign data_head  = (cmd_i.cmd == CMD_SHIFT) || (cmd_i.cmd == CMD_PACK);
+  assign entry_last = (cmd_i.cmd != CMD_PACK) || (lane_q == LANE_IDX_W'(lanes_q - 3'd1));
+
+  always_comb begin
+    quarter   = '0;
+    lane_mask = '1;
+    if (cmd_i.cmd == CMD_PACK) begin
+      quarter   = (lanes_q == 3'd4) ? lane_q : {lane_q[0], 1'b0};
+      lane_mask = (lanes_q == 3'd4) ? 16'h000F : 16'h00FF;
+    end
+    lane_arg.stim = (shift_arg.stim >> (quarter * QUARTER_W)) & lane_mask;
+    lane_arg.expect_bits = (shift_arg.expect_bits >> (quarter * QUARTER_W)) & lane_mask;
+    lane_arg.mask = (shift_arg.mask >> (quarter * QUARTER_W)) & lane_mask;
+  end
+
+  // Size the first-pulse hold in entries, with the pattern's cycles packed by lanes
+  always_comb begin
+    start_lanes = shift_lanes(start_arg.chains);
+    start_entries = {1'b0, start_arg.length};
+    start_hold = HOLD_FULL;
+    if (start_lanes == 3'd4) begin
+      start_entries = ({1'b0, start_arg.length} + 17'd3) >> 2;
+      start_hold = HOLD_PACKED;
+    end else if (start_lanes == 3'd2) begin
+      start_entries = ({1'b0, start_arg.length} + 17'd1) >> 1;
+      start_hold = HOLD_PACKED;
+    end
+  end
 
   // Release the first-pulse hold once the queue has stopped filling. A command behind the data that
   // waits on this pattern, such as a CFG whose completion holds the stream, would otherwise deadlock.
@@ -175,11 +222,11 @@ module ctm_ep_shift
     pattern_issue = 1'b0;
     if (accept_window) begin
       case (cmd_i.cmd)
-        CMD_SHIFT: begin
+        CMD_SHIFT, CMD_PACK: begin
           if (!pattern_live) begin
             cmd_ready_o = 1'b1;
           end else if (pattern_slot && hold_met) begin
-            cmd_ready_o   = 1'b1;
+            cmd_ready_o   = entry_last;
             pattern_issue = 1'b1;
           end
         end
@@ -222,12 +269,15 @@ module ctm_ep_shift
       shifted_q         <= '0;
       pattern_divider_q <= 8'd1;
       hold_level_q      <= '0;
+      lanes_q           <= 3'd1;
+      lane_q            <= '0;
     end else if (abort_now) begin
       open_q        <= 1'b0;
       aborted_q     <= 1'b1;
       complete_q    <= 1'b0;
       chain_valid_q <= 1'b0;
       first_hold_q  <= 1'b0;
+      lane_q        <= '0;
     end else begin
       if (do_start) begin
         open_q <= 1'b1;
@@ -238,13 +288,16 @@ module ctm_ep_shift
         length_q <= start_arg.length;
         shifted_q <= '0;
         pattern_divider_q <= start_arg.divider;
-        hold_level_q      <= (start_arg.length >= 16'(HOLD_FULL)) ? HOLD_FULL :
-                                                                    LEVEL_W'(start_arg.length);
+        hold_level_q      <= (start_entries >= 17'(start_hold)) ? start_hold :
+                                                                  LEVEL_W'(start_entries);
+        lanes_q           <= start_lanes;
+        lane_q            <= '0;
       end
 
       if (pattern_issue) begin
         shifted_q    <= shifted_q + 16'd1;
         first_hold_q <= 1'b0;
+        lane_q       <= entry_last ? '0 : lane_q + 1'b1;
       end
 
       if (do_end && open_q) begin
@@ -355,7 +408,7 @@ module ctm_ep_shift
     end else begin
       pulse_en_q <= pattern_issue || unload_issue;
       if (pattern_issue) begin
-        scan_in_q <= shift_arg.stim;
+        scan_in_q <= lane_arg.stim;
       end else if (unload_issue) begin
         scan_in_q <= '0;
       end
@@ -407,8 +460,8 @@ module ctm_ep_shift
   end
 
   always_ff @(posedge clk_i) begin
-    issue_expect_q   <= shift_arg.expect_bits;
-    issue_mask_q     <= shift_arg.mask;
+    issue_expect_q   <= lane_arg.expect_bits;
+    issue_mask_q     <= lane_arg.mask;
     sampled_expect_q <= issue_expect_q;
     sampled_mask_q   <= issue_mask_q;
   end
@@ -443,8 +496,7 @@ module ctm_ep_shift
 
   // Checks
   `CTM_ASSERT(pulse_has_entry, clk_i, rst_ni,
-              pulse_en_q |-> $past
-              (unload_issue || (cmd_valid_i && cmd_ready_o && (cmd_i.cmd == CMD_SHIFT))))
+              pulse_en_q |-> $past(unload_issue || (cmd_valid_i && data_head && pattern_issue)))
   `CTM_ASSERT(one_pulse_source, clk_i, rst_ni, !(pattern_issue && unload_issue))
   `CTM_ASSERT(no_pulse_in_launch, clk_i, rst_ni, (launch_state_q != LAUNCH_IDLE) |-> !pulse_en_q)
   `CTM_ASSERT(no_stall_with_pulse, clk_i, rst_ni, stall_o |-> !pattern_issue)
@@ -458,5 +510,9 @@ module ctm_ep_shift
                                                              |-> !scan_en_o && $past(!scan_en_o))
   `CTM_ASSERT(divider_spacing, clk_i, rst_ni, pattern_issue |-> pattern_slot)
   `CTM_ASSERT(shifted_within_length, clk_i, rst_ni, open_q |-> shifted_q <= length_q)
+  `CTM_ASSERT(pack_ends_with_pattern, clk_i, rst_ni,
+              pattern_issue && (shifted_q + 16'd1 == length_q) |-> cmd_ready_o)
+  `CTM_ASSERT(pack_matches_pattern, clk_i, rst_ni,
+              pattern_issue && (cmd_i.cmd == CMD_PACK) |-> lanes_q != 3'd1)
 
 endmodule

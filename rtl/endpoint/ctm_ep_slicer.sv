@@ -54,6 +54,8 @@ module ctm_ep_slicer
   localparam int unsigned DESC_W = 17;
   localparam int unsigned STAGES = 4;
   localparam int unsigned INFLIGHT_W = $clog2(STAGES + 1);
+  localparam int unsigned LANES_W = 3;
+  localparam int unsigned LANE_W_IDX = $clog2(MAX_LANES);
 
   typedef logic [CHAINS_W-1:0] chains_t;
   typedef logic [FRAME_W-1:0] frame_t;
@@ -83,9 +85,20 @@ module ctm_ep_slicer
   logic [SLOT_W-1:0] write_slot_q, write_slot_d;
   logic [ACC_BITS-1:0] acc_q;
 
+  // Cycles packed per entry
+  logic [LANES_W-1:0] lanes_q, lanes_d;
+  logic [BITS_W-1:0] pack_bits_q, pack_bits_d;
+  logic [LANE_W_IDX-1:0] lane_q, lane_d;
+
   // Unpacking pipeline
   logic p1_valid_q, p2_valid_q, p3_valid_q, p4_valid_q;
   logic p1_drop_q, p2_drop_q, p3_drop_q, p4_drop_q;
+  logic p1_push_q, p2_push_q, p3_push_q;
+  logic p1_pack_q, p2_pack_q, p3_pack_q;
+  logic [LANE_W_IDX-1:0] p1_lane_q, p2_lane_q, p3_lane_q;
+  cmd_shift_t pack_q;
+  cmd_shift_t pack_merged;
+  logic [LANES_W-1:0] p3_lanes;
   cmd_e p1_cmd_q, p2_cmd_q, p3_cmd_q;
   logic [CMD_ARG_W-1:0] p1_arg_q;
   logic [POS_W-1:0] p1_pos_q;
@@ -109,6 +122,14 @@ module ctm_ep_slicer
   logic taking;
   logic room;
   logic want_unpack;
+  logic cycle_ready;
+  logic pack_open;
+  logic can_pack;
+  logic must_single;
+  logic issue_pack;
+  logic issue_push;
+  logic [LANES_W-1:0] shape_lanes;
+  logic [BITS_W-1:0] shape_pack_bits;
   logic want_start;
   logic req_abort;
   logic [INFLIGHT_W-1:0] inflight;
@@ -166,24 +187,47 @@ module ctm_ep_slicer
     if (shape_i.compare) begin
       shape_bits = BITS_W'(shape_chains) + {shape_chains, 1'b0};
     end
+    shape_lanes = shift_lanes(shape_chains);
+    shape_pack_bits = shape_bits;
+    if (shape_lanes == LANES_W'(4)) begin
+      shape_pack_bits = {shape_bits[BITS_W-3:0], 2'b00};
+    end else if (shape_lanes == LANES_W'(2)) begin
+      shape_pack_bits = {shape_bits[BITS_W-2:0], 1'b0};
+    end
   end
 
   // Decide what to issue this cycle
   assign taking = active_q && ep_up_i;
   assign room = fill_q <= FILL_W'(ACC_BITS - WORD_W);
-  assign want_unpack = taking && (cycles_left_q != '0) && (fill_q >= FILL_W'(bits_q));
+  assign cycle_ready = taking && (cycles_left_q != '0) && (fill_q >= FILL_W'(bits_q));
   assign want_start = is_desc_second && own_hit_q && own_start_q && ep_up_i;
   assign req_abort = req_i.cmd == CMD_ABORT;
-  assign inflight = INFLIGHT_W'(p1_valid_q) + INFLIGHT_W'(p2_valid_q) + INFLIGHT_W'(p3_valid_q) +
-      INFLIGHT_W'(p4_valid_q);
+
+  // Start a packed entry only when all of its cycles are in the accumulator, so that an entry
+  // never waits for the next word. A cycle goes alone when the group is too wide to pack, at the
+  // tail of the pattern, and ahead of an END or a command.
+  assign pack_open = lane_q != '0;
+  assign can_pack = taking && (lanes_q != LANES_W'(1)) && (cycles_left_q >= 16'(lanes_q)) &&
+      (fill_q >= FILL_W'(pack_bits_q));
+  assign must_single = (lanes_q == LANES_W'(1)) || (cycles_left_q < 16'(lanes_q)) || is_end ||
+      req_valid_i;
+  assign want_unpack = taking && (pack_open || can_pack || (cycle_ready && must_single));
+  assign issue_pack = pack_open || can_pack;
+  assign issue_push = !issue_pack || (lane_q == LANE_W_IDX'(lanes_q - 1'b1));
+
+  // Count only the commands in flight that will be pushed
+  assign inflight = INFLIGHT_W'(p1_valid_q && p1_push_q) + INFLIGHT_W'(p2_valid_q && p2_push_q) +
+      INFLIGHT_W'(p3_valid_q && p3_push_q) + INFLIGHT_W'(p4_valid_q);
   // Issue only while the queue has an entry free for every command in flight, so the
   // pipeline never has to stall
   assign credit_ok = !ep_up_i || (queue_free_i > FREE_W'(inflight));
 
-  assign issue_start = want_start && credit_ok;
-  assign req_ready_o = credit_ok && !want_start && (req_abort || (!want_unpack && !is_end));
+  assign issue_start = want_start && credit_ok && !pack_open;
+  assign req_ready_o = credit_ok && !pack_open && !want_start &&
+      (req_abort || (!want_unpack && !is_end));
   assign req_grant = req_valid_i && req_ready_o;
-  assign issue_shift = want_unpack && credit_ok && !want_start && !(req_valid_i && req_abort);
+  assign issue_shift = want_unpack && credit_ok &&
+      (pack_open || (!want_start && !(req_valid_i && req_abort)));
   assign issue_end = is_end && credit_ok && !want_unpack;
   assign issue = issue_start || issue_shift || issue_end || req_grant;
 
@@ -266,6 +310,9 @@ module ctm_ep_slicer
     fill_d = fill_q;
     read_pos_d = read_pos_q;
     write_slot_d = write_slot_q;
+    lanes_d = lanes_q;
+    pack_bits_d = pack_bits_q;
+    lane_d = lane_q;
 
     if (issue_start) begin
       active_d = length_i != '0;
@@ -276,12 +323,16 @@ module ctm_ep_slicer
       fill_d = '0;
       read_pos_d = '0;
       write_slot_d = '0;
+      lanes_d = shape_lanes;
+      pack_bits_d = shape_pack_bits;
+      lane_d = '0;
     end else if (discard || pattern_done) begin
       active_d = 1'b0;
       cycles_left_d = '0;
       fill_d = '0;
       read_pos_d = '0;
       write_slot_d = '0;
+      lane_d = '0;
     end else begin
       if (acc_write) begin
         write_slot_d = write_slot_q + 1'b1;
@@ -289,6 +340,7 @@ module ctm_ep_slicer
       if (issue_shift) begin
         read_pos_d = read_pos_q + POS_W'(bits_q);
         cycles_left_d = cycles_left_q - 1'b1;
+        lane_d = (issue_pack && !issue_push) ? lane_q + 1'b1 : '0;
       end
       fill_d = fill_q + (acc_write ? FILL_W'(WORD_W) : '0) - (issue_shift ? FILL_W'(bits_q) : '0);
     end
@@ -316,6 +368,9 @@ module ctm_ep_slicer
       fill_q        <= '0;
       read_pos_q    <= '0;
       write_slot_q  <= '0;
+      lanes_q       <= LANES_W'(1);
+      pack_bits_q   <= BITS_W'(1);
+      lane_q        <= '0;
     end else begin
       desc_left_q   <= desc_left_d;
       desc_second_q <= desc_second_d;
@@ -337,6 +392,9 @@ module ctm_ep_slicer
       fill_q        <= fill_d;
       read_pos_q    <= read_pos_d;
       write_slot_q  <= write_slot_d;
+      lanes_q       <= lanes_d;
+      pack_bits_q   <= pack_bits_d;
+      lane_q        <= lane_d;
     end
   end
 
@@ -411,12 +469,15 @@ module ctm_ep_slicer
       p1_valid_q <= issue;
       p2_valid_q <= p1_valid_q;
       p3_valid_q <= p2_valid_q;
-      p4_valid_q <= p3_valid_q;
+      p4_valid_q <= p3_valid_q && p3_push_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     p1_drop_q <= !ep_up_i;
+    p1_push_q <= !issue_shift || issue_push;
+    p1_pack_q <= issue_shift && issue_pack;
+    p1_lane_q <= lane_q;
     p1_cmd_q <= issue_cmd;
     p1_arg_q <= issue_arg;
     p1_pos_q <= read_pos_q;
@@ -424,6 +485,9 @@ module ctm_ep_slicer
     p1_compare_q <= compare_q;
 
     p2_drop_q <= p1_drop_q;
+    p2_push_q <= p1_push_q;
+    p2_pack_q <= p1_pack_q;
+    p2_lane_q <= p1_lane_q;
     p2_cmd_q <= p1_cmd_q;
     p2_data_q <= (p1_cmd_q == CMD_SHIFT) ? window : WINDOW_W'(p1_arg_q);
     p2_fine_q <= p1_pos_q[FINE_W-1:0];
@@ -431,14 +495,44 @@ module ctm_ep_slicer
     p2_compare_q <= p1_compare_q;
 
     p3_drop_q <= p2_drop_q;
+    p3_push_q <= p2_push_q;
+    p3_pack_q <= p2_pack_q;
+    p3_lane_q <= p2_lane_q;
     p3_cmd_q <= p2_cmd_q;
     p3_data_q <= (p2_cmd_q == CMD_SHIFT) ? fine_shifted[CMD_ARG_W-1:0] : p2_data_q[CMD_ARG_W-1:0];
     p3_chains_q <= p2_chains_q;
     p3_compare_q <= p2_compare_q;
 
     p4_drop_q <= p3_drop_q;
-    p4_cmd_q.cmd <= p3_cmd_q;
-    p4_cmd_q.arg <= (p3_cmd_q == CMD_SHIFT) ? CMD_ARG_W'(split) : p3_data_q;
+    p4_cmd_q.cmd <= p3_pack_q ? CMD_PACK : p3_cmd_q;
+    p4_cmd_q.arg <= p3_pack_q ? CMD_ARG_W'(pack_merged) :
+        ((p3_cmd_q == CMD_SHIFT) ? CMD_ARG_W'(split) : p3_data_q);
+  end
+
+  // Place the cycle in its lane of the packed entry
+  assign p3_lanes = shift_lanes(p3_chains_q);
+
+  always_comb begin
+    pack_merged = pack_q;
+    for (int b = 0; b < LANE_CHANS; b++) begin
+      if (p3_lanes == LANES_W'(4)) begin
+        if (LANE_W_IDX'(b / 4) == p3_lane_q) begin
+          pack_merged.stim[b] = split.stim[b%4];
+          pack_merged.expect_bits[b] = split.expect_bits[b%4];
+          pack_merged.mask[b] = split.mask[b%4];
+        end
+      end else if (LANE_W_IDX'(b / 8) == p3_lane_q) begin
+        pack_merged.stim[b] = split.stim[b%8];
+        pack_merged.expect_bits[b] = split.expect_bits[b%8];
+        pack_merged.mask[b] = split.mask[b%8];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p3_valid_q && p3_pack_q) begin
+      pack_q <= pack_merged;
+    end
   end
 
   // Push or count
@@ -447,7 +541,7 @@ module ctm_ep_slicer
   // Count dropped commands, and the group's words while the domain is down
   assign dropped_o = 2'(p4_valid_q && (p4_drop_q || !queue_up_i)) +
       2'(word_fire && is_payload && own_slot && !ep_up_i);
-  assign idle_o = inflight == '0;
+  assign idle_o = !p1_valid_q && !p2_valid_q && !p3_valid_q && !p4_valid_q && !pack_open;
 
   // Checks
   `CTM_ASSERT(push_has_credit, clk_i, rst_ni, queue_valid_o |-> queue_ready_i)
@@ -455,6 +549,10 @@ module ctm_ep_slicer
   `CTM_ASSERT(write_has_room, clk_i, rst_ni, acc_write |-> room)
   `CTM_ASSERT(one_issue, clk_i, rst_ni, $onehot0({issue_start, issue_shift, issue_end, req_grant}))
   `CTM_ASSERT(shift_has_bits, clk_i, rst_ni, issue_shift |-> fill_q >= FILL_W'(bits_q))
+  `CTM_ASSERT(open_pack_has_cycle, clk_i, rst_ni, pack_open && taking |-> cycle_ready)
+  `CTM_ASSERT(pack_within_pattern, clk_i, rst_ni,
+              issue_shift && issue_pack && pattern_done |-> issue_push)
+  `CTM_ASSERT(pack_lane_in_range, clk_i, rst_ni, pack_open |-> LANES_W'(lane_q) < lanes_q)
   `CTM_ASSERT(word_held, clk_i, rst_ni,
               word_valid_i && !word_ready_o && !shift_hdr_i |=> word_valid_i && $stable(word_i))
   `CTM_ASSERT_INIT(chans_in_range, (MAX_CHAINS >= 1) && (MAX_CHAINS <= LANE_CHANS))

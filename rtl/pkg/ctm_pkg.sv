@@ -171,9 +171,21 @@ package ctm_pkg;
 
   typedef struct packed {
     wrap_op_e    op;
-    logic [11:0] reserved;
+    logic [10:0] reserved;
+    logic        wir_select;
     logic [15:0] bits;
   } wrap_op_t;
+
+  // Core wrapper instructions
+  localparam int unsigned WIR_W = 4;
+
+  typedef enum logic [WIR_W-1:0] {
+    WS_BYPASS = 4'h0,
+    WS_EXTEST = 4'h1,
+    WS_INTEST = 4'h2,
+    WS_SAFE   = 4'h3,
+    WS_CLAMP  = 4'h4
+  } wrap_instr_e;
 
   // STATUS payload
   typedef struct packed {
@@ -331,7 +343,8 @@ package ctm_pkg;
     CMD_UNLOAD  = 4'h6,
     CMD_WRAP    = 4'h7,
     CMD_WDATA   = 4'h8,
-    CMD_ABORT   = 4'h9
+    CMD_ABORT   = 4'h9,
+    CMD_PACK    = 4'hA
   } cmd_e;
 
   typedef struct packed {
@@ -339,6 +352,16 @@ package ctm_pkg;
     logic [CHANS-1:0] expect_bits;
     logic [CHANS-1:0] stim;
   } cmd_shift_t;
+
+  // A group of up to four chains packs four shift cycles into one CMD_PACK entry, and one of up to
+  // eight chains packs two. Lane l of each field holds cycle l, so a lane is 16 / lanes bits wide.
+  localparam int unsigned MAX_LANES = 4;
+
+  function automatic logic [2:0] shift_lanes(input logic [4:0] chains);
+    if (chains <= 5'd4) return 3'd4;
+    if (chains <= 5'd8) return 3'd2;
+    return 3'd1;
+  endfunction
 
   typedef struct packed {
     logic [15:0] length;
@@ -364,6 +387,24 @@ package ctm_pkg;
     logic [15:0] cycles;
   } cmd_unload_t;
 
+  // A wrapper operation, with the raw code so that the core side skips unknown codes. Each WRAP
+  // packet's last command has final set.
+  typedef struct packed {
+    logic        final_cmd;
+    logic [7:0]  divider;
+    logic [3:0]  op;
+    logic        wir_select;
+    logic [15:0] bits;
+  } cmd_wrap_t;
+
+  typedef struct packed {
+    logic  final_cmd;
+    word_t data;
+  } cmd_wdata_t;
+
+  localparam int unsigned CMD_WRAP_W = $bits(cmd_wrap_t);
+  localparam int unsigned CMD_WDATA_W = $bits(cmd_wdata_t);
+
   localparam int unsigned CMD_ARG_W = $bits(cmd_shift_t);
 
   typedef struct packed {
@@ -372,6 +413,18 @@ package ctm_pkg;
   } cmd_t;
 
   localparam int unsigned CMD_W = $bits(cmd_t);
+
+  // Memory-fed host
+  localparam int unsigned AXI_ADDR_W = 32;
+  localparam int unsigned AXI_DATA_W = 128;
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned DESC_LEN_W = 24;
+
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [DESC_LEN_W-1:0] length;
+    logic                  irq;
+  } host_desc_t;
 
   // Branch and hop of an endpoint id
   function automatic int unsigned ep_branch(input int unsigned ep);
