@@ -22,6 +22,49 @@
 #define CTM_TAM_STATUS_LINK_ERRORS(status) (((status) >> 16) & 0xFFu)
 #define CTM_TAM_STATUS_LOST(status) (((status) >> 24) & 0xFFu)
 
+/* Memory-fed build: APB register offsets */
+#define CTM_HOST_CTRL 0x000u
+#define CTM_HOST_STATUS 0x004u
+#define CTM_HOST_HOST_STATUS 0x008u
+#define CTM_HOST_DESC_ADDR 0x010u
+#define CTM_HOST_DESC_LENGTH 0x014u
+#define CTM_HOST_DESC_PUSH 0x018u
+#define CTM_HOST_DESC_DONE 0x020u
+#define CTM_HOST_DESC_ERROR 0x024u
+#define CTM_HOST_DESC_REFUSED 0x028u
+#define CTM_HOST_WRITE_ERROR 0x02Cu
+#define CTM_HOST_IRQ_ENABLE 0x030u
+#define CTM_HOST_IRQ_STATUS 0x034u
+#define CTM_HOST_RING_BASE 0x040u
+#define CTM_HOST_RING_SIZE 0x044u
+#define CTM_HOST_RING_WPTR 0x048u
+#define CTM_HOST_RING_RPTR 0x04Cu
+
+/* CTRL bits, STATUS has the fields of TAM_STATUS */
+#define CTM_HOST_CTRL_ENABLE (1u << 0)
+#define CTM_HOST_CTRL_NET_SRST (1u << 1)
+
+/* HOST_STATUS fields */
+#define CTM_HOST_QUEUED(status) ((status) & 0x7u)
+#define CTM_HOST_READER_BUSY (1u << 4)
+#define CTM_HOST_RING_FULL (1u << 5)
+#define CTM_HOST_NET_RESET (1u << 6)
+
+/* DESC_LENGTH: length in bytes, a non-zero multiple of 16 */
+#define CTM_HOST_DESC_IRQ (1u << 31)
+#define CTM_HOST_DESC_LENGTH_MAX 0xFFFFF0u
+#define CTM_HOST_ALIGN 16u
+
+/* IRQ_ENABLE and IRQ_STATUS bits, IRQ_STATUS is write-1-to-clear */
+#define CTM_HOST_IRQ_DONE (1u << 0)
+#define CTM_HOST_IRQ_READ_ERROR (1u << 1)
+#define CTM_HOST_IRQ_WRITE_ERROR (1u << 2)
+#define CTM_HOST_IRQ_RING_FULL (1u << 3)
+#define CTM_HOST_IRQ_RESPONSE (1u << 4)
+
+/* Response ring: RING_SIZE at least 64 bytes, one 16-byte beat always stays empty */
+#define CTM_HOST_RING_MIN 64u
+
 /* Packet types */
 #define CTM_PKT_CFG 0x1u
 #define CTM_PKT_SHIFT 0x2u

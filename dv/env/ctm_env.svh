@@ -9,6 +9,7 @@ class ctm_env_cfg;
   int lengths[MaxEp];
   real core_period_ns[MaxEp];
   longint watchdog_cycles;
+  bit wrappers;
 
   function new(string name, int num_branches, int hops);
     this.name = name;
@@ -44,6 +45,7 @@ class ctm_env;
   bit mark_next;
   bit after_reset;
   bit hold_tx;
+  int align_words = 2;
 
   // Efficiency window
   bit window_on;
@@ -54,6 +56,8 @@ class ctm_env;
   bit [31:0] rx_q[$];
   int responses;
   int stalls[MaxEp];
+  int unsigned held_seen[MaxEp];
+  int unsigned pin_errors_seen[MaxEp];
   realtime last_cfg_done;
   int cfg_done_count;
 
@@ -65,12 +69,15 @@ class ctm_env;
     void'($value$plusargs("seed=%d", seed));
     dry_run = $test$plusargs("dry_run");
     patterns = new();
-    path = {ctm_env_getenv("CTM_ROOT"), "/build/test/", cfg.name, "/gen/patterns.txt"};
+    path = ctm_env_getenv("CTM_BUILD");
+    if (path == "") path = {ctm_env_getenv("CTM_ROOT"), "/build"};
+    path = {path, "/test/", cfg.name, "/gen/patterns.txt"};
     if (!patterns.load(path)) $display("[env] no pattern file at %s", path);
     ate = new(patterns, cfg.num_ep);
     ate.seed ^= seed;
     for (int e = 0; e < MaxEp; e++) ate.core_period_ns[e] = cfg.core_period_ns[e];
     model = new(cfg.num_branches, cfg.hops, patterns, cfg.chains, cfg.lengths);
+    if (cfg.wrappers) model.set_wrappers();
     for (int e = 0; e < cfg.num_ep; e++) begin
       model.ep[e].chain_known = 0;
     end
@@ -214,7 +221,7 @@ class ctm_env;
     end
     words = p.words;
     words.push_back(0);
-    if (words.size() % 2 != 0) words.push_back(0);
+    while (words.size() % align_words != 0) words.push_back(0);
     queue_words(words, words.size());
     if (window_on) window_bits += p.payload_bits;
   endfunction
@@ -226,7 +233,7 @@ class ctm_env;
   endfunction
 
   // Wait until every queued word has been presented
-  task drain();
+  virtual task drain();
     while (tx_q.size() != 0) @(posedge vif.tp_clk);
     repeat (2) @(posedge vif.tp_clk);
   endtask
@@ -326,6 +333,12 @@ class ctm_env;
         expected.range_high = expected.range_low + (later > 0 ? later : 0);
       end
 
+      // Wrapper data is compared chunk by chunk
+      if (expected.kind == RspWrap && rsp.kind == RspWrap) begin
+        receive_wrap(expected, rsp);
+        return;
+      end
+
       // Unload data is compared once its last chunk has arrived
       if (expected.kind == RspUnload && rsp.kind == RspUnload) begin
         check(
@@ -369,6 +382,66 @@ class ctm_env;
             "%s\n    expected %s\n    received %s", expected.what, expected.image(), rsp.image()));
       pop(root, rsp.source);
       return;
+    end
+  endfunction
+
+  // Check one WRAP_DATA chunk against the words the model predicts for its packet
+  function void receive_wrap(ctm_exp expected, ctm_rsp rsp);
+    bit final_chunk;
+    bit down;
+    bit same;
+    int first;
+    final_chunk = rsp.code[0];
+    down = rsp.code[1];
+    check(rsp.sequence_number == expected.chunks_seen && rsp.code[7:2] == 0, $sformatf(
+          "%s chunk %0d numbered, received %s", expected.what, expected.chunks_seen, rsp.image()));
+    if (down) begin
+      check(final_chunk && rsp.data.size() == 0 && (expected.down_ok || expected.down_only),
+            $sformatf("%s answered domain-down after %0d chunks: %s", expected.what,
+                      expected.chunks_seen, rsp.image()));
+      model.hit("WRAP_DATA domain-down answer");
+      if (!expected.down_only && expected.wrap_before == null) begin
+        model.hit($sformatf("WRAP cut by a domain loss after %0s chunks",
+                            expected.chunks_seen == 0 ? "no" : "some"));
+      end
+      if (expected.wrap_before != null) model.hit("WRAP right after a reset answered domain-down");
+      model.ep[rsp.source].dropped_known = 0;
+
+      // The packet was dropped, so the wrapper is back where it was before it
+      if (expected.wrap_before != null && expected.chunks_seen == 0) begin
+        if (expected.wrap.serial == expected.wrap_serial) begin
+          expected.wrap.restore(expected.wrap_before);
+        end else begin
+          expected.wrap.core_known  = 0;
+          expected.wrap.wrstn_known = 0;
+        end
+      end
+      expected.wrap.outstanding--;
+      pop(0, rsp.source);
+      return;
+    end
+    if (expected.down_only) begin
+      check(0, $sformatf("%s\n    expected the domain-down answer\n    received %s", expected.what,
+                         rsp.image()));
+      expected.wrap.outstanding--;
+      pop(0, rsp.source);
+      return;
+    end
+    first = 5 * expected.chunks_seen;
+    same  = final_chunk ? rsp.data.size() <= 4 && first + rsp.data.size() == expected.data.size() :
+        rsp.data.size() == 5;
+    foreach (rsp.data[i]) begin
+      if (first + i >= expected.data.size()) same = 0;
+      else if (((rsp.data[i] ^ expected.data[first+i]) & expected.care[first+i]) != 0) same = 0;
+    end
+    check(same, $sformatf("%s chunk %0d\n    expected %s\n    received %s", expected.what,
+                          expected.chunks_seen, expected.image(), rsp.image()));
+    expected.chunks_seen++;
+    if (final_chunk) begin
+      if (expected.chunks_seen > 1) model.hit("WRAP_DATA in more than one chunk");
+      if (expected.wrap_before != null) model.hit("WRAP right after a reset executed");
+      expected.wrap.outstanding--;
+      pop(0, rsp.source);
     end
   endfunction
 
@@ -451,7 +524,7 @@ class ctm_env;
     tap_step(0, 0, tdo);
   endtask
 
-  task tap_ctrl(bit [7:0] value);
+  virtual task tap_ctrl(bit [7:0] value);
     bit [ 3:0] ir;
     bit [63:0] dr;
     ir_scan(4'h8, ir);
@@ -459,7 +532,7 @@ class ctm_env;
     repeat (4) @(posedge vif.tck);
   endtask
 
-  task tap_status(output bit [31:0] value);
+  virtual task tap_status(output bit [31:0] value);
     bit [ 3:0] ir;
     bit [63:0] dr;
     ir_scan(4'h9, ir);
@@ -468,7 +541,7 @@ class ctm_env;
   endtask
 
   // Enable the tester port and wait for tp_stop_o to fall
-  task tap_enable();
+  virtual task tap_enable();
     realtime limit;
     tap_ctrl(8'h01);
     limit = $realtime + 5us;
@@ -524,7 +597,7 @@ class ctm_env;
   // -----------------------------------------------------------------------------------------------
   // Resets and cuts
 
-  task link_event(string kind);
+  virtual task link_event(string kind);
     say({"event ", kind});
     hold_tx = 1;
     case (kind)
@@ -638,10 +711,40 @@ class ctm_env;
     end
   endfunction
 
+  // Wrapper controls at rest, WRSTN as the operations left it, and the pin checks of the harness
   function void check_wrapper();
     for (int e = 0; e < cfg.num_ep; e++) begin
-      check(vif.wrstn[e] === 1'b0 && vif.wrap_any[e] === 1'b0, $sformatf(
-            "wrapper outputs of endpoint %0d held low", e));
+      ctm_wrap_model w;
+      w = model.ep[e].wrap;
+      check(vif.wrap_any[e] === 1'b0, $sformatf("wrapper controls of endpoint %0d low at rest", e));
+      if (w.wrstn_known && !model.ep[e].down && !model.ep[e].maybe_down) begin
+        check(vif.wrstn[e] === w.wrstn, $sformatf(
+              "wrstn_o[%0d] is %b, model %b", e, vif.wrstn[e], w.wrstn));
+      end
+    end
+    check_wrap_pins();
+  endfunction
+
+  // Count only the pin errors since the last check, so that each one fails once
+  function void check_wrap_pins();
+    for (int e = 0; e < cfg.num_ep; e++) begin
+      check(vif.wrap_errors[e] == pin_errors_seen[e], $sformatf(
+            "endpoint %0d: %0d new wrapper pin errors", e, vif.wrap_errors[e] - pin_errors_seen[e]));
+      pin_errors_seen[e] = vif.wrap_errors[e];
+    end
+  endfunction
+
+  // Wrapped outputs were seen at their safe or clamped values during a shift since the last check
+  function void check_held(const ref string tokens[$]);
+    int eps[$];
+    parse_ep_list(option(tokens, "ep", "0"), cfg.num_ep, eps);
+    foreach (eps[i]) begin
+      check(vif.wrap_held[eps[i]] > held_seen[eps[i]], $sformatf(
+            "endpoint %0d: %0d core cycles of shift with outputs held", eps[i],
+            vif.wrap_held[eps[i]] - held_seen[eps[i]]));
+      say($sformatf("endpoint %0d held its outputs for %0d sampled core cycles of shift", eps[i],
+                    vif.wrap_held[eps[i]] - held_seen[eps[i]]));
+      held_seen[eps[i]] = vif.wrap_held[eps[i]];
     end
   endfunction
 
@@ -715,7 +818,165 @@ class ctm_env;
       if (hash == 0) continue;
       if (hash > 0) line = line.substr(0, hash - 1);
       split(line, ";", commands);
-      foreach (commands[k]) command(commands[k]);
+      if (commands.size() != 0 && is_wrap_command(commands[0])) wrap_line(commands);
+      else foreach (commands[k]) command(commands[k]);
+    end
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // Wrapper programs
+
+  function bit is_wrap_command(string text);
+    string tokens[$];
+    split(text, " ", tokens);
+    if (tokens.size() == 0) return 0;
+    return tokens[0] inside {"wir", "wbr", "wdr", "update", "capture", "transfer", "wreset", "skip"};
+  endfunction
+
+  function bit [3:0] instruction(string name);
+    case (name)
+      "WS_BYPASS": return WsBypass;
+      "WS_EXTEST": return WsExtest;
+      "WS_INTEST": return WsIntest;
+      "WS_SAFE": return WsSafe;
+      "WS_CLAMP": return WsClamp;
+      default: return 4'(parse_number(name));
+    endcase
+  endfunction
+
+  // Bits to shift in: a number, a named LIFO vector, random, zeros or ones
+  function void wrap_data(string text, int bits, ref bit data[$]);
+    bit [63:0] value;
+    data.delete();
+    case (text)
+      "v1": value = 64'h20_0131;
+      "v2": value = 64'h20_01A8;
+      "v3", "v4": value = 64'h20_0200;
+      default: value = 64'(parse_number(text));
+    endcase
+    for (int b = 0; b < bits; b++) begin
+      case (text)
+        "random": data.push_back(ate.random_word() & 1);
+        "ones": data.push_back(1'b1);
+        default: data.push_back(b < 64 ? value[b] : 1'b0);
+      endcase
+    end
+  endfunction
+
+  // Commands after a semicolon act on the same endpoint and share one WRAP packet
+  task wrap_line(const ref string commands[$]);
+    string first[$];
+    ctm_packet packets[$];
+    bit [31:0] ops[$];
+    string what;
+    int e;
+    int shifts;
+    int expect_shift[$];
+    bit [127:0] expect_value[$];
+    bit [127:0] expect_mask[$];
+    string expect_text[$];
+    split(commands[0], " ", first);
+    e = option(first, "ep", "-1").atoi();
+    what = "";
+    shifts = 0;
+    foreach (commands[k]) begin
+      string tokens[$];
+      ctm_wrap_model w;
+      split(commands[k], " ", tokens);
+      if (tokens.size() == 0) continue;
+      say({"> ", commands[k]});
+      if (option(tokens, "ep", "") != "") e = option(tokens, "ep", "").atoi();
+      if (e < 0 || e > 255) begin
+        check(0, {"wrapper command without a valid endpoint: ", commands[k]});
+        return;
+      end
+
+      // An endpoint id outside the fabric reaches no wrapper and gets no answer
+      if (e < cfg.num_ep) w = model.ep[e].wrap;
+      else w = new(CoreNone);
+      what = {what, " ", tokens[0]};
+      case (tokens[0])
+        "wir": begin
+          bit [3:0] code;
+          if (flag(tokens, "read")) begin
+            code = w.wir;
+            ops.push_back(ate.wrap_op(WopCapture, 0, 1));
+            ops.push_back(ate.wrap_op(WopWir, 4));
+            ops.push_back(32'(code));
+            if (option(tokens, "expect", "") != "") begin
+              expect_shift.push_back(shifts);
+              expect_value.push_back(128'(instruction(option(tokens, "expect", ""))));
+              expect_mask.push_back(128'hF);
+              expect_text.push_back({"WIR reads ", option(tokens, "expect", "")});
+            end
+            shifts++;
+          end else begin
+            code = WsBypass;
+            for (int i = tokens.size() - 1; i > 0; i--) begin
+              bit named;
+              named = 0;
+              for (int c = 0; c < tokens[i].len(); c++) if (tokens[i][c] == "=") named = 1;
+              if (!named) code = instruction(tokens[i]);
+            end
+            ops.push_back(ate.wrap_op(WopWir, 4));
+            ops.push_back(32'(code));
+            ops.push_back(ate.wrap_op(WopUpdate, 0, 1));
+            shifts++;
+          end
+        end
+        "wbr", "wdr": begin
+          int bits;
+          bit data[$];
+          bits = option(tokens, "bits", $sformatf("%0d", w.core == CoreNone ? 8 : w.length())).atoi();
+          wrap_data(option(tokens, "load", "0"), bits, data);
+          ops.push_back(ate.wrap_op(WopWdr, bits));
+          for (int b = 0; b < bits; b += 32) begin
+            bit [31:0] word;
+            word = 0;
+            for (int i = 0; i < 32 && b + i < bits; i++) word[i] = data[b+i];
+            ops.push_back(word);
+          end
+          if (option(tokens, "out", "") != "") begin
+            bit [127:0] value;
+            bit [127:0] mask;
+            bit [63:0] field;
+            field = 64'(parse_number(option(tokens, "out", "")));
+            value = 0;
+            mask  = 0;
+            for (int j = 0; j < w.num_out; j++) begin
+              value[w.num_in+j] = field[j];
+              mask[w.num_in+j]  = 1'b1;
+            end
+            expect_shift.push_back(shifts);
+            expect_value.push_back(value);
+            expect_mask.push_back(mask);
+            expect_text.push_back({"output cells read ", option(tokens, "out", "")});
+          end
+          shifts++;
+        end
+        "update": ops.push_back(ate.wrap_op(WopUpdate, 0, flag(tokens, "wir")));
+        "capture": ops.push_back(ate.wrap_op(WopCapture, 0, flag(tokens, "wir")));
+        "transfer": ops.push_back(ate.wrap_op(WopTransfer, 0));
+        "wreset": ops.push_back(ate.wrap_op(WopReset, 0));
+        "skip": ops.push_back(ate.wrap_op(4'(option(tokens, "code", "15").atoi()), 0));
+        default: begin
+          check(0, {"unknown wrapper command: ", commands[k]});
+          return;
+        end
+      endcase
+    end
+    packets.push_back(ate.wrap_ops(e, ops, what));
+    send_packets(packets, first);
+
+    // Hold the model's prediction to the values that the program states
+    foreach (expect_shift[i]) begin
+      bit ok;
+      ok = expect_shift[i] < model.wrap_bits.size();
+      if (ok) begin
+        ok = ((model.wrap_bits[expect_shift[i]] ^ expect_value[i]) & expect_mask[i]) == 0 &&
+            (model.wrap_known[expect_shift[i]] & expect_mask[i]) == expect_mask[i];
+      end
+      check(ok, $sformatf("endpoint %0d: model predicts %s", e, expect_text[i]));
     end
   endtask
 
@@ -823,8 +1084,27 @@ class ctm_env;
       end
       "core_reset": begin
         parse_ep_list(option(tokens, "ep", "0"), cfg.num_ep, eps);
+
+        // Release a reset held by an earlier command once the packets sent meanwhile are in
+        if (flag(tokens, "release")) begin
+          drain();
+          #(option(tokens, "after", "500").atoi() * 1ns);
+          foreach (eps[i]) begin
+            vif.core_rst_n[eps[i]] = 1;
+            model.domain_up(eps[i]);
+          end
+          return;
+        end
         drain();
-        #500ns;
+        #(option(tokens, "after", "500").atoi() * 1ns);
+        if (flag(tokens, "hold")) begin
+          foreach (eps[i]) begin
+            vif.core_rst_n[eps[i]] = 0;
+            model.core_reset(eps[i]);
+          end
+          #100ns;
+          return;
+        end
         foreach (eps[i]) begin
           vif.core_rst_n[eps[i]] = 0;
           model.core_reset(eps[i]);
@@ -863,6 +1143,7 @@ class ctm_env;
           "common": check_common();
           "counts": check_counts();
           "wrapper": check_wrapper();
+          "held": check_held(tokens);
           "tam": check_tam_status();
           default: check(0, {"unknown check ", tokens[1]});
         endcase
@@ -908,7 +1189,7 @@ class ctm_env;
       if (cut != "" && n == cut_at) begin
         int count;
         count = cut_words > 0 ? cut_words : p.words.size() / 2;
-        count -= count % 2;
+        count -= count % align_words;
         queue_words(p.words, count);
         drain();
         #1us;
@@ -919,7 +1200,7 @@ class ctm_env;
         int count;
         bit [31:0] rest[$];
         count = pause_words > 0 ? pause_words : p.words.size() / 2;
-        count -= count % 2;
+        count -= count % align_words;
         queue_words(p.words, count);
         drain();
         say($sformatf("  tester clock paused for %0d ns", pause_ns));
@@ -929,7 +1210,7 @@ class ctm_env;
         vif.tp_clk_run = 1;
         for (int k = count; k < p.words.size(); k++) rest.push_back(p.words[k]);
         rest.push_back(0);
-        if (rest.size() % 2 != 0) rest.push_back(0);
+        while (rest.size() % align_words != 0) rest.push_back(0);
         queue_words(rest, rest.size());
         if (window_on) window_bits += p.payload_bits;
         continue;
@@ -1014,6 +1295,7 @@ class ctm_env;
     report_missing();
     check_counts();
     check_common();
+    check_wrap_pins();
     finish();
   endtask
 

@@ -25,6 +25,7 @@ package ctm_env_pkg;
   bit fault_value[MaxEp];
 
   `include "ctm_patterns.svh"
+  `include "ctm_wrap_model.svh"
   `include "ctm_ref_model.svh"
   `include "ctm_ate.svh"
   `include "ctm_env.svh"

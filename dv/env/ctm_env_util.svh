@@ -33,6 +33,35 @@ localparam bit [7:0] RegEpShape = 8'h11;
 localparam bit [7:0] RegEpLength = 8'h12;
 localparam bit [7:0] RegEpTimeout = 8'h13;
 
+// Wrapped cores on the last hop: a 10-byte LIFO behind the first, registered logic behind the rest
+localparam int unsigned LifoIn = 10;
+localparam int unsigned LifoOut = 10;
+localparam int unsigned LifoDepth = 10;
+localparam bit [LifoIn-1:0] LifoSafeIn = 10'h05A;
+localparam bit [LifoOut-1:0] LifoSafeOut = 10'h2C3;
+localparam bit [LifoIn-1:0] LifoFuncIn = 10'h1E7;
+localparam int unsigned RegIn = 8;
+localparam int unsigned RegOut = 8;
+localparam bit [RegIn-1:0] RegSafeIn = 8'hA5;
+localparam bit [RegOut-1:0] RegSafeOut = 8'h69;
+localparam bit [RegIn-1:0] RegFuncIn = 8'h3B;
+localparam bit [7:0] RegMix = 8'h96;
+
+// Wrapper instructions
+localparam bit [3:0] WsBypass = 4'h0;
+localparam bit [3:0] WsExtest = 4'h1;
+localparam bit [3:0] WsIntest = 4'h2;
+localparam bit [3:0] WsSafe = 4'h3;
+localparam bit [3:0] WsClamp = 4'h4;
+
+// WRAP operations
+localparam bit [3:0] WopReset = 4'h0;
+localparam bit [3:0] WopWir = 4'h1;
+localparam bit [3:0] WopWdr = 4'h2;
+localparam bit [3:0] WopUpdate = 4'h3;
+localparam bit [3:0] WopCapture = 4'h4;
+localparam bit [3:0] WopTransfer = 4'h5;
+
 // ERROR codes
 localparam bit [7:0] ErrHeader = 8'd1;
 localparam bit [7:0] ErrCrc = 8'd2;
@@ -142,6 +171,8 @@ class ctm_rsp;
   endfunction
 endclass
 
+typedef class ctm_wrap_model;
+
 // One response the reference model predicts
 class ctm_exp;
   bit [3:0] kind;
@@ -163,6 +194,14 @@ class ctm_exp;
   // Unload data arrives in chunks and is compared as one stream
   int chunks_seen;
   bit [31:0] collected[$];
+
+  // A WRAP answer may end in a domain-down chunk. When the domain may not have been up, the
+  // wrapper state from before the packet is taken back if that answer comes.
+  bit down_ok;
+  bit down_only;
+  ctm_wrap_model wrap;
+  ctm_wrap_model wrap_before;
+  int wrap_serial;
 
   function new(bit [3:0] kind, bit [7:0] source, string what);
     this.kind   = kind;

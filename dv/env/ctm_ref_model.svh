@@ -81,10 +81,14 @@ class ctm_ep_model;
   int fault_flop;
   bit fault_value;
 
+  // Core wrapper, none on the bare tiles
+  ctm_wrap_model wrap;
+
   function new(int id, int tile_chains, int tile_length);
     this.id = id;
     this.tile_chains = tile_chains;
     this.tile_length = tile_length;
+    wrap = new(CoreNone);
     pulses_known = 1;
     reset_network();
     reset_core();
@@ -178,6 +182,10 @@ class ctm_ref_model;
   ctm_exp root_q[$];
   ctm_exp ep_q[MaxEp][$];
 
+  // Bits returned by each shift of the last WRAP packet, for checks in the programs
+  bit [127:0] wrap_bits[$];
+  bit [127:0] wrap_known[$];
+
   // Every predicted common-register write, for the final check
   int cfg_packets;
   bit stalls_zero;
@@ -193,6 +201,13 @@ class ctm_ref_model;
     for (int e = 0; e < num_ep; e++) ep[e] = new(e, chains[e], lengths[e]);
     reset_root();
     accepted_known = 1;
+  endfunction
+
+  // Wrapped cores on the last hop: the LIFO on branch 0, registered logic on the others
+  function void set_wrappers();
+    for (int e = num_ep - num_branches; e < num_ep; e++) begin
+      ep[e].wrap = new(e == num_ep - num_branches ? CoreLifo : CoreReg);
+    end
   endfunction
 
   function void hit(string name);
@@ -320,6 +335,7 @@ class ctm_ref_model;
         PktLaunch: launch_packet();
         PktUnload: unload_packet();
         PktStatus: status_packet();
+        PktWrap: wrap_packet();
         default: ;
       endcase
     end
@@ -602,6 +618,113 @@ class ctm_ref_model;
     return rsp;
   endfunction
 
+  // Run the operations of a WRAP packet on the endpoint's wrapper and predict its WRAP_DATA
+  function void wrap_packet();
+    int length;
+    int e;
+    int position;
+    ctm_ep_model s;
+    ctm_wrap_model w;
+    ctm_exp rsp;
+    length = packet[0][15:0];
+    e = packet[1][7:0];
+    wrap_bits.delete();
+    wrap_known.delete();
+    if (e >= num_ep) begin
+      hit("WRAP beyond the last endpoint");
+      return;
+    end
+    s = ep[e];
+    w = s.wrap;
+    rsp = new(RspWrap, e, $sformatf("WRAP_DATA of endpoint %0d", e));
+    rsp.code = 1;
+    rsp.wrap = w;
+    if (s.down) begin
+      hit("WRAP to a down domain");
+      rsp.code = 3;
+      rsp.down_only = 1;
+      s.dropped_known = 0;
+      w.outstanding++;
+      ep_q[e].push_back(rsp);
+      return;
+    end
+    if (s.maybe_down) begin
+      rsp.down_ok = 1;
+      rsp.wrap_before = w.copy();
+    end
+    hit("WRAP packet");
+    position = 2;
+    while (position <= length) begin
+      bit [31:0] op;
+      int bits;
+      op = packet[position];
+      position++;
+      bits = op[15:0];
+      case (op[31:28])
+        WopReset: begin
+          hit("wrapper RESET");
+          w.reset_wrapper();
+        end
+        WopWir, WopWdr: begin
+          bit data[$];
+          bit out[$];
+          bit known[$];
+          bit [31:0] value;
+          bit [31:0] care;
+          bit [127:0] recorded;
+          bit [127:0] recorded_known;
+          for (int b = 0; b < bits; b++) begin
+            int index;
+            index = position + b / 32;
+            data.push_back(index <= length ? packet[index][b%32] : 1'b0);
+          end
+          if (position + (bits + 31) / 32 > length + 1) hit("WRAP data cut by the packet end");
+          position += (bits + 31) / 32;
+          w.wrstn = 1;
+          w.shift(op[31:28] == WopWir, data, out, known);
+          if (bits > 1000) hit("wrapper shift over 1000 bits");
+          value = 0;
+          care = 0;
+          recorded = 0;
+          recorded_known = 0;
+          foreach (out[b]) begin
+            value[b%32] = out[b];
+            care[b%32]  = known[b];
+            if (b < 128) begin
+              recorded[b] = out[b];
+              recorded_known[b] = known[b];
+            end
+            if (b % 32 == 31 || b == out.size() - 1) begin
+              rsp.add(value, care);
+              value = 0;
+              care  = 0;
+            end
+          end
+          wrap_bits.push_back(recorded);
+          wrap_known.push_back(recorded_known);
+        end
+        WopUpdate: begin
+          w.wrstn = 1;
+          w.do_update(op[16]);
+          if (op[16]) hit($sformatf("wrapper instruction %0d", w.wir));
+        end
+        WopCapture: begin
+          w.wrstn = 1;
+          w.do_capture(op[16]);
+        end
+        WopTransfer: begin
+          w.wrstn = 1;
+          w.do_transfer();
+        end
+        default: hit("skipped wrapper operation code");
+      endcase
+    end
+    w.outstanding++;
+    w.serial++;
+    rsp.wrap_serial = w.serial;
+    ep_q[e].push_back(rsp);
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
   // Shift packets
 
@@ -814,6 +937,14 @@ class ctm_ref_model;
       s.chain_known  = 0;
       s.reset_network();
       s.maybe_down = 1;
+
+      // A WRAP in flight may have stopped anywhere, and its answers are lost
+      s.wrap.reset_wrapper();
+      if (s.wrap.outstanding > 0) begin
+        hit("WRAP lost to a network reset");
+        s.wrap.core_known = 0;
+      end
+      s.wrap.outstanding = 0;
     end
   endfunction
 
@@ -836,6 +967,11 @@ class ctm_ref_model;
     s.chain_valid = 0;
     s.chain_known = 0;
     s.down = 1;
+
+    // The flush resets the wrapper, and a WRAP in flight may end with a domain-down chunk
+    s.wrap.reset_wrapper();
+    if (s.wrap.outstanding > 0) s.wrap.core_known = 0;
+    foreach (ep_q[e][i]) if (ep_q[e][i].kind == RspWrap) ep_q[e][i].down_ok = 1;
   endfunction
 
   function void domain_up(int e);
@@ -853,6 +989,7 @@ class ctm_ref_model;
     domain_down(e, 1);
     if (s.common[RegTileCtl] != 0) s.captures_at_ctl = s.captures;
     s.reset_core();
+    s.wrap.reset_core();
     s.aborts_known = 0;
     s.state = PatSkip;
   endfunction

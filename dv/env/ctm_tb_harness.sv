@@ -5,6 +5,7 @@ module ctm_tb_harness #(
     parameter  int unsigned               HOPS         = 3,
     parameter  logic        [135:0][ 4:0] EP_CHAINS    = '{default: 5'd1},
     parameter  logic        [135:0][11:0] EP_LENGTH    = '{default: 12'd1},
+    parameter  bit                        WRAPPERS     = 1'b0,
     localparam int unsigned               NUM_EP       = NUM_BRANCHES * HOPS
 ) (
     ctm_tb_if tbif
@@ -31,6 +32,7 @@ module ctm_tb_harness #(
   logic [NUM_EP-1:0]             update_wr;
   logic [NUM_EP-1:0]             transfer_dr;
   logic [NUM_EP-1:0]             wsi;
+  logic [NUM_EP-1:0]             wso;
   logic [NUM_EP-1:0]             core_ready;
 
   // Hold design assertions off until every reset has fallen and every clock has run
@@ -122,7 +124,7 @@ module ctm_tb_harness #(
       .update_wr_o   (update_wr),
       .transfer_dr_o (transfer_dr),
       .wsi_o         (wsi),
-      .wso_i         ('0)
+      .wso_i         (wso)
   );
 
   assign tbif.scan_en[NUM_EP-1:0] = scan_en;
@@ -203,5 +205,206 @@ module ctm_tb_harness #(
 
     // Record the capture count whenever TILE_CTL changes
     always @(common[e][0]) tbif.captures_at_ctl[e] = tbif.captures[e];
+
+    // Flag a wrapper control that moves while WRCK is high or with a WRCK edge. A reset or flush
+    // may drop the controls at any time, so changes with WRSTN low are left out.
+    int unsigned wsc_errors;
+    longint wrck_edge;
+    longint wsc_change;
+    initial begin
+      wsc_errors = 0;
+      wrck_edge  = -1;
+      wsc_change = -1;
+    end
+
+    always @(wrck[e]) begin
+      wrck_edge = $time;
+      if (tbif.assertions_on && wsc_change == $time && wrstn[e] === 1'b1) begin
+        wsc_errors++;
+        $error("endpoint %0d: WRCK edge at a change of the wrapper controls", e);
+      end
+    end
+
+    always @(select_wir[e] or shift_wr[e] or capture_wr[e] or update_wr[e] or transfer_dr[e] or
+             wsi[e]) begin
+      wsc_change = $time;
+      if (tbif.assertions_on && wrstn[e] === 1'b1 && (wrck[e] !== 1'b0 || wrck_edge == $time))
+      begin
+        wsc_errors++;
+        $error("endpoint %0d: wrapper controls changed while WRCK was high", e);
+      end
+    end
+
+    // Give the wrapper's asynchronous reset one falling edge at power-on. Its flops start random,
+    // and wrstn_o can start low without an edge, which the simulator would not treat as a reset.
+    logic wrapper_power_on;
+    logic wrapper_follow;
+    logic wrapper_rst_n;
+    initial begin
+      wrapper_power_on = 1'b1;
+      wrapper_follow   = 1'b0;
+      #1 wrapper_power_on = 1'b0;
+      wait (tbif.core_rst_n[e] === 1'b0);
+      wait (tbif.core_rst_n[e] === 1'b1);
+      wrapper_follow = 1'b1;
+    end
+    assign wrapper_rst_n = wrapper_follow ? wrstn[e] : wrapper_power_on;
+
+    // Wrapped cores on the last hop
+    if (WRAPPERS && e == NUM_EP - NUM_BRANCHES) begin : g_lifo
+      localparam int unsigned NumIn = ctm_env_pkg::LifoIn;
+      localparam int unsigned NumOut = ctm_env_pkg::LifoOut;
+      logic [ NumIn-1:0] core_in;
+      logic [NumOut-1:0] core_out;
+      logic [NumOut-1:0] func_out;
+      logic [       0:0] core_clock;
+      int unsigned       monitor_errors;
+
+      ctm_wrapper #(
+          .NUM_IN    (NumIn),
+          .NUM_OUT   (NumOut),
+          .NUM_CELL2 (1),
+          .SAFE_IN   (ctm_env_pkg::LifoSafeIn),
+          .SAFE_OUT  (ctm_env_pkg::LifoSafeOut),
+          .SAFE_CELL2(1'b0)
+      ) u_wrapper (
+          .wrck_i       (wrck[e]),
+          .wrstn_i      (wrapper_rst_n),
+          .select_wir_i (select_wir[e]),
+          .shift_wr_i   (shift_wr[e]),
+          .capture_wr_i (capture_wr[e]),
+          .update_wr_i  (update_wr[e]),
+          .transfer_dr_i(transfer_dr[e]),
+          .wsi_i        (wsi[e]),
+          .wso_o        (wso[e]),
+          .func_in_i    (ctm_env_pkg::LifoFuncIn),
+          .core_in_o    (core_in),
+          .core_out_i   (core_out),
+          .func_out_o   (func_out),
+          .func_cell2_i (1'b0),
+          .core_cell2_o (core_clock)
+      );
+
+      ctm_lifo_model #(
+          .DEPTH(ctm_env_pkg::LifoDepth)
+      ) u_core (
+          .clk_i  (core_clock[0]),
+          .rst_ni (tbif.core_rst_n[e]),
+          .data_i (core_in[7:0]),
+          .push_i (core_in[8]),
+          .pop_i  (core_in[9]),
+          .data_o (core_out[7:0]),
+          .full_o (core_out[8]),
+          .empty_o(core_out[9])
+      );
+
+      ctm_wrap_monitor #(
+          .NUM_IN    (NumIn),
+          .NUM_OUT   (NumOut),
+          .NUM_CELL2 (1),
+          .SAFE_IN   (ctm_env_pkg::LifoSafeIn),
+          .SAFE_OUT  (ctm_env_pkg::LifoSafeOut),
+          .SAFE_CELL2(1'b0)
+      ) u_monitor (
+          .core_clk_i   (tbif.core_clk[e]),
+          .check_i      (tbif.assertions_on),
+          .wrck_i       (wrck[e]),
+          .wrstn_i      (wrapper_rst_n),
+          .select_wir_i (select_wir[e]),
+          .shift_wr_i   (shift_wr[e]),
+          .capture_wr_i (capture_wr[e]),
+          .update_wr_i  (update_wr[e]),
+          .transfer_dr_i(transfer_dr[e]),
+          .wsi_i        (wsi[e]),
+          .wso_i        (wso[e]),
+          .func_in_i    (ctm_env_pkg::LifoFuncIn),
+          .core_in_i    (core_in),
+          .core_out_i   (core_out),
+          .func_out_i   (func_out),
+          .func_cell2_i (1'b0),
+          .core_cell2_i (core_clock),
+          .errors_o     (monitor_errors),
+          .held_o       (tbif.wrap_held[e])
+      );
+
+      assign tbif.wrap_errors[e] = wsc_errors + monitor_errors;
+    end else if (WRAPPERS && e > NUM_EP - NUM_BRANCHES) begin : g_reg
+      localparam int unsigned NumIn = ctm_env_pkg::RegIn;
+      localparam int unsigned NumOut = ctm_env_pkg::RegOut;
+      logic [ NumIn-1:0] core_in;
+      logic [NumOut-1:0] core_out;
+      logic [NumOut-1:0] func_out;
+      logic [       0:0] core_clock;
+      int unsigned       monitor_errors;
+
+      ctm_wrapper #(
+          .NUM_IN    (NumIn),
+          .NUM_OUT   (NumOut),
+          .NUM_CELL2 (1),
+          .SAFE_IN   (ctm_env_pkg::RegSafeIn),
+          .SAFE_OUT  (ctm_env_pkg::RegSafeOut),
+          .SAFE_CELL2(1'b0)
+      ) u_wrapper (
+          .wrck_i       (wrck[e]),
+          .wrstn_i      (wrapper_rst_n),
+          .select_wir_i (select_wir[e]),
+          .shift_wr_i   (shift_wr[e]),
+          .capture_wr_i (capture_wr[e]),
+          .update_wr_i  (update_wr[e]),
+          .transfer_dr_i(transfer_dr[e]),
+          .wsi_i        (wsi[e]),
+          .wso_o        (wso[e]),
+          .func_in_i    (ctm_env_pkg::RegFuncIn),
+          .core_in_o    (core_in),
+          .core_out_i   (core_out),
+          .func_out_o   (func_out),
+          .func_cell2_i (1'b0),
+          .core_cell2_o (core_clock)
+      );
+
+      ctm_reg_core_model #(
+          .MIX(ctm_env_pkg::RegMix)
+      ) u_core (
+          .clk_i (core_clock[0]),
+          .rst_ni(tbif.core_rst_n[e]),
+          .data_i(core_in),
+          .data_o(core_out)
+      );
+
+      ctm_wrap_monitor #(
+          .NUM_IN    (NumIn),
+          .NUM_OUT   (NumOut),
+          .NUM_CELL2 (1),
+          .SAFE_IN   (ctm_env_pkg::RegSafeIn),
+          .SAFE_OUT  (ctm_env_pkg::RegSafeOut),
+          .SAFE_CELL2(1'b0)
+      ) u_monitor (
+          .core_clk_i   (tbif.core_clk[e]),
+          .check_i      (tbif.assertions_on),
+          .wrck_i       (wrck[e]),
+          .wrstn_i      (wrapper_rst_n),
+          .select_wir_i (select_wir[e]),
+          .shift_wr_i   (shift_wr[e]),
+          .capture_wr_i (capture_wr[e]),
+          .update_wr_i  (update_wr[e]),
+          .transfer_dr_i(transfer_dr[e]),
+          .wsi_i        (wsi[e]),
+          .wso_i        (wso[e]),
+          .func_in_i    (ctm_env_pkg::RegFuncIn),
+          .core_in_i    (core_in),
+          .core_out_i   (core_out),
+          .func_out_i   (func_out),
+          .func_cell2_i (1'b0),
+          .core_cell2_i (core_clock),
+          .errors_o     (monitor_errors),
+          .held_o       (tbif.wrap_held[e])
+      );
+
+      assign tbif.wrap_errors[e] = wsc_errors + monitor_errors;
+    end else begin : g_bare
+      assign wso[e] = 1'b0;
+      assign tbif.wrap_errors[e] = wsc_errors;
+      assign tbif.wrap_held[e] = 0;
+    end
   end
 endmodule

@@ -1,0 +1,744 @@
+// Directed tests of the memory-fed host
+
+class ctm_host_tests extends ctm_env_mem;
+  localparam bit [3:0] IdleGroup = 4'd15;
+  localparam int FullRateLatency = 494;
+
+  // Directed descriptors sit apart from the feeder's stream area
+  localparam longint unsigned DirectBase = 64'h1800_0000;
+
+  real stream_rate;
+  real boundary_rate;
+  int  previous_failed;
+
+  function new(virtual ctm_tb_if vif, virtual ctm_host_if hif, ctm_env_cfg cfg);
+    super.new(vif, hif, cfg);
+    stream_rate   = 0.0;
+    boundary_rate = 0.0;
+  endfunction
+
+  virtual task directed(string name);
+    say({"directed test ", name});
+    previous_failed = failed;
+    case (name)
+      "stream": test_stream();
+      "read_error": begin
+        test_read_error(ctm_axi_store::RespSlverr, 0);
+        test_read_error(ctm_axi_store::RespDecerr, 1);
+      end
+      "ring_full": test_ring_full();
+      "regs": test_regs();
+      "write_error": test_write_error();
+      "desc_full": test_desc_full();
+      "net_reset": test_reset_burst("net_reset");
+      "enable_cut": test_reset_burst("disable");
+      "srst": test_reset_burst("srst");
+      "axi_reset": test_reset_burst("axi_reset");
+      "core_reset": test_reset_burst("core_reset");
+      default: super.directed(name);
+    endcase
+    if (failed != previous_failed) host_dump({"after ", name});
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // Helpers
+
+  // Words of a SHIFT packet for a group that no endpoint belongs to, so the lane never waits
+  function void idle_shift(int words, ref bit [31:0] out[$]);
+    bit [31:0] payload[$];
+    ctm_packet p;
+    payload.push_back({16'(words), 8'd255, 1'b1, 1'b1, 2'b0, IdleGroup});
+    payload.push_back(32'h0);
+    repeat (words) payload.push_back(ate.random_word());
+    p = ate.make_packet(PktShift, 4'd1, payload, "SHIFT idle group");
+    foreach (p.words[i]) out.push_back(p.words[i]);
+    out.push_back(0);
+    while (out.size() % 4 != 0) out.push_back(0);
+  endfunction
+
+  function void packet_words(ctm_packet p, ref bit [31:0] out[$]);
+    foreach (p.words[i]) out.push_back(p.words[i]);
+    out.push_back(0);
+    while (out.size() % 4 != 0) out.push_back(0);
+  endfunction
+
+  function void sync_words(ref bit [31:0] out[$]);
+    out.push_back(SyncWord0);
+    out.push_back(SyncWord1);
+    out.push_back(SyncWord2);
+    out.push_back(0);
+  endfunction
+
+  // Present words to the reference model as the framer will accept them
+  function void feed_model(const ref bit [31:0] words[$], input int first, input int count);
+    for (int i = first; i < first + count; i++) begin
+      model.stream_position = words_sent;
+      model.word(words[i]);
+      words_sent++;
+    end
+  endfunction
+
+  // Place words at an address and push one descriptor for them, retrying while the queue is full
+  task push_at(longint unsigned address, const ref bit [31:0] words[$], input bit irq,
+               input bit retry, output bit accepted);
+    bit error;
+    for (int i = 0; i < words.size(); i++) mem.write_word(address + 4 * i, words[i]);
+    forever begin
+      bus_lock();
+      apb.write(32'(RegDescAddr), 32'(address), error);
+      apb.write(32'(RegDescLength), {irq, 7'h0, 24'(4 * words.size())}, error);
+      apb.write(32'(RegDescPush), 32'h1, error);
+      bus_busy = 0;
+      accepted = !error;
+      if (accepted) begin
+        pushed++;
+        return;
+      end
+      refusals++;
+      if (!retry) return;
+      repeat (32) @(posedge hif.clk);
+    end
+  endtask
+
+  task irq_status(output bit [4:0] value);
+    bit [31:0] word;
+    reg_read(RegIrqStatus, word);
+    value = word[4:0];
+  endtask
+
+  task irq_clear();
+    reg_set(RegIrqStatus, 32'h1F);
+  endtask
+
+  // Hold the feeder at a quiet point
+  task quiet();
+    wait_idle();
+    host_hold = 1;
+  endtask
+
+  task resume();
+    mem.rough(64, 20);
+    host_hold = 0;
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // Full-rate streaming at 500 cycles of read latency
+
+  task test_stream();
+    int latency;
+    latency = 499;
+    void'($value$plusargs("stream_latency=%d", latency));
+    stream_at(latency, 1'b1);
+    stream_at(FullRateLatency, 1'b0);
+  endtask
+
+  // The model presents the first beat one cycle after the latency it draws, so its figure is one
+  // below the latency that the specification counts
+  task stream_at(int latency, bit judge);
+    bit [31:0] words[$];
+    bit [31:0] second[$];
+    bit accepted;
+    longint start_beats;
+    longint total_beats;
+    longint cycle_a;
+    longint beats_a;
+    longint cycle_b;
+    longint beats_b;
+    bit [4:0] irq;
+    quiet();
+    irq_clear();
+    mem.calm();
+    mem.read_latency_min = latency;
+    mem.read_latency_max = latency;
+    mem.clear_figures();
+
+    // One descriptor of 24k words that starts off a 256-byte boundary
+    for (int k = 0; k < 3; k++) idle_shift(8000, words);
+    feed_model(words, 0, words.size());
+    start_beats = mem.read_beats;
+    total_beats = words.size() / 4;
+    push_at(DirectBase + 64'h40, words, 1'b1, 1'b1, accepted);
+
+    // Measure between a quarter and three quarters of the stream
+    while (mem.read_beats < start_beats + total_beats / 4) @(posedge hif.clk);
+    cycle_a = mem.cycle;
+    beats_a = mem.read_beats;
+    while (mem.read_beats < start_beats + 3 * total_beats / 4) @(posedge hif.clk);
+    cycle_b = mem.cycle;
+    beats_b = mem.read_beats;
+    stream_rate = 4.0 * (beats_b - beats_a) / real'(cycle_b - cycle_a);
+    drain();
+    say($sformatf(
+        "streaming, first beat %0d cycles after the request: %0.3f words per network cycle",
+        latency + 1,
+        stream_rate
+        ));
+    say($sformatf(
+        "  most reads outstanding %0d, longest latency %0d cycles, %0d cycles RREADY low, %0d waiting for data",
+        mem.most_outstanding,
+        mem.latency_seen_max,
+        mem.rready_low,
+        mem.r_waiting
+        ));
+    if (judge) begin
+      real formula;
+      formula = 512.0 / (latency + 1 + 17);
+      if (formula > 1.0) formula = 1.0;
+      check(stream_rate >= 0.99, $sformatf(
+            "framer fed one word per network cycle in steady state (%0.3f)", stream_rate));
+      check(stream_rate >= formula - 0.005, $sformatf(
+            "rate at least 512 / (L + 17) = %0.3f for L = %0d (%0.3f)",
+            formula,
+            latency + 1,
+            stream_rate
+            ));
+    end else begin
+      check(stream_rate >= 0.995, $sformatf(
+            "full rate with the first beat %0d cycles after the request (%0.3f)",
+            latency + 1,
+            stream_rate
+            ));
+    end
+    check(mem.most_outstanding <= 8, "at most eight reads outstanding");
+    irq_status(irq);
+    check(irq[IrqDone], $sformatf("DONE interrupt after a descriptor with IRQ set (%05b)", irq));
+    check(hif.irq === 1'b1, "irq_o high while DONE is set and enabled");
+    irq_clear();
+    repeat (3) @(posedge hif.clk);
+    check(hif.irq === 1'b0, "irq_o low once IRQ_STATUS is cleared");
+
+    if (!judge) begin
+      resume();
+      return;
+    end
+
+    // Two descriptors back to back, reported only
+    words.delete();
+    idle_shift(4000, words);
+    idle_shift(4000, second);
+    feed_model(words, 0, words.size());
+    feed_model(second, 0, second.size());
+    mem.clear_figures();
+    push_at(DirectBase + 64'h1_0000, words, 1'b0, 1'b1, accepted);
+    push_at(DirectBase + 64'h2_0000, second, 1'b0, 1'b1, accepted);
+    drain();
+    boundary_rate = 4.0 * mem.read_rate();
+    say($sformatf(
+        "two descriptors back to back: %0.3f words per network cycle overall", boundary_rate));
+    resume();
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // Read error in the middle of a packet
+
+  task test_read_error(bit [1:0] resp, bit mid_burst);
+    bit [31:0] words[$];
+    bit [31:0] next[$];
+    int error_word;
+    int status_words;
+    longint unsigned address;
+    bit accepted;
+    bit [31:0] before_done;
+    bit [31:0] before_error;
+    bit [31:0] value;
+    bit [4:0] irq;
+    int empty[$];
+    quiet();
+    irq_clear();
+    mem.rough(40, 10);
+    mem.clear_faults();
+    reg_read(RegDescDone, before_done);
+    reg_read(RegDescError, before_error);
+
+    // SYNC, a root query, then a SHIFT whose later words cannot be read
+    sync_words(words);
+    packet_words(ate.status(0, 1, empty), words);
+    status_words = words.size();
+    idle_shift(2000, words);
+    error_word = status_words + 1280 + (mid_burst ? 24 : 0);
+    address = DirectBase + 64'h8_0000;
+    mem.add_fault(address + 4 * error_word, address + 4 * words.size(), resp, 1'b1, 1'b0);
+
+    // The words ahead of the failing beat reach the framer, then the link is cut
+    feed_model(words, 0, error_word);
+    model.cut();
+    words_sent += words.size() - error_word;
+    push_at(address, words, 1'b0, 1'b1, accepted);
+
+    // The next descriptor starts with SYNC and runs normally
+    sync_words(next);
+    packet_words(ate.status(0, 1, empty), next);
+    feed_model(next, 0, next.size());
+    push_at(address + 64'h4000, next, 1'b1, 1'b1, accepted);
+    wait_idle();
+    mem.clear_faults();
+    reg_read(RegDescError, value);
+    check(value == before_error + 1, $sformatf(
+          "DESC_ERROR counts the aborted descriptor (%0d)", value - before_error));
+    reg_read(RegDescDone, value);
+    check(value == before_done + 1, $sformatf(
+          "DESC_DONE counts only the next descriptor (%0d)", value - before_done));
+    irq_status(irq);
+    check(irq[IrqReadError] && irq[IrqDone] && irq[IrqResponse], $sformatf(
+          "READ_ERROR, DONE and RESPONSE interrupts set (%05b)", irq));
+    check(mem.read_errors > 0, "the memory returned the error response");
+    irq_clear();
+    resume();
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // Register rules
+
+  task expect_refused(bit [11:0] address, bit [31:0] value, string what, bit [3:0] strobe = 4'hF);
+    bit error;
+    bus_lock();
+    apb.write(32'(address), value, error, strobe);
+    bus_busy = 0;
+    check(error, {what, " refused with PSLVERR"});
+  endtask
+
+  task test_regs();
+    bit [31:0] value;
+    bit [31:0] refused;
+    bit error;
+    bit [4:0] irq;
+    quiet();
+    reg_read(RegDescRefused, refused);
+
+    // Unlisted and misaligned addresses
+    bus_lock();
+    apb.read(32'h0FC, value, error);
+    bus_busy = 0;
+    check(error && value == 0, $sformatf("read of an unlisted address refused and 0 (%08h)", value
+          ));
+    bus_lock();
+    apb.read(32'h012, value, error);
+    bus_busy = 0;
+    check(error && value == 0, "misaligned read refused and 0");
+    expect_refused(12'h0FC, 32'h1, "write to an unlisted address");
+
+    // Write rules
+    expect_refused(RegCtrl, 32'h1, "write with partial strobes", 4'h7);
+    expect_refused(RegStatus, 32'h1, "write to STATUS");
+    expect_refused(RegDescDone, 32'h1, "write to DESC_DONE");
+    expect_refused(RegDescAddr, 32'h1000_0008, "DESC_ADDR off a 16-byte boundary");
+    expect_refused(RegDescLength, 32'h0000_0000, "DESC_LENGTH of zero");
+    expect_refused(RegDescLength, 32'h0000_0024, "DESC_LENGTH not a multiple of 16");
+    reg_read(RegCtrl, value);
+    check(value == 32'h1, $sformatf("CTRL unchanged by a refused write (%08h)", value));
+    reg_read(RegDescRefused, value);
+    check(value == refused, "refused register writes are not counted in DESC_REFUSED");
+
+    // Read-back and reserved bits
+    reg_set(RegDescAddr, 32'hFFFF_FFF0);
+    reg_read(RegDescAddr, value);
+    check(value == 32'hFFFF_FFF0, $sformatf("DESC_ADDR reads back (%08h)", value));
+    reg_set(RegDescLength, 32'hFFFF_FFF0);
+    reg_read(RegDescLength, value);
+    check(value == 32'h80FF_FFF0, $sformatf(
+          "DESC_LENGTH reads back without reserved bits (%08h)", value));
+    reg_set(RegIrqEnable, 32'hFFFF_FFFF);
+    reg_read(RegIrqEnable, value);
+    check(value == 32'h1F, $sformatf("IRQ_ENABLE keeps bits 4:0 (%08h)", value));
+    bus_lock();
+    apb.read(32'(RegDescPush), value, error);
+    bus_busy = 0;
+    check(!error && value == 0, "read of DESC_PUSH returns 0 without error");
+
+    // An interrupt that is not enabled sets its bit but leaves irq_o low
+    reg_set(RegIrqEnable, 32'h0);
+    irq_clear();
+    host_hold = 0;
+    run("status root");
+    wait_idle();
+    irq_status(irq);
+    check(irq[IrqResponse], $sformatf("RESPONSE set with IRQ_ENABLE clear (%05b)", irq));
+    check(hif.irq === 1'b0, "irq_o low while no set bit is enabled");
+    reg_set(RegIrqEnable, 32'h10);
+    repeat (3) @(posedge hif.clk);
+    check(hif.irq === 1'b1, "irq_o high once RESPONSE is enabled");
+    reg_set(RegIrqStatus, 32'h0F);
+    irq_status(irq);
+    check(irq[IrqResponse], "writing 0 to a bit of IRQ_STATUS leaves it set");
+    irq_clear();
+    repeat (3) @(posedge hif.clk);
+    check(hif.irq === 1'b0, "irq_o low once RESPONSE is cleared");
+    reg_set(RegIrqEnable, 32'h1F);
+    resume();
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // Ring write that returns an error
+
+  task test_write_error();
+    bit [31:0] count_before;
+    bit [31:0] errors_now;
+    bit [31:0] wptr;
+    bit [4:0] irq;
+    realtime limit;
+    quiet();
+    irq_clear();
+    reg_read(RegWriteError, count_before);
+
+    // Every beat of the ring answers SLVERR while one root query is answered
+    ring_hold = 1;
+    mem.add_fault(ring_base, ring_base + ring_size, ctm_axi_store::RespSlverr, 1'b0, 1'b1);
+    host_hold = 0;
+    run("status root");
+    limit = $realtime + 20us;
+    do begin
+      repeat (32) @(posedge hif.clk);
+      reg_read(RegRingWptr, wptr);
+    end while (wptr == ring_rptr && $realtime < limit);
+    check(ring_distance(ring_rptr, wptr) == 32, $sformatf(
+          "RING_WPTR moves past the two failed beats (%0d bytes)", ring_distance(ring_rptr, wptr)));
+    reg_read(RegWriteError, errors_now);
+    check(errors_now == count_before + 2, $sformatf(
+          "WRITE_ERROR counts both beats (%0d)", errors_now - count_before));
+    write_errors_expected += errors_now - count_before;
+    irq_status(irq);
+    check(irq[IrqWriteError], $sformatf("WRITE_ERROR interrupt set (%05b)", irq));
+    mem.clear_faults();
+
+    // The published response is suspect, so skip it and drop its prediction
+    check(model.root_q.size() == 1, "one root answer owed");
+    if (model.root_q.size() != 0) void'(model.root_q.pop_front());
+    ring_rptr = wptr % ring_size;
+    reg_read(RegRingWptr, wptr);
+    ring_rptr = wptr;
+    reg_set(RegRingRptr, wptr);
+    ring_hold = 0;
+
+    // The next response lands normally
+    run("status root");
+    wait_idle();
+    irq_clear();
+    resume();
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // Full response ring
+
+  task ring_resize(int size);
+    model.cut();
+    tap_ctrl(8'h00);
+    ring_size = size;
+    setup_host();
+    irq_clear();
+    tap_enable();
+    queue_sync();
+  endtask
+
+  task test_ring_full();
+    bit error;
+    bit [31:0] value;
+    bit [4:0] irq;
+    quiet();
+
+    // Write rules of the ring registers
+    reg_write(RegRingSize, 48, error);
+    check(error, "RING_SIZE below 64 refused");
+    reg_write(RegRingSize, 72, error);
+    check(error, "RING_SIZE not a multiple of 16 refused");
+    reg_write(RegRingBase, 32'(ring_base) | 32'h8, error);
+    check(error, "RING_BASE off a 16-byte boundary refused");
+    reg_write(RegRingRptr, 8, error);
+    check(error, "RING_RPTR off a 16-byte boundary refused");
+    reg_write(RegRingRptr, ring_size, error);
+    check(error, "RING_RPTR at RING_SIZE refused");
+    reg_write(RegRingWptr, 0, error);
+    check(error, "RING_WPTR is read-only");
+    reg_read(RegRingSize, value);
+    check(value == ring_size, $sformatf("RING_SIZE keeps %0d after refused writes", value));
+
+    // Smallest ring, not read until the responses have backed up into the network
+    ring_resize(64);
+    host_hold = 0;
+    ring_hold = 1;
+    run("status all root\nstatus all root\nstatus fails");
+    while (tx_q.size() != 0) @(posedge hif.clk);
+    #5us;
+    reg_read(RegHostStatus, value);
+    check(value[5], $sformatf("HOST_STATUS shows the ring full (%08h)", value));
+    // Every response here is two beats, so one whole response is published, the next one has its
+    // first beat in the third slot and the fourth slot stays empty
+    reg_read(RegRingWptr, value);
+    check(value == 32, $sformatf("RING_WPTR at the end of the only whole response (%0d)", value));
+    check(
+        header_ok(mem.read_word(ring_base + 32)), $sformatf(
+        "first beat of the next response written at offset 32 (%08h)", mem.read_word(ring_base + 32)
+        ));
+    check(mem.read_word(ring_base + 48) == (ring_fill | 32'd48), $sformatf(
+          "beat at offset 48 left empty (%08h)", mem.read_word(ring_base + 48)));
+    irq_status(irq);
+    check(irq[IrqRingFull], $sformatf("RING_FULL interrupt set (%05b)", irq));
+    say($sformatf("ring full with %0d responses still owed", model.outstanding()));
+    check(model.outstanding() > 3, "responses wait in the network while the ring is full");
+    ring_hold = 0;
+    wait_idle();
+    say($sformatf("%0d responses through a 64-byte ring", ring_responses));
+
+    // Back to the normal ring
+    quiet();
+    ring_resize(1024);
+    resume();
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // Full descriptor queue
+
+  task test_desc_full();
+    bit [31:0] parts[5][$];
+    bit [31:0] value;
+    bit accepted;
+    bit [31:0] refused_before;
+    quiet();
+    reg_read(RegDescRefused, refused_before);
+
+    // Descriptors wait while ENABLE is clear
+    model.cut();
+    tap_ctrl(8'h00);
+    for (int k = 0; k < 5; k++) begin
+      int eps[$];
+      eps = '{k % cfg.num_ep};
+      if (k == 0) sync_words(parts[k]);
+      packet_words(ate.status(0, k == 4, eps), parts[k]);
+      feed_model(parts[k], 0, parts[k].size());
+    end
+    for (int k = 0; k < 4; k++) begin
+      push_at(DirectBase + 64'h4_0000 + 64'h400 * k, parts[k], 1'b0, 1'b0, accepted);
+      check(accepted, $sformatf("push %0d into the queue accepted", k));
+    end
+    reg_read(RegHostStatus, value);
+    check(value[2:0] == 4, $sformatf("HOST_STATUS shows four queued descriptors (%08h)", value));
+    push_at(DirectBase + 64'h4_1000, parts[4], 1'b0, 1'b0, accepted);
+    check(!accepted, "fifth push refused with PSLVERR");
+    reg_read(RegDescRefused, value);
+    check(value == refused_before + 1, $sformatf(
+          "DESC_REFUSED counts the refusal (%0d)", value - refused_before));
+
+    // Enable, then push the fifth again as soon as there is room
+    tap_enable();
+    push_at(DirectBase + 64'h4_1000, parts[4], 1'b0, 1'b1, accepted);
+    wait_idle();
+    resume();
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // One reset alone in the middle of AXI bursts, then an access in the first cycle after it
+
+  task test_reset_burst(string kind);
+    bit [31:0] words[$];
+    bit [31:0] tail[$];
+    bit [31:0] value;
+    bit [31:0] after[$];
+    bit accepted;
+    bit error;
+    int fed;
+    int victim;
+    realtime limit;
+    bit [4:0] irq;
+    int empty[$];
+    longint beats_start;
+    quiet();
+    mem.calm();
+    mem.read_latency_min = 200;
+    mem.read_latency_max = 400;
+    mem.w_stall = 70;
+    mem.b_stall = 50;
+    mem.write_latency_max = 60;
+    victim = cfg.num_ep - 1;
+
+    // SYNC, queries that keep the writer busy, then a long SHIFT to no endpoint
+    sync_words(words);
+    for (int k = 0; k < 3; k++) packet_words(ate.status(1, 1, empty), words);
+    fed = words.size();
+    idle_shift(3000, words);
+
+    // A SYNC and a query deep inside that must never be answered if the descriptor is abandoned
+    sync_words(tail);
+    packet_words(ate.status(0, 1, empty), tail);
+    foreach (tail[i]) words.push_back(tail[i]);
+    feed_model(words, 0, fed + 600);
+    host_hold   = 0;
+    beats_start = mem.read_beats;
+    push_at(DirectBase + 64'hC_0000, words, 1'b0, 1'b1, accepted);
+
+    // Wait until reads are in flight well into the SHIFT, with a write burst open if one comes
+    limit = $realtime + 20us;
+    while ((mem.read_beats - beats_start < (fed + 400) / 4 || mem.outstanding_reads < 2 ||
+            mem.writes_open == 0) && $realtime < limit) begin
+      @(posedge hif.clk);
+    end
+    say($sformatf(
+        "%s with %0d reads and %0d write bursts open", kind, mem.outstanding_reads, mem.writes_open
+        ));
+    check(mem.outstanding_reads > 0, {kind, " lands with reads outstanding"});
+    case (kind)
+      "net_reset": begin
+        host_hold = 1;
+        poll_ring();
+        ring_hold = 1;
+        ring_epoch++;
+        hold_tx = 1;
+        vif.net_rst_n = 0;
+        ring_epoch++;
+        net_reset_done();
+        #100ns;
+        @(negedge hif.clk);
+        vif.net_rst_n = 1;
+
+        // First cycle after the reset: a read of CTRL and a push that must be refused
+        apb.idle_max  = 0;
+        reg_read(RegCtrl, value);
+        check(value == 0, $sformatf("CTRL reads %08h after the network reset", value));
+        reg_write(RegDescPush, 32'h1, error);
+        check(error, "push with DESC_LENGTH zero refused after the network reset");
+        reg_read(RegDescRefused, value);
+        check(value == 1, $sformatf("DESC_REFUSED restarts from 0 and counts 1 (%0d)", value));
+        apb.idle_max = 2;
+        refusals = 1;
+        write_errors_expected = 0;
+        pushed = 0;
+        completed_base = 0;
+        setup_host();
+        ring_hold = 0;
+        tap_enable();
+        hold_tx = 0;
+      end
+      "srst": begin
+        host_hold = 1;
+        poll_ring();
+        ring_hold = 1;
+        ring_epoch++;
+        hold_tx = 1;
+        hif.net_srst = 1;
+        ring_epoch++;
+        tap_ctrl(8'h03);
+        net_reset_done();
+        check_srst();
+        #100ns;
+        apb.idle_max = 0;
+        reg_set(RegCtrl, 32'h1);
+        hif.net_srst = 0;
+
+        // First cycle after: push a descriptor, retried if the network is still in reset
+        refresh_counts();
+        pushed = 0;
+        completed_base = desc_done + desc_error;
+        ring_rptr = 0;
+        ring_epoch++;
+        fill_ring();
+        ring_hold = 0;
+        apb.idle_max = 2;
+        hold_tx = 0;
+      end
+      "axi_reset": begin
+        bit [31:0] errors_before;
+        reg_read(RegDescError, errors_before);
+        irq_clear();
+
+        // Writes in flight are lost, so every response owed now may be missing
+        foreach (model.root_q[i]) model.root_q[i].optional = 1;
+        for (int e = 0; e < cfg.num_ep; e++)
+        foreach (model.ep_q[e][i]) model.ep_q[e][i].optional = 1;
+        hif.axi_rst_n = 1'b0;
+        model.cut();
+        #100ns;
+        @(negedge hif.clk);
+        hif.axi_rst_n = 1'b1;
+
+        // First cycle after: the reader has aborted the descriptor as for a read error
+        apb.idle_max  = 0;
+        reg_read(RegHostStatus, value);
+        apb.idle_max = 2;
+        repeat (8) @(posedge hif.clk);
+        reg_read(RegDescError, value);
+        check(value == errors_before + 1, $sformatf(
+              "DESC_ERROR counts the descriptor cut by the AXI reset (%0d)", value - errors_before
+              ));
+        irq_status(irq);
+        check(irq[IrqReadError], $sformatf("READ_ERROR interrupt after the AXI reset (%05b)", irq));
+      end
+      "disable": begin
+        bit [31:0] done_before;
+        reg_read(RegDescDone, done_before);
+
+        // Clearing ENABLE cuts the link, and the descriptor is read to its end and completes
+        model.cut();
+        reg_set(RegCtrl, 32'h0);
+        limit = $realtime + 50us;
+        do begin
+          repeat (32) @(posedge hif.clk);
+          reg_read(RegDescDone, value);
+        end while (value == done_before && $realtime < limit);
+        check(value == done_before + 1, $sformatf(
+              "descriptor cut by ENABLE counted in DESC_DONE (%0d)", value - done_before));
+        apb.idle_max = 0;
+        reg_set(RegCtrl, 32'h1);
+        apb.idle_max = 2;
+      end
+      "core_reset": begin
+        vif.core_rst_n[victim] = 0;
+        model.core_reset(victim);
+        loosen_queries(victim);
+        #300ns;
+        @(negedge hif.clk);
+        vif.core_rst_n[victim] = 1;
+        model.domain_up(victim);
+        model.ep[victim].dropped_known = 0;
+      end
+      default: ;
+    endcase
+
+    // An access to the network right after: SYNC and a query of every endpoint
+    after.delete();
+    sync_words(after);
+    if (kind == "core_reset") begin
+      int eps[$];
+      eps = '{victim};
+      packet_words(ate.status(0, 0, eps), after);
+    end else begin
+      packet_words(ate.status(1, 1, empty), after);
+    end
+    if (kind == "core_reset") begin
+      feed_model(words, fed + 600, words.size() - fed - 600);
+    end else begin
+      words_sent += words.size() - fed - 600;
+    end
+    feed_model(after, 0, after.size());
+    push_at(DirectBase + 64'hE_0000, after, 1'b0, 1'b1, accepted);
+    wait_idle();
+    repeat (200) @(posedge hif.clk);
+    check(mem.outstanding_reads == 0, $sformatf(
+          "%s: every read drained (%0d open)", kind, mem.outstanding_reads));
+    say($sformatf(
+        "%s: %0d write beats of open bursts finished after the reset", kind, mem.muted_beats));
+    settle_all();
+    resume();
+  endtask
+
+  // Queries owed by an endpoint whose domain went down under traffic may be answered either way,
+  // and the commands it dropped meanwhile depend on timing
+  function void loosen_queries(int e);
+    ctm_ep_model s;
+    bit was_down;
+    s = model.ep[e];
+    was_down = s.down;
+    s.dropped_known = 0;
+    foreach (model.ep_q[e][i]) begin
+      ctm_exp x;
+      x = model.ep_q[e][i];
+      if (x.kind != RspStatus || x.code != 0) continue;
+      if (x.care.size() == 5) x.care[4] = 0;
+      s.down = 1;
+      x.alternative = model.ep_status(e, 8'(x.sequence_number));
+      s.down = was_down;
+    end
+  endfunction
+
+  task settle_all();
+    #2us;
+    model.settle();
+  endtask
+endclass

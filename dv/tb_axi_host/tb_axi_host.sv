@@ -1,0 +1,875 @@
+// AXI reader and writer testbench
+
+`timescale 1ns / 1ps
+
+module tb_axi_host;
+
+  import ctm_pkg::*;
+  import tb_axi_host_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 400_000;
+  localparam int unsigned REPORT_LIMIT = 10;
+  localparam int unsigned READ_BASE = 32'h0010_0000;
+  localparam int unsigned RING_BASE = 32'h0008_0F00;
+  localparam int unsigned RATE_BYTES = 64 * 1024;
+  localparam int unsigned REQUIRED_LATENCY = 500;
+  localparam int unsigned RESET_CYCLES = 3;
+
+  logic clk;
+  logic rst_n;
+  logic axi_rst_n;
+
+  // Reader
+  logic desc_valid;
+  host_desc_t desc;
+  logic desc_ready;
+  logic arvalid;
+  logic arready;
+  logic [AXI_ADDR_W-1:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic [AXI_ID_W-1:0] arid;
+  logic rvalid;
+  logic rready;
+  logic [AXI_DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+  logic [AXI_ID_W-1:0] rid;
+  logic out_valid;
+  word_t out_data;
+  logic out_ready;
+  logic out_cut;
+  logic read_done;
+  logic read_error;
+  logic read_busy;
+
+  // Writer
+  logic in_valid;
+  word_t in_data;
+  logic in_last;
+  logic in_ready;
+  logic [AXI_ADDR_W-1:0] ring_base;
+  logic [AXI_ADDR_W-1:0] ring_size;
+  logic [AXI_ADDR_W-1:0] ring_rptr;
+  logic ring_init;
+  logic [AXI_ADDR_W-1:0] ring_wptr;
+  logic ring_full;
+  logic awvalid;
+  logic awready;
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic [AXI_ID_W-1:0] awid;
+  logic wvalid;
+  logic wready;
+  logic [AXI_DATA_W-1:0] wdata;
+  logic [AXI_DATA_W/8-1:0] wstrb;
+  logic wlast;
+  logic bvalid;
+  logic bready;
+  logic [1:0] bresp;
+  logic [AXI_ID_W-1:0] bid;
+  logic packet_done;
+  logic write_error;
+
+  ctm_axi_reader u_reader (
+      .net_clk_i   (clk),
+      .rst_ni      (rst_n),
+      .axi_rst_ni  (axi_rst_n),
+      .desc_valid_i(desc_valid),
+      .desc_i      (desc),
+      .desc_ready_o(desc_ready),
+      .m_arvalid_o (arvalid),
+      .m_arready_i (arready),
+      .m_araddr_o  (araddr),
+      .m_arlen_o   (arlen),
+      .m_arsize_o  (arsize),
+      .m_arburst_o (arburst),
+      .m_arid_o    (arid),
+      .m_rvalid_i  (rvalid),
+      .m_rready_o  (rready),
+      .m_rdata_i   (rdata),
+      .m_rresp_i   (rresp),
+      .m_rlast_i   (rlast),
+      .m_rid_i     (rid),
+      .out_valid_o (out_valid),
+      .out_data_o  (out_data),
+      .out_ready_i (out_ready),
+      .out_cut_o   (out_cut),
+      .done_o      (read_done),
+      .error_o     (read_error),
+      .busy_o      (read_busy)
+  );
+
+  ctm_axi_writer u_writer (
+      .net_clk_i  (clk),
+      .rst_ni     (rst_n),
+      .axi_rst_ni (axi_rst_n),
+      .in_valid_i (in_valid),
+      .in_data_i  (in_data),
+      .in_last_i  (in_last),
+      .in_ready_o (in_ready),
+      .ring_base_i(ring_base),
+      .ring_size_i(ring_size),
+      .ring_rptr_i(ring_rptr),
+      .ring_init_i(ring_init),
+      .ring_wptr_o(ring_wptr),
+      .full_o     (ring_full),
+      .m_awvalid_o(awvalid),
+      .m_awready_i(awready),
+      .m_awaddr_o (awaddr),
+      .m_awlen_o  (awlen),
+      .m_awsize_o (awsize),
+      .m_awburst_o(awburst),
+      .m_awid_o   (awid),
+      .m_wvalid_o (wvalid),
+      .m_wready_i (wready),
+      .m_wdata_o  (wdata),
+      .m_wstrb_o  (wstrb),
+      .m_wlast_o  (wlast),
+      .m_bvalid_i (bvalid),
+      .m_bready_o (bready),
+      .m_bresp_i  (bresp),
+      .m_bid_i    (bid),
+      .packet_o   (packet_done),
+      .error_o    (write_error)
+  );
+
+  tb_axi_memory u_memory (
+      .clk_i    (clk),
+      .rst_ni   (axi_rst_n),
+      .arvalid_i(arvalid),
+      .arready_o(arready),
+      .araddr_i (araddr),
+      .arlen_i  (arlen),
+      .arsize_i (arsize),
+      .arburst_i(arburst),
+      .arid_i   (arid),
+      .rvalid_o (rvalid),
+      .rready_i (rready),
+      .rdata_o  (rdata),
+      .rresp_o  (rresp),
+      .rlast_o  (rlast),
+      .rid_o    (rid),
+      .awvalid_i(awvalid),
+      .awready_o(awready),
+      .awaddr_i (awaddr),
+      .awlen_i  (awlen),
+      .awsize_i (awsize),
+      .awburst_i(awburst),
+      .awid_i   (awid),
+      .wvalid_i (wvalid),
+      .wready_o (wready),
+      .wdata_i  (wdata),
+      .wstrb_i  (wstrb),
+      .wlast_i  (wlast),
+      .bvalid_o (bvalid),
+      .bready_i (bready),
+      .bresp_o  (bresp),
+      .bid_o    (bid)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Scenario bookkeeping
+  string           scenario;
+  random_source    rng;
+  int unsigned     errors;
+  int unsigned     passed;
+  int unsigned     failed;
+  longint unsigned cycle;
+  longint unsigned scenario_start;
+  int unsigned     protocol_base;
+  longint unsigned seed_offset;
+
+  // Reader side
+  read_job_t       job;
+  bit              job_active;
+  bit              cut_allowed;
+  int unsigned     out_stall;
+  int unsigned     cuts;
+  int unsigned     read_dones;
+  int unsigned     read_errors;
+  int unsigned     words_out;
+  longint unsigned first_word_cycle;
+  longint unsigned last_word_cycle;
+
+  // Writer side
+  packet           sent               [$];
+  bit              software_on;
+  bit              strobe_check;
+  int unsigned     software_delay_min;
+  int unsigned     software_delay_max;
+  int unsigned     software_wait;
+  int unsigned     packets_read;
+  int unsigned     packets_dropped;
+  int unsigned     packets_published;
+  int unsigned     write_errors;
+  int unsigned     full_cycles;
+  int unsigned     egress_gap;
+  bit              drop_next_push;
+  int unsigned     old_ring_base;
+  int unsigned     old_ring_size;
+
+  function automatic void error(string message);
+    errors++;
+    if (errors <= REPORT_LIMIT) $display("[%0d] %s: ERROR %s", cycle, scenario, message);
+  endfunction
+
+  // Count cycles and stop a hung scenario
+  always @(posedge clk) begin
+    cycle = cycle + 1;
+    if ((cycle - scenario_start) > longint'(WATCHDOG_CYCLES)) begin
+      $display("[%0d] %s: ERROR watchdog expired", cycle, scenario);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+  end
+
+  // Take words from the reader and check them against memory
+  always begin
+    @(negedge clk);
+    out_ready = !rng.chance(out_stall);
+    #1;
+    if (!rst_n) begin
+      if (out_valid || desc_ready || out_cut) error("reader port active in network reset");
+      job_active = 1'b0;
+    end else begin
+      if (desc_ready && ((u_memory.reads_outstanding != 0) || arvalid)) begin
+        error("descriptor port open while reads are outstanding");
+      end
+
+      if (out_cut) begin
+        cuts++;
+        if (!job_active) error("cut with no descriptor");
+        else if ((job.error_beat < 0) && !cut_allowed) error("cut without a read error");
+        else job.cut_seen = 1'b1;
+        if (out_valid) error("word offered with a cut");
+      end
+
+      if (out_valid && out_ready) begin
+        if (!job_active) begin
+          error($sformatf("word %08h with no descriptor", out_data));
+        end else begin
+          word_t want;
+          want = background_word(job.addr / 4 + job.words_taken);
+          if ((job.error_beat >= 0) && (job.words_taken >= 4 * job.error_beat)) begin
+            error("word of a failed beat delivered");
+          end else if (out_data != want) begin
+            error($sformatf("word %0d is %08h, expected %08h", job.words_taken, out_data, want));
+          end
+          job.words_taken++;
+        end
+        if (words_out == 0) first_word_cycle = cycle;
+        last_word_cycle = cycle;
+        words_out++;
+      end
+
+      if (read_done) begin
+        read_dones++;
+        if (!job_active) error("done with no descriptor");
+        else if (job.words_taken != job.length / 4) begin
+          error($sformatf("done after %0d of %0d words", job.words_taken, job.length / 4));
+        end else if (job.error_beat >= 0) error("done despite a read error");
+        job_active = 1'b0;
+      end
+
+      if (read_error) begin
+        read_errors++;
+        if (!job_active || !job.cut_seen) error("error pulse without a cut");
+        if (read_done) error("done and error together");
+        job_active = 1'b0;
+      end
+    end
+  end
+
+  // Check every ring write against the unread part of the ring, and count writer events
+  function automatic int unsigned ring_distance(int unsigned from, int unsigned to);
+    return (to >= from) ? to - from : to + ring_size - from;
+  endfunction
+
+  always begin
+    @(negedge clk);
+    #1;
+    while (u_memory.write_log.size() != 0) begin
+      int unsigned offset;
+      offset = u_memory.write_log.pop_front() * BEAT_BYTES - ring_base;
+      if ((offset >= ring_size) && (offset + ring_base - old_ring_base < old_ring_size)) begin
+        continue;
+      end else if (offset >= ring_size) begin
+        error($sformatf("write outside the ring at offset %0h", offset));
+      end else if (ring_distance(ring_rptr, offset) < ring_distance(ring_rptr, ring_wptr)) begin
+        error($sformatf(
+              "write at %0h overwrites unread data (read %0h, write %0h)",
+              offset,
+              ring_rptr,
+              ring_wptr
+              ));
+      end
+    end
+    if (rst_n && axi_rst_n) begin
+      if (packet_done) packets_published++;
+      if (write_error) write_errors++;
+      if (ring_full) full_cycles++;
+      if (ring_full && in_ready) error("words taken while the ring is full");
+    end
+    if ((!rst_n || !axi_rst_n) && in_ready) error("writer takes words in reset");
+    if (!axi_rst_n && desc_ready) error("reader takes a descriptor in interconnect reset");
+  end
+
+  // Read packets from the ring as software would
+  function automatic word_t ring_word(int unsigned offset, int unsigned index);
+    int unsigned byte_offset;
+    byte_offset = (offset + (index / 4) * BEAT_BYTES) % ring_size;
+    return u_memory.peek((ring_base + byte_offset) / BEAT_BYTES) [(index%4)*32+:32];
+  endfunction
+
+  task automatic read_one_packet();
+    word_t       header;
+    int unsigned total;
+    int unsigned beats;
+    packet       want;
+    bit          match;
+    header = ring_word(ring_rptr, 0);
+    total  = int'(header[15:0]) + 2;
+    if (!hdr_ok(header) || (total > RSP_MAX + 1)) begin
+      error($sformatf("bad header %08h at ring offset %0h", header, ring_rptr));
+      software_on = 1'b0;
+      return;
+    end
+    beats = (total + 3) / 4;
+    if (ring_distance(ring_rptr, ring_wptr) < beats * BEAT_BYTES) begin
+      error("packet published in part");
+      software_on = 1'b0;
+      return;
+    end
+
+    // Match against the packets sent, skipping those a network reset may have lost
+    match = 1'b0;
+    while (!match && (sent.size() != 0)) begin
+      want  = sent[0];
+      match = want.words.size() == total;
+      for (int i = 0; match && (i < total); i++) match = ring_word(ring_rptr, i) == want.words[i];
+      if (!match) begin
+        if (!want.may_drop) break;
+        void'(sent.pop_front());
+        packets_dropped++;
+      end
+    end
+    if (!match) begin
+      error($sformatf(
+            "packet at ring offset %0h (header %08h) was not expected next", ring_rptr, header));
+      software_on = 1'b0;
+      return;
+    end
+    void'(sent.pop_front());
+
+    // Check that the strobes left the rest of the last beat alone
+    if (strobe_check) begin
+      for (int i = total; i < beats * 4; i++) begin
+        if (ring_word(ring_rptr, i) != POISON) error("word beyond the packet was written");
+      end
+    end
+
+    // Mark the beats read, then free them
+    for (int b = 0; b < beats; b++) begin
+      u_memory.poke((ring_base + (ring_rptr + b * BEAT_BYTES) % ring_size) / BEAT_BYTES,
+                    {WORDS_PER_BEAT{POISON}});
+    end
+    ring_rptr = (ring_rptr + beats * BEAT_BYTES) % ring_size;
+    packets_read++;
+  endtask
+
+  // Poll after the resets of the scenario tasks have taken effect
+  always begin
+    @(negedge clk);
+    #3;
+    if (software_on && rst_n && (ring_wptr != ring_rptr)) begin
+      if (software_wait != 0) begin
+        software_wait--;
+      end else begin
+        read_one_packet();
+        software_wait = rng.range(software_delay_min, software_delay_max);
+      end
+    end
+  end
+
+  // Present one descriptor and hold it until taken
+  task automatic send_descriptor(int unsigned addr, int unsigned length, int error_beat = -1);
+    bit taken;
+    while (job_active) @(negedge clk);
+    desc_valid  = 1'b1;
+    desc.addr   = addr;
+    desc.length = DESC_LEN_W'(length);
+    desc.irq    = 1'b0;
+    taken = 1'b0;
+    while (!taken) begin
+      #1;
+      if (desc_ready) begin
+        @(posedge clk);
+        taken = rst_n && axi_rst_n;
+      end
+      if (!taken) @(negedge clk);
+    end
+    job.addr = addr;
+    job.length = length;
+    job.error_beat = error_beat;
+    job.words_taken = 0;
+    job.cut_seen = 1'b0;
+    job_active = 1'b1;
+    @(negedge clk);
+    desc_valid = 1'b0;
+  endtask
+
+  task automatic wait_job();
+    while (job_active) @(negedge clk);
+  endtask
+
+  // Send packets to the writer, each recorded once its last word is taken
+  task automatic drive_egress(int unsigned count, int unsigned length = 0);
+    for (int unsigned p = 0; p < count; p++) begin
+      packet item;
+      item = new(rng, length);
+      for (int w = 0; w < item.words.size(); w++) begin
+        bit taken;
+        if ((egress_gap != 0) && rng.chance(egress_gap)) repeat (rng.range(1, 6)) @(negedge clk);
+        taken = 1'b0;
+        in_valid = 1'b1;
+        in_data = item.words[w];
+        in_last = w == item.words.size() - 1;
+        while (!taken) begin
+          #1;
+          if (in_ready) begin
+            @(posedge clk);
+            taken = rst_n && axi_rst_n;
+          end
+          @(negedge clk);
+        end
+        in_valid = 1'b0;
+      end
+      item.may_drop  = drop_next_push;
+      drop_next_push = 1'b0;
+      sent.push_back(item);
+    end
+  endtask
+
+  task automatic wait_ring_drained();
+    while ((sent.size() != 0) && software_on) @(negedge clk);
+    repeat (20) @(negedge clk);
+  endtask
+
+  // Reset both sides asynchronously and release them at a falling edge
+  task automatic reset_all();
+    desc_valid = 1'b0;
+    in_valid   = 1'b0;
+    ring_init  = 1'b0;
+    #2;
+    rst_n     = 1'b0;
+    axi_rst_n = 1'b0;
+    repeat (RESET_CYCLES) @(negedge clk);
+    rst_n      = 1'b1;
+    axi_rst_n  = 1'b1;
+    job_active = 1'b0;
+  endtask
+
+  // The register block returns the read pointer to 0 with the network
+  task automatic network_reset();
+    #2;
+    rst_n = 1'b0;
+    ring_rptr = 0;
+    foreach (sent[i]) sent[i].may_drop = 1'b1;
+    repeat (RESET_CYCLES) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic axi_reset();
+    #2;
+    axi_rst_n = 1'b0;
+    repeat (RESET_CYCLES) @(negedge clk);
+    axi_rst_n = 1'b1;
+  endtask
+
+  task automatic configure_ring(int unsigned base, int unsigned size);
+    old_ring_base = ring_base;
+    old_ring_size = ring_size;
+    ring_base = base;
+    ring_size = size;
+    ring_rptr = 0;
+    for (int unsigned b = 0; b < size / BEAT_BYTES; b++) begin
+      u_memory.poke(base / BEAT_BYTES + b, {WORDS_PER_BEAT{POISON}});
+    end
+    ring_init = 1'b1;
+    @(negedge clk);
+    ring_init = 1'b0;
+  endtask
+
+  task automatic set_memory(int unsigned read_min, int unsigned read_max, int unsigned write_min,
+                            int unsigned write_max, int unsigned stall);
+    u_memory.read_latency_min = read_min;
+    u_memory.read_latency_max = read_max;
+    u_memory.write_latency_min = write_min;
+    u_memory.write_latency_max = write_max;
+    u_memory.ar_stall = stall;
+    u_memory.r_stall = stall;
+    u_memory.aw_stall = stall;
+    u_memory.w_stall = stall;
+    u_memory.b_stall = stall;
+  endtask
+
+  task automatic begin_scenario(string name, longint unsigned seed);
+    scenario = name;
+    errors = 0;
+    rng = new(seed + seed_offset);
+    u_memory.rng = new(seed + seed_offset + 1000);
+    scenario_start = cycle;
+    $display("[%0d] %s: started", cycle, name);
+    set_memory(1, 1, 1, 1, 0);
+    u_memory.read_error.delete();
+    u_memory.write_error.delete();
+    out_stall = 0;
+    cut_allowed = 1'b0;
+    software_on = 1'b0;
+    strobe_check = 1'b1;
+    software_delay_min = 0;
+    software_delay_max = 0;
+    software_wait = 0;
+    egress_gap = 0;
+    drop_next_push = 1'b0;
+    sent.delete();
+    reset_all();
+    u_memory.clear_statistics();
+    protocol_base = u_memory.protocol_errors;
+    cuts = 0;
+    read_dones = 0;
+    read_errors = 0;
+    words_out = 0;
+    packets_read = 0;
+    packets_dropped = 0;
+    packets_published = 0;
+    write_errors = 0;
+    full_cycles = 0;
+    configure_ring(RING_BASE, 1024);
+  endtask
+
+  task automatic end_scenario();
+    repeat (20) @(negedge clk);
+    if (u_memory.protocol_errors != protocol_base) error("AXI protocol errors seen by the memory");
+    if (read_busy && !job_active) error("reader busy at the end");
+    if (errors == 0) passed++;
+    else failed++;
+    $display("[%0d] %s: %s, %0d cycles", cycle, scenario, (errors == 0) ? "passed" : "FAILED",
+             cycle - scenario_start);
+  endtask
+
+  // Random descriptors, latencies and stalls
+  task automatic run_reader_random();
+    int unsigned count;
+    begin_scenario("reader random", 1);
+    set_memory(1, 500, 1, 1, 25);
+    out_stall = 20;
+    count = 0;
+    repeat (14) begin
+      int unsigned addr;
+      int unsigned length;
+      case (rng.below(
+          4
+      ))
+        0: length = 16 * rng.range(1, 3);
+        1: length = 16 * rng.range(14, 18);
+        2: length = 16 * rng.range(200, 600);
+        default: length = 16 * rng.range(1, 80);
+      endcase
+      addr = READ_BASE + 4096 * rng.range(1, 200) - 16 * rng.range(0, 20);
+      send_descriptor(addr, length);
+      wait_job();
+      count++;
+    end
+    if (read_dones != count)
+      error($sformatf("%0d done pulses for %0d descriptors", read_dones, count));
+    $display("[%0d] %s: %0d descriptors, %0d words, at most %0d reads outstanding", cycle,
+             scenario, count, words_out, u_memory.max_reads_outstanding);
+    if (u_memory.max_reads_outstanding != MAX_READS) error("never reached eight reads outstanding");
+    end_scenario();
+  endtask
+
+  // Framer-side rate with a fixed read latency, counted from the AR handshake to the first beat
+  task automatic run_reader_rate(int unsigned latency);
+    real rate;
+    begin_scenario($sformatf("reader rate at %0d cycles", latency), 2);
+    set_memory(latency, latency, 1, 1, 0);
+    send_descriptor(READ_BASE, RATE_BYTES);
+    wait_job();
+    rate = real'(words_out) / real'(last_word_cycle - first_word_cycle + 1);
+    $display("[%0d] %s: %0d words in %0d cycles from the first word, %.4f words per cycle", cycle,
+             scenario, words_out, last_word_cycle - first_word_cycle + 1, rate);
+    if (words_out != last_word_cycle - first_word_cycle + 1) begin
+      error($sformatf("rate %.4f is below one word per cycle", rate));
+    end
+    end_scenario();
+  endtask
+
+  // A read error in the middle of a descriptor, then a clean one
+  task automatic run_reader_error(logic [1:0] resp, longint unsigned seed);
+    int unsigned error_beat;
+    begin_scenario($sformatf("reader %s mid-packet", (resp == RESP_SLVERR) ? "SLVERR" : "DECERR"),
+                   seed);
+    set_memory(50, 300, 1, 1, 20);
+    out_stall = 10;
+    error_beat = rng.range(20, 100);
+    u_memory.read_error[READ_BASE/BEAT_BYTES+error_beat] = resp;
+    u_memory.read_error[READ_BASE/BEAT_BYTES+error_beat+BURST_BEATS+3] = resp;
+    send_descriptor(READ_BASE, 16 * 4096 / 4, int'(error_beat));
+    wait_job();
+    if ((cuts != 1) || (read_errors != 1) || (read_dones != 0)) begin
+      error($sformatf("%0d cuts, %0d errors, %0d done", cuts, read_errors, read_dones));
+    end
+    $display("[%0d] %s: error on beat %0d, %0d words before the cut", cycle, scenario, error_beat,
+             words_out);
+    send_descriptor(READ_BASE + 8192, 4096);
+    wait_job();
+    if (read_dones != 1) error("clean descriptor after the error did not complete");
+    if (u_memory.read_errors_sent != 2) error("second failing beat was not drained");
+    if (read_errors != 1) error("error reported for a drained beat");
+    u_memory.read_error.delete();
+    end_scenario();
+  endtask
+
+  // Network reset alone with reads in flight, and a descriptor in the first cycle after it
+  task automatic run_reader_network_reset();
+    int unsigned in_flight;
+    begin_scenario("reader network reset mid-burst", 4);
+    set_memory(200, 500, 1, 1, 15);
+    out_stall = 10;
+    fork
+      send_descriptor(READ_BASE, 16 * 1024);
+    join_none
+    wait (job_active && (job.words_taken > 300) && (u_memory.reads_outstanding >= 4));
+    @(negedge clk);
+    in_flight = u_memory.reads_outstanding;
+    disable fork;
+    network_reset();
+    send_descriptor(READ_BASE + 4096 + 256, 3 * 4096);
+    wait_job();
+    $display("[%0d] %s: reset with %0d reads outstanding, next descriptor done %0d", cycle,
+             scenario, in_flight, read_dones);
+    if (read_dones != 1) error("descriptor after the reset did not complete");
+    if ((cuts != 0) || (read_errors != 0)) error("cut or error pulse from a network reset");
+    end_scenario();
+  endtask
+
+  // Interconnect reset alone mid-descriptor
+  task automatic run_reader_axi_reset();
+    begin_scenario("reader AXI reset mid-burst", 5);
+    set_memory(100, 300, 1, 1, 15);
+    cut_allowed = 1'b1;
+    fork
+      send_descriptor(READ_BASE, 16 * 1024);
+    join_none
+    wait (job_active && (job.words_taken > 200));
+    @(negedge clk);
+    axi_reset();
+    send_descriptor(READ_BASE + 64, 2048);
+    wait_job();
+    if ((cuts != 1) || (read_errors != 1) || (read_dones != 1)) begin
+      error($sformatf("%0d cuts, %0d errors, %0d done", cuts, read_errors, read_dones));
+    end
+    end_scenario();
+  endtask
+
+  // Random packets to a ring that straddles a 4 KB boundary
+  task automatic run_writer_random();
+    begin_scenario("writer random", 6);
+    set_memory(1, 1, 1, 500, 25);
+    egress_gap = 20;
+    software_on = 1'b1;
+    software_delay_max = 40;
+    drive_egress(300);
+    wait_ring_drained();
+    $display("[%0d] %s: %0d packets read, %0d published, ring full for %0d cycles", cycle,
+             scenario, packets_read, packets_published, full_cycles);
+    if ((packets_read != 300) || (packets_published != 300)) error("packets lost");
+    if (write_errors != 0) error("unexpected write error pulse");
+    end_scenario();
+  endtask
+
+  // Smallest ring with slow software
+  task automatic run_writer_full();
+    begin_scenario("writer full ring", 7);
+    set_memory(1, 1, 1, 100, 10);
+    configure_ring(RING_BASE + 'hE0, 64);
+    software_on = 1'b1;
+    software_delay_min = 100;
+    software_delay_max = 300;
+    drive_egress(40);
+    wait_ring_drained();
+    $display("[%0d] %s: %0d packets read, ring full for %0d cycles", cycle, scenario, packets_read,
+             full_cycles);
+    if (packets_read != 40) error("packets lost");
+    if (full_cycles == 0) error("ring never full");
+    end_scenario();
+  endtask
+
+  // Write error responses on two ring beats
+  task automatic run_writer_error();
+    begin_scenario("writer error responses", 8);
+    set_memory(1, 1, 1, 200, 10);
+    u_memory.write_error[RING_BASE/BEAT_BYTES+5] = RESP_SLVERR;
+    u_memory.write_error[RING_BASE/BEAT_BYTES+9] = RESP_DECERR;
+    software_on = 1'b1;
+    drive_egress(60);
+    wait_ring_drained();
+    if (write_errors != 2) error($sformatf("%0d write error pulses, expected 2", write_errors));
+    if (packets_read != 60) error("packets lost");
+    end_scenario();
+  endtask
+
+  // Network reset alone with reads and writes in flight, then traffic in the first cycle after
+  task automatic run_network_reset_both();
+    int unsigned reads_in_flight;
+    int unsigned writes_in_flight;
+    begin_scenario("network reset with reads and writes in flight", 9);
+    set_memory(100, 400, 50, 300, 15);
+    software_on = 1'b1;
+    software_delay_max = 20;
+    strobe_check = 1'b0;
+    fork
+      send_descriptor(READ_BASE, 16 * 1024);
+      drive_egress(1000);
+    join_none
+    wait (job_active && (job.words_taken > 400) && (u_memory.reads_outstanding >= 2) &&
+          (u_memory.writes_outstanding >= 2));
+    @(negedge clk);
+    reads_in_flight  = u_memory.reads_outstanding;
+    writes_in_flight = u_memory.writes_outstanding;
+    disable fork;
+    in_valid = 1'b0;
+    network_reset();
+    if (ring_wptr != 0) error("write pointer kept through the network reset");
+    fork
+      send_descriptor(READ_BASE + 512, 4096);
+      drive_egress(50);
+    join
+    wait_job();
+    wait_ring_drained();
+    $display("[%0d] %s: %0d reads and %0d writes in flight, %0d packets read, %0d lost", cycle,
+             scenario, reads_in_flight, writes_in_flight, packets_read, packets_dropped);
+    if (read_dones != 1) error("descriptor after the reset did not complete");
+    if (sent.size() != 0) error("packets after the reset missing");
+    end_scenario();
+  endtask
+
+  // Interconnect reset alone with writes in flight, after which the ring continues at its pointer
+  task automatic run_writer_axi_reset();
+    int unsigned wptr_before;
+    int unsigned writes_in_flight;
+    begin_scenario("writer AXI reset mid-packet", 10);
+    set_memory(1, 1, 50, 300, 15);
+    software_on = 1'b1;
+    software_delay_max = 20;
+    strobe_check = 1'b0;
+    fork
+      drive_egress(300);
+    join_none
+    wait ((packets_read > 20) && (u_memory.writes_outstanding >= 2));
+    @(negedge clk);
+    wptr_before = ring_wptr;
+    writes_in_flight = u_memory.writes_outstanding;
+    foreach (sent[i]) sent[i].may_drop = 1'b1;
+    drop_next_push = 1'b1;
+    axi_reset();
+    if (ring_wptr != wptr_before) error("write pointer moved by the interconnect reset");
+    wait fork;
+    wait_ring_drained();
+    $display("[%0d] %s: %0d writes in flight, %0d packets read, %0d lost", cycle, scenario,
+             writes_in_flight, packets_read, packets_dropped);
+    if (sent.size() != 0) error("packets after the reset missing");
+    end_scenario();
+  endtask
+
+  // Ring registers rewritten between packets with writes in flight
+  task automatic run_writer_ring_restart();
+    int unsigned writes_in_flight;
+    begin_scenario("writer ring rewritten with writes in flight", 11);
+    set_memory(1, 1, 100, 300, 10);
+    software_on  = 1'b1;
+    strobe_check = 1'b0;
+    drive_egress(30);
+    wait_ring_drained();
+
+    // Leave two responses waiting for their write responses, then a three-beat response with its
+    // first beat on AW and the rest queued
+    set_memory(1, 1, 300, 300, 0);
+    drive_egress(2);
+    repeat (20) @(negedge clk);
+    u_memory.aw_stall = 100;
+    drive_egress(1, RSP_MAX - 1);
+    repeat (4) @(negedge clk);
+    writes_in_flight = u_memory.writes_outstanding;
+    if (!awvalid) error("first beat of the last response not offered");
+    software_on = 1'b0;
+    foreach (sent[i]) sent[i].may_drop = 1'b1;
+    configure_ring(RING_BASE + 4096, 512);
+    u_memory.aw_stall = 10;
+    if (ring_wptr != 0) error("write pointer not restarted");
+    software_on = 1'b1;
+    drive_egress(60);
+    wait_ring_drained();
+    $display("[%0d] %s: %0d writes in flight, %0d packets read, %0d lost", cycle, scenario,
+             writes_in_flight, packets_read, packets_dropped);
+    if (writes_in_flight == 0) error("no write in flight at the restart");
+    if (sent.size() != 0) error("packets after the restart missing");
+    end_scenario();
+  endtask
+
+  initial begin
+    cycle = 0;
+    if (!$value$plusargs("seed_offset=%d", seed_offset)) seed_offset = 0;
+    passed = 0;
+    failed = 0;
+    rng = new(1);
+    rst_n = 1'b1;
+    axi_rst_n = 1'b1;
+    desc_valid = 1'b0;
+    desc = '0;
+    in_valid = 1'b0;
+    in_data = '0;
+    in_last = 1'b0;
+    out_ready = 1'b0;
+    ring_base = RING_BASE;
+    ring_size = 1024;
+    ring_rptr = 0;
+    ring_init = 1'b0;
+    job_active = 1'b0;
+    #1;
+    rst_n = 1'b0;
+    axi_rst_n = 1'b0;
+    @(negedge clk);
+
+    // Measure the rate at the required latency alone, or run every other scenario
+    if ($test$plusargs("rate")) begin
+      run_reader_rate(REQUIRED_LATENCY);
+    end else begin
+      run_reader_random();
+      run_reader_rate(REQUIRED_LATENCY - BURST_BEATS);
+      run_reader_error(RESP_SLVERR, 3);
+      run_reader_error(RESP_DECERR, 13);
+      run_reader_network_reset();
+      run_reader_axi_reset();
+      run_writer_random();
+      run_writer_full();
+      run_writer_error();
+      run_writer_axi_reset();
+      run_writer_ring_restart();
+      run_network_reset_both();
+    end
+
+    $display("%0d passed, %0d failed", passed, failed + int'(passed == 0));
+    $finish;
+  end
+
+endmodule
