@@ -4,9 +4,11 @@ SHELL := bash
 export CTM_ROOT := $(CURDIR)
 BUILD := $(CURDIR)/build
 PIN_F := rtl/ctm_top_pin.f
+MEM_F := rtl/ctm_top_mem.f
+WRAPPER_F := rtl/ctm_wrapper.f
 
 # Tests, and those listed as known issues whose failure does not fail the run
-TESTS := $(sort $(notdir $(patsubst %/files.f,%,$(wildcard dv/tb_*/files.f))))
+TESTS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/tb_*/files.f dv/tb_*/build)))))
 KNOWN_FAIL := $(shell sed -n 's/^:\(tb_[a-z0-9_]*\): .*/\1/p' doc/known_issues.rst 2>/dev/null)
 
 LINT_WAIVERS := rtl/lint_waivers.vlt
@@ -27,6 +29,10 @@ SLANG_WAIVERS := -Wno-unused -Wno-sign-compare -Wno-sign-conversion -Wno-arith-o
 lint:
 	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(PIN_F) --top-module ctm_top_pin
 	slang -f $(PIN_F) --top ctm_top_pin -Weverything $(SLANG_WAIVERS)
+	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(MEM_F) --top-module ctm_top_mem
+	slang -f $(MEM_F) --top ctm_top_mem -Weverything $(SLANG_WAIVERS)
+	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(WRAPPER_F) --top-module ctm_wrapper
+	slang -f $(WRAPPER_F) --top ctm_wrapper -Weverything $(SLANG_WAIVERS)
 
 elab:
 	mkdir -p $(BUILD)/elab
@@ -63,18 +69,53 @@ FLOW_ARGS := -C $(FLOW_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/sy
   WORK_HOME=$(FLOW_WORK)
 FLOW_RESULTS := $(FLOW_WORK)/results/asap7/ctm_top_pin_b1h8/base
 TIMING_WORK := $(BUILD)/timing
-flow_var = $$($(MAKE) -s --no-print-directory $(FLOW_ARGS) print-$(1) | sed -n 's/^$(1): //p')
+flow_var = $$($(MAKE) -s --no-print-directory $(FLOW_ARGS) $(2) print-$(1) | sed -n 's/^$(1): //p')
 
-.PHONY: synth pnr timing
+.PHONY: synth synth-layout pnr timing
 
-synth pnr:
+pnr:
 	mkdir -p $(FLOW_WORK)
-	$(MAKE) $(FLOW_ARGS) $(if $(filter synth,$@),synth,)
+	$(MAKE) $(FLOW_ARGS)
 
-# Time the synthesized netlist at the slow and fast corners
-timing: synth
+synth-layout:
+	mkdir -p $(FLOW_WORK)
+	$(MAKE) $(FLOW_ARGS) synth
+
+# Time the layout configuration at the slow and fast corners
+timing: synth-layout
 	mkdir -p $(TIMING_WORK)
 	set -o pipefail; NETLIST=$(FLOW_RESULTS)/1_2_yosys.v SDC_FILE=$(CURDIR)/syn/constraint.sdc \
 	  DESIGN_NAME=ctm_top_pin REPORT_DIR=$(TIMING_WORK) \
 	  WC_LIB_FILES="$(call flow_var,WC_LIB_FILES)" BC_LIB_FILES="$(call flow_var,BC_LIB_FILES)" \
 	  sta -no_splash -exit syn/timing.tcl 2>&1 | tee $(TIMING_WORK)/timing.log
+
+# Full-size synthesis and timing, outside CI. One Yosys run cannot hold 136 endpoints, so the
+# endpoint, the fabric and the root (everything else) are synthesized apart from one configuration
+# and SDC, flat for timing and the sum, and with their hierarchy kept for the cell table.
+SYNTH_WORK := $(BUILD)/synth
+SYNTH_UNITS := endpoint fabric root
+SYNTH_JOBS ?= 4
+FULL_ENDPOINTS := 136
+unit_netlist = $(FLOW_WORK)/results/asap7/ctm_full_$(subst -,_,$(1))/base/1_2_yosys.v
+
+synth:
+	mkdir -p $(SYNTH_WORK) $(FLOW_WORK)
+	$(MAKE) -j$(SYNTH_JOBS) $(addprefix synth-time-,$(SYNTH_UNITS)) \
+	  $(addprefix synth-run-,$(addsuffix -parts,$(SYNTH_UNITS)))
+	scripts/synth_cells.sh $(FLOW_WORK)/reports/asap7 $(FULL_ENDPOINTS) | tee $(SYNTH_WORK)/cells.txt
+	for unit in $(SYNTH_UNITS); do echo "$$unit"; sed -n '/^clock/,/^crossings BC/p' \
+	  $(SYNTH_WORK)/$$unit/timing.log; done | tee $(SYNTH_WORK)/timing.txt
+
+synth-run-%:
+	$(MAKE) $(FLOW_ARGS) CTM_UNIT=$(firstword $(subst -, ,$*)) \
+	  CTM_PARTS=$(if $(findstring -parts,$*),1,) $(call unit_netlist,$*)
+
+# Time one unit. OpenSTA rejects parameters on the root's blackboxed instances, so they are dropped.
+synth-time-%: synth-run-%
+	mkdir -p $(SYNTH_WORK)/$*
+	perl -0pe 's/\b(ctm_endpoint|ctm_fabric) #\((?:\s*\.\w+\([^()]*\),?)*\s*\)/$$1/g' \
+	  $(call unit_netlist,$*) >$(SYNTH_WORK)/$*/netlist.v
+	set -o pipefail; NETLIST=$(SYNTH_WORK)/$*/netlist.v SDC_FILE=$(CURDIR)/syn/constraint.sdc \
+	  DESIGN_NAME="$(call flow_var,DESIGN_NAME,CTM_UNIT=$*)" REPORT_DIR=$(SYNTH_WORK)/$* \
+	  WC_LIB_FILES="$(call flow_var,WC_LIB_FILES)" BC_LIB_FILES="$(call flow_var,BC_LIB_FILES)" \
+	  sta -no_splash -exit syn/timing.tcl >$(SYNTH_WORK)/$*/timing.log 2>&1

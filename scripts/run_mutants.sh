@@ -4,10 +4,12 @@ set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 table=${MUTANT_TABLE:-$root/dv/mutants/mutants.tsv}
-out=$root/build/mutants
-# Each copy builds its tests in its own folder
+build=${CTM_BUILD:-$root/build}
+out=$build/mutants
+# Each copy builds its tests in its own folder, sharing one compiler cache
+export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
 unset CTM_BUILD
-jobs=${MUTANT_JOBS:-2}
+jobs=${MUTANT_JOBS:-4}
 limit=${MUTANT_TIME_LIMIT:-900}
 
 if [ ! -f "$table" ]; then
@@ -131,7 +133,7 @@ for kind in survived "survived, waived" "survived, known issue" "no build" "time
   n=$(grep -c $'\t'"$kind"'$' "$summary" || true)
   [ "$n" -gt 0 ] && echo "[mutants] $kind: $(grep $'\t'"$kind"'$' "$summary" | cut -f1 | tr '\n' ' ')"
 done
-echo "[mutants] results in build/mutants/results.tsv"
+echo "[mutants] results in $summary"
 echo "[mutants] survivors listed as known issues: $listed"
 echo "$killed passed, $other failed"
 [ "$other" -eq 0 ]

@@ -7,33 +7,77 @@ seed=${SEED:-1}
 root=$(cd "$(dirname "$0")/.." && pwd)
 dir=$root/dv/$name
 export CTM_BUILD=${CTM_BUILD:-$root/build}
-out=$CTM_BUILD/test/$name
 export CTM_ROOT=$root
+out=$CTM_BUILD/test/$name
 
-# Generate the test's inputs, where it has a preparation step
-mkdir -p "$out"
-if [ -x "$dir/prepare" ]; then
-  echo "[$name] preparing"
-  "$dir/prepare" "$out/gen" >"$out/prepare.log" 2>&1 || {
-    tail -n 20 "$out/prepare.log"
-    echo "[$name] preparation failed"
-    exit 1
+# Run another testbench's simulator with this folder's arguments, where the folder names one
+build=$name
+[ -f "$dir/build" ] && build=$(<"$dir/build")
+build_dir=$root/dv/$build
+build_out=$CTM_BUILD/test/$build
+mkdir -p "$out" "$build_out"
+
+# Build each simulator once per suite run: the first test that needs it builds under a lock, and
+# a test that shares it waits and then reuses it
+exec {build_lock}>"$build_out.lock"
+flock "$build_lock"
+stamp=$build_out/built.${CTM_RUN_ID:-single}
+
+build_simulator() {
+  # Generate the test's inputs, where it has a preparation step
+  if [ -x "$build_dir/prepare" ]; then
+    echo "[$name] preparing"
+    "$build_dir/prepare" "$build_out/gen" >"$build_out/prepare.log" 2>&1 || {
+      tail -n 20 "$build_out/prepare.log"
+      echo "[$name] preparation failed"
+      return 1
+    }
+  fi
+
+  # Use the compiler cache where it is installed. The first build of each testbench holds a lock,
+  # so that copies built at the same time (the mutants) wait for it and then reuse its objects.
+  local first_build= lock=
+  if command -v ccache >/dev/null; then
+    export OBJCACHE=ccache
+    export CCACHE_DIR=${CCACHE_DIR:-$CTM_BUILD/ccache}
+    export CCACHE_BASEDIR=$root
+    mkdir -p "$CCACHE_DIR/built"
+    if [ ! -e "$CCACHE_DIR/built/$build" ]; then
+      exec {lock}>"$CCACHE_DIR/built/$build.lock"
+      flock "$lock"
+      [ -e "$CCACHE_DIR/built/$build" ] || first_build=1
+    fi
+  fi
+
+  # Build the simulator. Sources are named relative to the repository and the C++ output is
+  # split, so a copy of the repository with one changed line recompiles only what that line reaches.
+  local csrc
+  csrc=$(cd "$root" && find "dv/$build" dv/common -maxdepth 1 -name '*.c' 2>/dev/null | sort)
+  echo "[$name] building $build"
+  (cd "$root" && CTM_ROOT=. verilator --binary --timing --assert -j "${BUILD_JOBS:-4}" -O2 \
+    --output-split 5000 --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style -Wno-SYNCASYNCNET \
+    -CFLAGS "-O1 -I$root/dv/common" -LDFLAGS "-lz" \
+    -f "dv/$build/files.f" $csrc \
+    --top-module "$build" --Mdir "$build_out/obj" -o "$build") >"$build_out/build.log" 2>&1 || {
+    tail -n 30 "$build_out/build.log"
+    echo "[$name] build failed"
+    return 1
   }
-fi
-
-# Build the simulator
-csrc=$(find "$dir" "$root/dv/common" -maxdepth 1 -name '*.c' 2>/dev/null | sort)
-echo "[$name] building"
-verilator --binary --timing --assert -j 2 -O2 \
-  --x-assign unique --x-initial unique \
-  -Wno-fatal -Wno-lint -Wno-style -Wno-SYNCASYNCNET \
-  -CFLAGS "-O1 -I$root/dv/common" -LDFLAGS "-lz" \
-  -f "$dir/files.f" $csrc \
-  --top-module "$name" --Mdir "$out/obj" -o "$name" >"$out/build.log" 2>&1 || {
-  tail -n 30 "$out/build.log"
-  echo "[$name] build failed"
-  exit 1
+  if [ -n "$lock" ]; then
+    [ -n "$first_build" ] && touch "$CCACHE_DIR/built/$build"
+    exec {lock}>&-
+  fi
+  touch "$stamp"
 }
+
+if [ -n "${CTM_RUN_ID:-}" ] && [ -e "$stamp" ]; then
+  echo "[$name] using the simulator of $build built in this run"
+else
+  rm -f "$build_out"/built.*
+  build_simulator || exit 1
+fi
+exec {build_lock}>&-
 
 # Run with random initial state
 args=()
@@ -41,8 +85,8 @@ args=()
 echo "[$name] running with seed $seed"
 set +e
 read -r -a extra <<<"${TEST_ARGS:-}"
-"$out/obj/$name" +verilator+rand+reset+2 +verilator+seed+"$seed" "${args[@]}" "${extra[@]}" 2>&1 |
-  tee "$out/run.log"
+"$build_out/obj/$build" +verilator+rand+reset+2 +verilator+seed+"$seed" "${args[@]}" "${extra[@]}" \
+  2>&1 | tee "$out/run.log"
 status=${PIPESTATUS[0]}
 set -e
 

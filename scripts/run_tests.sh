@@ -5,12 +5,29 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 jobs=${TEST_JOBS:-$(nproc)}
 known=" ${KNOWN_FAIL:-} "
-logs=$root/build/test/logs
+logs=${CTM_BUILD:-$root/build}/test/logs
 mkdir -p "$logs"
 
-# Start the tests, each writing its own log
-printf '%s\n' "$@" | xargs -P "$jobs" -I{} sh -c \
-  "'$root/scripts/run_test.sh' {} >'$logs/{}.log' 2>&1; echo \$? >'$logs/{}.status'; echo '[{}] finished'"
+# Tests that share a simulator build it once in this run
+export CTM_RUN_ID=$$.$(date +%s)
+
+# Start the top-level tests first, because they take longest
+top_level() {
+  local build=$1
+  [ -f "$root/dv/$1/build" ] && build=$(<"$root/dv/$1/build")
+  grep -q 'rtl/ctm_top_' "$root/dv/$build/files.f" 2>/dev/null
+}
+for test in "$@"; do
+  top_level "$test" && echo "$test"
+done >"$logs/order"
+for test in "$@"; do
+  top_level "$test" || echo "$test"
+done >>"$logs/order"
+
+# Run them, each writing its own log
+xargs -P "$jobs" -I{} sh -c \
+  "'$root/scripts/run_test.sh' {} >'$logs/{}.log' 2>&1; echo \$? >'$logs/{}.status'; echo '[{}] finished'" \
+  <"$logs/order"
 
 # Report each test in order
 pass=0
@@ -25,7 +42,7 @@ for test in "$@"; do
     echo "[$test] fails, listed in doc/known_issues.rst"
   else
     fail=$((fail + 1))
-    echo "[$test] unexpected failure, log in build/test/logs/$test.log"
+    echo "[$test] unexpected failure, log in $logs/$test.log"
   fi
 done
 echo "known issues failing: $listed"

@@ -8,27 +8,44 @@ set io_fraction 0.2
 set chans 16
 set commons 64
 
-# Clocks
-create_clock -name net_clk -period $net_period [get_ports net_clk_i]
-create_clock -name tp_clk -period $tp_period [get_ports tp_clk_i]
-create_clock -name tck -period $tck_period [get_ports tck_i]
-set core_ports [get_ports core_clk_i*]
-set num_ep [llength [get_ports core_clk_i*]]
-set core_clocks {}
+# Serve the whole block and its units, whose network clock may be named clk_i
+set net_port [get_ports -quiet net_clk_i]
+if {[llength $net_port] == 0} {
+  set net_port [get_ports clk_i]
+}
+create_clock -name net_clk -period $net_period $net_port
+if {[llength [get_ports -quiet tp_clk_i]] > 0} {
+  create_clock -name tp_clk -period $tp_period [get_ports tp_clk_i]
+}
+if {[llength [get_ports -quiet tck_i]] > 0} {
+  create_clock -name tck -period $tck_period [get_ports tck_i]
+}
+
+# One core clock per endpoint, or a lone endpoint's scalar ports
+set lone_endpoint [expr {[llength [get_ports -quiet {core_clk_i[0]}]] == 0}]
+set num_ep [llength [get_ports -quiet core_clk_i*]]
+
+proc ep_port {name ep width bit} {
+  if {$::lone_endpoint && $width == 1} {
+    return [get_ports $name]
+  }
+  if {$::lone_endpoint} {
+    return [get_ports "$name\[$bit\]"]
+  }
+  return [get_ports "$name\[[expr {$ep * $width + $bit}]\]"]
+}
+
 for {set ep 0} {$ep < $num_ep} {incr ep} {
-  create_clock -name core_clk_$ep -period $core_period [get_ports "core_clk_i\[$ep\]"]
-  lappend core_clocks core_clk_$ep
+  create_clock -name core_clk_$ep -period $core_period [ep_port core_clk_i $ep 1 0]
 }
 
-# Every clock is asynchronous to every other
-set groups [list -group net_clk -group tp_clk -group tck]
-foreach clock $core_clocks {
-  lappend groups -group $clock
-}
-set_clock_groups -asynchronous {*}$groups
+# Apply minimum and maximum delays to a port group, and note which ports have them
+set timed_ports [dict create]
 
-# Apply minimum and maximum delays to a port group
 proc port_delays {clock period ports direction} {
+  if {[llength $ports] == 0} {
+    return
+  }
   set max [expr {$period * $::io_fraction}]
   set min [expr {$period * 0.05}]
   if {$direction eq "in"} {
@@ -38,36 +55,109 @@ proc port_delays {clock period ports direction} {
     set_output_delay -clock $clock -max $max $ports
     set_output_delay -clock $clock -min [expr {-$min}] $ports
   }
+  foreach port $ports {
+    dict set ::timed_ports [get_full_name $port] 1
+  }
 }
 
 # Tester and JTAG ports
-port_delays tp_clk $tp_period [get_ports {tp_valid_i tp_data_i*}] in
-port_delays tp_clk $tp_period [get_ports {tp_stop_o tp_out_valid_o tp_out_data_o*}] out
-port_delays tck $tck_period [get_ports {tms_i tdi_i}] in
-port_delays tck $tck_period [get_ports {tdo_o tdo_en_o}] out
+port_delays tp_clk $tp_period [get_ports -quiet {tp_valid_i tp_data_i*}] in
+port_delays tp_clk $tp_period [get_ports -quiet {tp_stop_o tp_out_valid_o tp_out_data_o*}] out
+port_delays tck $tck_period [get_ports -quiet {tms_i tdi_i}] in
+port_delays tck $tck_period [get_ports -quiet {tdo_o tdo_en_o}] out
 
 # Endpoint ports, each on its own core clock
+set single_inputs {cc_ack_i wso_i}
+set single_outputs {scan_en_o cc_req_o wrck_o wrstn_o select_wir_o shift_wr_o capture_wr_o
+  update_wr_o transfer_dr_o wsi_o}
 for {set ep 0} {$ep < $num_ep} {incr ep} {
-  set clock core_clk_$ep
-  set inputs [get_ports "cc_ack_i\[$ep\] wso_i\[$ep\]"]
-  set outputs [get_ports "scan_en_o\[$ep\] cc_req_o\[$ep\] wrck_o\[$ep\] wrstn_o\[$ep\] select_wir_o\[$ep\] shift_wr_o\[$ep\] capture_wr_o\[$ep\] update_wr_o\[$ep\] transfer_dr_o\[$ep\] wsi_o\[$ep\]"]
+  set inputs {}
+  set outputs {}
+  foreach name $single_inputs {
+    lappend inputs [ep_port $name $ep 1 0]
+  }
+  foreach name $single_outputs {
+    lappend outputs [ep_port $name $ep 1 0]
+  }
   for {set bit 0} {$bit < $chans} {incr bit} {
-    set index [expr {$ep * $chans + $bit}]
-    lappend inputs [get_ports "scan_out_i\[$index\]"]
-    lappend outputs [get_ports "scan_in_o\[$index\]"]
+    lappend inputs [ep_port scan_out_i $ep $chans $bit]
+    lappend outputs [ep_port scan_in_o $ep $chans $bit]
   }
   for {set bit 0} {$bit < 2} {incr bit} {
-    lappend outputs [get_ports "cc_pulses_o\[[expr {$ep * 2 + $bit}]\]"]
+    lappend outputs [ep_port cc_pulses_o $ep 2 $bit]
   }
   for {set bit 0} {$bit < $commons} {incr bit} {
-    lappend outputs [get_ports "common_o\[[expr {$ep * $commons + $bit}]\]"]
+    lappend outputs [ep_port common_o $ep $commons $bit]
   }
-  port_delays $clock $core_period $inputs in
-  port_delays $clock $core_period $outputs out
+  port_delays core_clk_$ep $core_period $inputs in
+  port_delays core_clk_$ep $core_period $outputs out
 }
 
-# Resets and the test mode pin are asynchronous or static; every reset enters through a synchronizer
-set_false_path -from [get_ports {net_rst_ni tp_rst_ni trst_ni core_rst_ni* test_mode_i}]
+# Resets and the test mode pin are asynchronous or static, and every reset enters through a
+# synchronizer
+set static_ports [get_ports -quiet {net_rst_ni tp_rst_ni trst_ni rst_ni core_rst_ni* test_mode_i}]
+if {[llength $static_ports] > 0} {
+  set_false_path -from $static_ports
+}
+foreach port $static_ports {
+  dict set timed_ports [get_full_name $port] 1
+}
+
+# Time the functional mode. Scan test of the block itself runs slower, and test_mode_i otherwise
+# opens the reset synchronizers' bypass as a path from every reset into the logic.
+set test_mode [get_ports -quiet test_mode_i]
+if {[llength $test_mode] > 0} {
+  set_case_analysis 0 $test_mode
+}
 
 # The gated scan clock leaves as a clock, timed by the core's own clock tree
-set_false_path -to [get_ports scan_clk_o*]
+set scan_clocks [get_ports -quiet scan_clk_o*]
+if {[llength $scan_clocks] > 0} {
+  set_false_path -to $scan_clocks
+}
+foreach port $scan_clocks {
+  dict set timed_ports [get_full_name $port] 1
+}
+
+# A unit's remaining ports face the network side of its neighbours
+set unit_inputs {}
+set unit_outputs {}
+foreach port [all_inputs -no_clocks] {
+  if {![dict exists $timed_ports [get_full_name $port]]} {
+    lappend unit_inputs $port
+  }
+}
+foreach port [all_outputs] {
+  if {![dict exists $timed_ports [get_full_name $port]]} {
+    lappend unit_outputs $port
+  }
+}
+port_delays net_clk $net_period $unit_inputs in
+port_delays net_clk $net_period $unit_outputs out
+
+# Clock domain crossings
+#
+# The clocks are asynchronous, so a crossing has no clock relationship to time. Each one is given
+# a maximum datapath delay instead. OpenSTA has no -datapath_only option, and -ignore_clock_latency
+# is its equivalent. Every crossing has the network clock on one side, which is the fastest clock
+# with the core clocks, so one bound of the shorter period serves all of them.
+set cdc_bound [expr {min($net_period, $core_period)}]
+set sync_inputs [get_pins -quiet -hierarchical *meta_q*/D]
+set fifo_storage [get_cells -quiet -hierarchical *mem_q*]
+
+# Gray pointers, Gray counters and levels into a two-flop synchronizer. The bound is no longer than
+# either period, so two bits of a Gray code never arrive more than one sampling edge apart and the
+# synchronizer sees at most one bit in flight. OpenSTA has no bus skew check, so this maximum delay
+# with a zero minimum is what bounds the skew.
+if {[llength $sync_inputs] > 0} {
+  set_max_delay -ignore_clock_latency -to $sync_inputs $cdc_bound
+  set_false_path -hold -to $sync_inputs
+}
+
+# Asynchronous FIFO data, written in one domain and read in the other. The read side uses an entry
+# only after its write pointer has passed two synchronizer flops, so data that settles within the
+# bound is stable for at least one read period before it is read.
+if {[llength $fifo_storage] > 0} {
+  set_max_delay -ignore_clock_latency -from $fifo_storage $cdc_bound
+  set_false_path -hold -from $fifo_storage
+}

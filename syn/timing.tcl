@@ -23,37 +23,92 @@ read_sdc $sdc
 # Resets are not buffered before placement, so only data pins are timed here
 set sta_recovery_removal_checks_enabled 0
 
-# Group the clocks as the constraints do
-set groups [list net_clk tp_clk tck core_clk_*]
-
-# Find the worst path into a clock group
-proc worst_path {pattern corner delay} {
-  set clocks [get_clocks -quiet $pattern]
-  if {[llength $clocks] == 0} {
-    return [list none -]
+# List the clocks that clock a flop here, so a root with blackboxed endpoints skips their clocks
+set clocks {}
+foreach clock [all_clocks] {
+  if {[llength [all_registers -clock $clock]] > 0} {
+    lappend clocks [get_name $clock]
   }
+}
+
+# Find the worst in-domain slack among paths
+proc worst_slack {paths} {
   set worst ""
-  set endpoint "-"
-  foreach path [find_timing_paths -path_delay $delay -corner $corner -to $clocks \
-                  -group_path_count 1] {
+  foreach path $paths {
+    if {[$path is_path_delay]} {
+      continue
+    }
     set slack [get_property $path slack]
     if {$worst eq "" || $slack < $worst} {
       set worst $slack
-      set endpoint [get_full_name [get_property $path endpoint]]
     }
   }
-  if {$worst eq ""} {
-    return [list unconstrained -]
-  }
-  return [list [format "%.1f" $worst] $endpoint]
+  return [expr {$worst eq "" ? "-" : [format "%.1f" $worst]}]
 }
 
-# Print the worst slack per group
-puts [format "%-12s %-6s %-6s %12s  %s" "clock" "corner" "check" "slack (ps)" "endpoint"]
+# Find the worst in-domain slack into a clock group, over every path and between flops only
+proc worst_in_domain {pattern corner delay} {
+  set clocks [get_clocks -quiet $pattern]
+  if {[llength $clocks] == 0} {
+    return [list none none]
+  }
+  set all [worst_slack [find_timing_paths -path_delay $delay -corner $corner -to $clocks \
+                          -group_path_count 50 -endpoint_path_count 1]]
+  set captures [all_registers -data_pins -clock $clocks]
+  if {[llength $captures] == 0} {
+    return [list $all -]
+  }
+  set internal [worst_slack [find_timing_paths -path_delay $delay -corner $corner \
+                               -from [all_registers -clock_pins] -to $captures \
+                               -group_path_count 50 -endpoint_path_count 1]]
+  return [list $all $internal]
+}
+
+# Print the worst slack per clock group and corner
+set groups [list net_clk tp_clk tck core_clk_*]
+puts [format "%-12s %-6s %-6s %14s %14s" clock corner check "slack (ps)" "flop to flop"]
 foreach group $groups {
-  foreach {corner check delay} {WC setup max BC hold min} {
-    lassign [worst_path $group $corner $delay] slack endpoint
-    puts [format "%-12s %-6s %-6s %12s  %s" $group $corner $check $slack $endpoint]
+  if {[llength [get_clocks -quiet $group]] == 0} {
+    continue
+  }
+  foreach corner {WC BC} {
+    foreach {check delay} {setup max hold min} {
+      lassign [worst_in_domain $group $corner $delay] all internal
+      puts [format "%-12s %-6s %-6s %14s %14s" $group $corner $check $all $internal]
+    }
+  }
+}
+
+# Check every crossing between two clocks: each must carry a maximum delay, none may be timed
+# as a synchronous path
+foreach corner {WC BC} {
+  set constrained 0
+  set worst ""
+  set unexpected {}
+  foreach launch $clocks {
+    foreach capture $clocks {
+      if {$launch eq $capture} {
+        continue
+      }
+      foreach path [find_timing_paths -path_delay max -corner $corner -from [get_clocks $launch] \
+                      -to [get_clocks $capture] -group_path_count 1000000 -endpoint_path_count 1] {
+        if {![$path is_path_delay]} {
+          lappend unexpected "$launch -> $capture at [get_full_name [get_property $path endpoint]]"
+          continue
+        }
+        incr constrained
+        set slack [get_property $path slack]
+        if {$worst eq "" || $slack < $worst} {
+          set worst $slack
+        }
+      }
+    }
+  }
+  set worst [expr {$worst eq "" ? "-" : [format "%.1f" $worst]}]
+  puts [format "crossings %s: %d constrained endpoints, worst max-delay slack %s ps, %d timed as synchronous" \
+          $corner $constrained $worst [llength $unexpected]]
+  foreach line [lrange $unexpected 0 9] {
+    puts "  unconstrained crossing $line"
   }
 }
 

@@ -148,19 +148,19 @@ module ctm_egress
   assign out_last_o  = out_q.last;
 
   // Handshakes
-  `CTM_ASSERT(OutHold, clk_i, rst_ni, out_valid_o && !out_ready_i |=> out_valid_o && $stable
+  `CTM_ASSERT(out_hold, clk_i, rst_ni, out_valid_o && !out_ready_i |=> out_valid_o && $stable
                                       (out_data_o) && $stable(out_last_o))
-  `CTM_ASSERT(RootHold, clk_i, rst_ni, root_valid_i && !root_ready_o |=> root_valid_i && $stable
+  `CTM_ASSERT(root_hold, clk_i, rst_ni, root_valid_i && !root_ready_o |=> root_valid_i && $stable
                                        (root_i))
-  `CTM_ASSERT(FabHold, clk_i, rst_ni, fab_valid_i && !fab_ready_o |=> fab_valid_i && $stable(fab_i))
+  `CTM_ASSERT(fab_hold, clk_i, rst_ni, fab_valid_i && !fab_ready_o |=> fab_valid_i && $stable(fab_i))
 
   // Packet atomicity and size
-  `CTM_ASSERT(OneSourceAtATime, clk_i, rst_ni, !(root_ready_o && fab_ready_o))
-  `CTM_ASSERT(SourceHeldInPacket, clk_i, rst_ni, active_q |-> select_fab == source_fab_q)
-  `CTM_ASSERT(ResponseFits, clk_i, rst_ni, in_fire |-> words_q < WORD_COUNT_W'(RSP_MAX - 1))
-  `CTM_ASSERT(SkidOnlyBehindOutput, clk_i, rst_ni, skid_valid_q |-> out_valid_q)
+  `CTM_ASSERT(one_source_at_a_time, clk_i, rst_ni, !(root_ready_o && fab_ready_o))
+  `CTM_ASSERT(source_held_in_packet, clk_i, rst_ni, active_q |-> select_fab == source_fab_q)
+  `CTM_ASSERT(response_fits, clk_i, rst_ni, in_fire |-> words_q < WORD_COUNT_W'(RSP_MAX - 1))
+  `CTM_ASSERT(skid_only_behind_output, clk_i, rst_ni, skid_valid_q |-> out_valid_q)
 
-  `CTM_COVER(BothSourcesWait, clk_i, rst_ni,
+  `CTM_COVER(both_sources_wait, clk_i, rst_ni,
              root_valid_i && fab_valid_i && !active_q && !crc_phase_q)
 
 endmodule

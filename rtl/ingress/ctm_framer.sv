@@ -293,30 +293,30 @@ module ctm_framer
   assign header_errors_o = header_errors_q;
 
   // Check the output handshake
-  `CTM_ASSERT(OutValidHeld, clk_i, rst_ni, out_valid_o && !out_ready_i |=> out_valid_o)
-  `CTM_ASSERT(OutBeatHeld, clk_i, rst_ni, out_valid_o && !out_ready_i |=> $stable(out_o))
-  `CTM_ASSERT(OutBeatKnown, clk_i, rst_ni, out_valid_o |-> !$isunknown(out_o))
+  `CTM_ASSERT(out_valid_held, clk_i, rst_ni, out_valid_o && !out_ready_i |=> out_valid_o)
+  `CTM_ASSERT(out_beat_held, clk_i, rst_ni, out_valid_o && !out_ready_i |=> $stable(out_o))
+  `CTM_ASSERT(out_beat_known, clk_i, rst_ni, out_valid_o |-> !$isunknown(out_o))
 
   // Check the queue and slot
-  `CTM_ASSERT(QueueNoOverflow, clk_i, rst_ni, push |-> out_count_q < COUNT_W'(OUT_DEPTH))
-  `CTM_ASSERT(QueueCountInRange, clk_i, rst_ni, out_count_q <= COUNT_W'(OUT_DEPTH))
-  `CTM_ASSERT(AcceptIntoFreeSlot, clk_i, rst_ni, accept |-> slot_load)
+  `CTM_ASSERT(queue_no_overflow, clk_i, rst_ni, push |-> out_count_q < COUNT_W'(OUT_DEPTH))
+  `CTM_ASSERT(queue_count_in_range, clk_i, rst_ni, out_count_q <= COUNT_W'(OUT_DEPTH))
+  `CTM_ASSERT(accept_into_free_slot, clk_i, rst_ni, accept |-> slot_load)
 
   // A slot that waits holds a lone cut, so a second cut can merge into it with no word between
-  `CTM_ASSERT(WaitingSlotHoldsCut, clk_i, rst_ni, !slot_load |-> slot_q.cut && !slot_q.valid)
-  `CTM_ASSERT_ASYNC(NoAcceptInReset, clk_i, !rst_ni |-> !in_ready_o)
+  `CTM_ASSERT(waiting_slot_holds_cut, clk_i, rst_ni, !slot_load |-> slot_q.cut && !slot_q.valid)
+  `CTM_ASSERT_ASYNC(no_accept_in_reset, clk_i, !rst_ni |-> !in_ready_o)
 
   // Check framing invariants
-  `CTM_ASSERT(PayloadWithinLength, clk_i, rst_ni,
+  `CTM_ASSERT(payload_within_length, clk_i, rst_ni,
               state_q == StPayload |-> payload_count_q <= last_index_q)
-  `CTM_ASSERT(DataOnlyInPacket, clk_i, rst_ni,
+  `CTM_ASSERT(data_only_in_packet, clk_i, rst_ni,
               push && (push_beat.kind == FRM_DATA) |-> state_q == StPayload && !slot_q.cut)
-  `CTM_ASSERT(CrcOnlyAtPacketEnd, clk_i, rst_ni,
+  `CTM_ASSERT(crc_only_at_packet_end, clk_i, rst_ni,
               push && (push_beat.kind == FRM_CRC) |-> state_q == StCrc && !slot_q.cut)
-  `CTM_ASSERT(HeaderOnlyAtBoundary, clk_i, rst_ni,
+  `CTM_ASSERT(header_only_at_boundary, clk_i, rst_ni,
               push && (push_beat.kind == FRM_HDR) |-> state_q == StBoundary && !slot_q.cut)
-  `CTM_ASSERT(CrcRestartsAtBoundary, clk_i, rst_ni,
+  `CTM_ASSERT(crc_restarts_at_boundary, clk_i, rst_ni,
               state_q != StPayload && state_q != StCrc |-> crc_q == CRC_INIT)
-  `CTM_ASSERT(SyncProgressOnlyInHunt, clk_i, rst_ni, sync_q != SyncNone |-> state_q == StHunt)
+  `CTM_ASSERT(sync_progress_only_in_hunt, clk_i, rst_ni, sync_q != SyncNone |-> state_q == StHunt)
 
 endmodule

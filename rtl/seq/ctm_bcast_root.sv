@@ -27,7 +27,7 @@ module ctm_bcast_root
   localparam int unsigned COUNT_W = 8;
   localparam ep_id_t NO_ENDPOINT = 8'hFF;
 
-  `CTM_ASSERT_INIT(BranchesFitTree, NUM_BRANCHES >= 1 && NUM_BRANCHES <= LANES)
+  `CTM_ASSERT_INIT(branches_fit_tree, NUM_BRANCHES >= 1 && NUM_BRANCHES <= LANES)
 
   typedef struct packed {
     logic             match;
@@ -141,12 +141,12 @@ module ctm_bcast_root
   assign done_o   = done_q;
   assign result_o = result_q;
 
-  `CTM_ASSERT(OneWriteAtATime, clk_i, rst_ni, issue_i |-> !pending_q)
-  `CTM_ASSERT(DoneOnlyWhenPending, clk_i, rst_ni, done_q |-> !pending_q)
-  `CTM_ASSERT(MissedFitsCount, clk_i, rst_ni,
+  `CTM_ASSERT(one_write_at_a_time, clk_i, rst_ni, issue_i |-> !pending_q)
+  `CTM_ASSERT(done_only_when_pending, clk_i, rst_ni, done_q |-> !pending_q)
+  `CTM_ASSERT(missed_fits_count, clk_i, rst_ni,
               pair_valid_q && total.match |-> !total.missed[COUNT_W])
-  `CTM_ASSERT(DoneIsPulse, clk_i, rst_ni, done_q |=> !done_q)
+  `CTM_ASSERT(done_is_pulse, clk_i, rst_ni, done_q |=> !done_q)
 
-  `CTM_COVER(IncompleteWrite, clk_i, rst_ni, done_q && result_q.missed != '0)
+  `CTM_COVER(incomplete_write, clk_i, rst_ni, done_q && result_q.missed != '0)
 
 endmodule

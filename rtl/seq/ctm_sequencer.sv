@@ -54,8 +54,8 @@ module ctm_sequencer
   localparam logic [15:0] ERROR_COUNT_MAX = 16'hFFFF;
   localparam ep_id_t NO_ENDPOINT = 8'hFF;
 
-  `CTM_ASSERT_INIT(MaskFitsWords, ENDPOINTS <= MASK_BITS)
-  `CTM_ASSERT_INIT(EndpointIdsFit, ENDPOINTS < 2 ** EP_ID_W)
+  `CTM_ASSERT_INIT(mask_fits_words, ENDPOINTS <= MASK_BITS)
+  `CTM_ASSERT_INIT(endpoint_ids_fit, ENDPOINTS < 2 ** EP_ID_W)
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -643,35 +643,35 @@ module ctm_sequencer
   assign status_o = status_q;
 
   // Handshakes
-  `CTM_ASSERT(FwdHold, clk_i, rst_ni, fwd_valid_o && !fwd_ready_i |=> fwd_valid_o && $stable(fwd_o))
-  `CTM_ASSERT(MaskHold, clk_i, rst_ni, fwd_valid_o && fwd_o.mask && !fwd_ready_i |=> $stable
+  `CTM_ASSERT(fwd_hold, clk_i, rst_ni, fwd_valid_o && !fwd_ready_i |=> fwd_valid_o && $stable(fwd_o))
+  `CTM_ASSERT(mask_hold, clk_i, rst_ni, fwd_valid_o && fwd_o.mask && !fwd_ready_i |=> $stable
                                        (fwd_branch_mask_o))
-  `CTM_ASSERT(RspHold, clk_i, rst_ni, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o))
-  `CTM_ASSERT(FrmHold, clk_i, rst_ni, frm_valid_i && !frm_ready_o |=> frm_valid_i && $stable(frm_i))
+  `CTM_ASSERT(rsp_hold, clk_i, rst_ni, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o))
+  `CTM_ASSERT(frm_hold, clk_i, rst_ni, frm_valid_i && !frm_ready_o |=> frm_valid_i && $stable(frm_i))
 
   // Framer stream order
-  `CTM_ASSERT(NoPayloadAtBoundary, clk_i, rst_ni,
+  `CTM_ASSERT(no_payload_at_boundary, clk_i, rst_ni,
               frm_valid_i && state_q == ST_IDLE |-> frm_i.kind inside {FRM_HDR, FRM_ERR})
   `CTM_ASSERT(
-      NoHeaderInPacket, clk_i, rst_ni,
+      no_header_in_packet, clk_i, rst_ni,
       frm_valid_i && state_q inside {ST_COLLECT, ST_DRAIN, ST_SHIFT} |-> frm_i.kind != FRM_HDR)
   `CTM_ASSERT(
-      CollectWithinLength, clk_i, rst_ni,
+      collect_within_length, clk_i, rst_ni,
       frm_fire && state_q == ST_COLLECT && frm_i.kind == FRM_DATA |-> 16'(count_q) < hdr_q.length)
 
   // Internal invariants
-  `CTM_ASSERT(PushNeedsRoom, clk_i, rst_ni, push_valid |-> room)
-  `CTM_ASSERT(SkidOnlyBehindOutput, clk_i, rst_ni, skid_valid_q |-> out_valid_q)
-  `CTM_ASSERT(RspLoadWhenFree, clk_i, rst_ni, rsp_load |-> !rsp_busy)
-  `CTM_ASSERT(DoneOnlyForWrite, clk_i, rst_ni, cfg_done_i |-> cfg_busy_q)
-  `CTM_ASSERT(DoneForIssuedTag, clk_i, rst_ni,
+  `CTM_ASSERT(push_needs_room, clk_i, rst_ni, push_valid |-> room)
+  `CTM_ASSERT(skid_only_behind_output, clk_i, rst_ni, skid_valid_q |-> out_valid_q)
+  `CTM_ASSERT(rsp_load_when_free, clk_i, rst_ni, rsp_load |-> !rsp_busy)
+  `CTM_ASSERT(done_only_for_write, clk_i, rst_ni, cfg_done_i |-> cfg_busy_q)
+  `CTM_ASSERT(done_for_issued_tag, clk_i, rst_ni,
               cfg_done_i |-> cfg_result_i.done && cfg_result_i.tag == cfg_tag_q)
   `CTM_ASSERT(
-      OneWriteAtATime, clk_i, rst_ni,
+      one_write_at_a_time, clk_i, rst_ni,
       cfg_busy_q |-> !(push_valid && push_word.sop && state_q == ST_ISSUE && kind_q == CTL_CFG))
-  `CTM_ASSERT(ResponseFits, clk_i, rst_ni, rsp_load |-> rsp_load_last != '0)
+  `CTM_ASSERT(response_fits, clk_i, rst_ni, rsp_load |-> rsp_load_last != '0)
 
-  `CTM_COVER(ShiftStreams, clk_i, rst_ni, state_q == ST_SHIFT && frm_fire && out_take)
-  `CTM_COVER(SkidUsed, clk_i, rst_ni, skid_valid_q)
+  `CTM_COVER(shift_streams, clk_i, rst_ni, state_q == ST_SHIFT && frm_fire && out_take)
+  `CTM_COVER(skid_used, clk_i, rst_ni, skid_valid_q)
 
 endmodule
