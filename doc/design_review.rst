@@ -5,8 +5,8 @@ The plan was reviewed before any design work by reviewers who had only the requi
 plan. They worked concrete cases through it, recomputed its budgets and reported each fault with the
 case that shows it. Rows 1 to 14 come from that review and rows 15 to 20 from a second review of the
 corrected plan. The plan was then fixed as the table states, and the interface specification carries
-the result. Rows 21 to 25 were found later, in the design, by unit tests, the protocol models and a
-reading of the RTL against the specification. The last column names the test or run that was written to cover the case.
+the result. Rows 21 to 28 were found later, in the design, by unit tests, the protocol models, a
+reading of the RTL against the specification, the full-size target run and the memory-fed tests. The last column names the test or run that was written to cover the case.
 
 .. list-table::
    :header-rows: 1
@@ -96,7 +96,7 @@ reading of the RTL against the specification. The last column names the test or 
        memory-fed build reaches about 90 % of full rate.
      - serious
      - The read buffer holds 4 KB (256 by 128 bits).
-     - none yet, the memory-fed build is not built
+     - ``tb_mem_host`` (``stream``), failing, see the known issues
    * - 11
      - The full-size tile models hold 843,776 scan cells, which costs about 1.4 s of simulation per
        tile pattern.
@@ -143,10 +143,11 @@ reading of the RTL against the specification. The last column names the test or 
    * - 17
      - A network reset abandons AXI bursts in flight in the memory-fed build.
      - serious
-     - Not built yet. The specification keeps the AXI transaction state on the interconnect reset,
-       completes open write bursts with strobes low and drains outstanding reads before a new
-       descriptor is taken.
-     - none yet, the memory-fed build is not built
+     - The AXI channel state of the reader and the writer sits on the interconnect reset. On a
+       network reset outstanding reads are drained and discarded before a new descriptor is taken.
+       The writer issues single-beat writes with AW and W together, so no write burst is ever left
+       open, and a beat already offered completes unchanged.
+     - ``tb_mem_host`` (``net_reset``, ``srst``)
    * - 18
      - Clocks of broadcast tiles that differ by up to 1 % add up across patterns. The lead of the
        fast tile's queue grows until it stalls every pattern.
@@ -204,3 +205,38 @@ reading of the RTL against the specification. The last column names the test or 
      - serious
      - The command queue holds 32 entries (1,664 bits of flops per endpoint).
      - ``tb_fabric_ep`` (broadcast drift scenario, which stalls with 16 entries)
+   * - 26
+     - Tiles at 200 MHz and four 4-chain cores at 100 MHz share the lane. A 32-entry queue held 32
+       shift cycles whatever the chain count, 320 ns for such a core, and the first-pulse hold filled
+       it, so the frames that deliver a core's share of each tile launch gap found no room. The
+       full core queue paced the lane and the tiles drained. The ATE compiler also spread a core's
+       last words over a whole tile packet and carried the unsent share into the core's next
+       pattern, so the core ran dry at the end of each pattern and then filled and paced the lane
+       at the start of the next. ``make targets-full`` counted up to 317 stalls per endpoint, most
+       of them mid-pattern.
+     - serious
+     - A group of up to four chains packs four shift cycles into one entry (``CMD_PACK``), and one of
+       five to eight chains packs two, so such a core's queue holds 128 cycles in the same 1,664
+       bits. A packed group holds its first pulse for 16 entries only, which leaves room above it.
+       The ATE compiler ends a packet where a group riding along runs out of data, carries no
+       remainder past the end of a pattern (interface specification, Shift layout), and takes the
+       period at clocks 0.5 % slow with a 72 ns launch gap, which matches the measured 2,142 ns per
+       tile pattern.
+     - ``tb_top_targets`` (the CI program stalls up to 7 times per tile with the old queue),
+       ``tb_ep_core`` (packed entries at dividers 1 and 3), ``tb_endpoint``, ``make targets-full``
+   * - 27
+     - With 500 cycles from a read request to its first beat, each burst holds its outstanding slot
+       for about 517 cycles, while eight bursts of 64 words last 512 cycles at one word per cycle.
+       The reader drains its buffer at the end of every round and the framer sees 0.9906 words per
+       cycle. Row 10's 4 KB buffer removes the room limit but not this one.
+     - serious
+     - None within the requirements' eight outstanding bursts. Full rate holds up to 495 cycles of
+       latency, and the miss is listed as a known issue.
+     - ``tb_axi_rate``, ``tb_mem_rate`` (both failing and listed)
+   * - 28
+     - As first specified, the two-bit cell's transfer copied the preparatory flop into the primary
+       flop, so one load gave only one change on the pin and a second Transfer and Update pair
+       repeated it. The wrapper reference document exchanges the two flops.
+     - minor
+     - TransferDR swaps the primary and preparatory flops.
+     - ``tb_wrapper``, ``tb_top_lifo``

@@ -6,12 +6,13 @@ clock, and returns status and unload data to the tester. The tester drives a 64-
 300 MHz. Packets cross into the 600 MHz network clock, where the framer checks them, the sequencer
 parses them and the fabric delivers them over eight branches of 17 endpoints. Each endpoint crosses
 into its core's clock, pulses the core's scan chains, compares the scan-out stream with expected
-values, writes the core's common registers and runs the capture handshake with the core's clock
-controller. Responses travel back over the fabric and leave through the tester output port.
+values, writes the core's common registers, drives the IEEE 1500 wrapper placed around the core
+and runs the capture handshake with the core's clock controller. Responses travel back over the
+fabric and leave through the tester output port.
 
-This document specifies what you see at the ports of the pin-fed build, ``ctm_top_pin``. Every
-number that a testbench needs is given here once. Parts of the block that are not built yet are
-listed at the end.
+This document specifies what you see at the ports of the pin-fed build, ``ctm_top_pin``, and of
+the memory-fed build, ``ctm_top_mem``, which differs only in how packets arrive and responses leave
+(see `Memory-fed build`_). Every number that a testbench needs is given here once.
 
 Ports
 -----
@@ -526,9 +527,54 @@ ROOT is set.
 WRAP
 ~~~~
 
-Word 0 holds the endpoint id in bits 7:0. The length is 1 to 63. The wrapper operations that follow
-are not built yet (see `Not built yet`_). A WRAP packet is checked and framed like any other control
-packet and has no further effect.
+A WRAP packet carries a list of wrapper operations for one endpoint. Word 0 holds the endpoint id in
+bits 7:0, and the operations follow from word 1. The length is 1 to 63. Each operation is one word,
+and WIR and WDR are followed by ``ceil(N / 32)`` data words that hold the N bits to shift in, bit 0
+first, packed from bit 0 upward.
+
+.. list-table:: Operation word
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 31:28
+     - operation, below
+   * - 16
+     - WIR select for UPDATE and CAPTURE: 1 acts on the WIR, 0 on the data register that the
+       instruction selects
+   * - 15:0
+     - N, the number of bits for WIR and WDR (0 shifts nothing and takes no data words)
+
+.. list-table:: Operations
+   :header-rows: 1
+
+   * - code
+     - operation
+     - effect on the wrapper
+   * - 0
+     - RESET
+     - ``wrstn_o`` low for at least 2 core cycles, no WRCK pulse
+   * - 1
+     - WIR
+     - N WRCK pulses with ``select_wir_o`` and ``shift_wr_o`` high
+   * - 2
+     - WDR
+     - N WRCK pulses with ``shift_wr_o`` high and ``select_wir_o`` low
+   * - 3
+     - UPDATE
+     - one WRCK pulse with ``update_wr_o`` high and ``select_wir_o`` equal to the WIR select bit
+   * - 4
+     - CAPTURE
+     - one WRCK pulse with ``capture_wr_o`` high and ``select_wir_o`` equal to the WIR select bit
+   * - 5
+     - TRANSFER
+     - one WRCK pulse with ``transfer_dr_o`` high and ``select_wir_o`` low
+
+Codes 6 to 15 are skipped. They take no data words and change no output. When the data words of the
+last operation run past the end of the packet, the missing bits are shifted in as zeros. Every WRAP
+packet is answered with WRAP_DATA responses (see `Responses`_), and exactly one of them is marked
+final. A WRAP packet for an endpoint id of ``NUM_EP`` or above reaches no endpoint and is not
+answered.
 
 Registers
 ---------
@@ -606,6 +652,17 @@ has pattern start set, and the bits after its last cycle up to the end of its la
 A pattern can span several packets, and the next packet of the group continues where the last one
 stopped. At most one pattern of a group is in one packet, because a launch separates patterns.
 
+The forward lane advances for all endpoints at once, so it moves at the pace of whichever group's
+command queue is full. To shift without stalls, you must give every group a share of each packet
+that matches its consumption. Set each group's N to the words that it shifts over the packet's
+period, which is the shift time of the widest group's words in the packet plus, in the packet that
+ends that group's pattern, its launch gap, and carry the rounding remainder to the next packet. Set
+W in the same proportion. A group whose pattern ends within the packet has fewer words than its
+share. End that packet where the group's last word is due and continue the other groups in the next
+packet, because the group's words would otherwise be spread over the whole packet and arrive slower
+than it shifts. Start the next pattern of the group with no remainder carried over, since it does
+not shift between its patterns.
+
 Endpoint operation
 ------------------
 
@@ -620,11 +677,16 @@ flop's captured value. Consecutive pulses are at least ``divider`` core cycles a
 fires a pulse only for a shift cycle whose data it has received. A pulse slot of an open pattern at
 which the data has not arrived is a stall: no pulse fires and the stall is counted.
 
-The endpoint holds the first pulse of each pattern until its queue holds the rest of the pattern or
-is nearly full (31 of its 32 entries), until a command other than shift data is at the head of its
-queue, or until its queue has not grown for 64 core cycles. This keeps a faster tile from draining
-its queue ahead of slower tiles on the same broadcast lane. Stalls are counted only after the first
-pulse of a pattern.
+The endpoint's command queue has 32 entries. An entry holds one shift cycle of a group of nine chains
+or more, two cycles of a group of five to eight chains and four cycles of a group of up to four
+chains, so the queue holds 32, 64 or 128 shift cycles. The endpoint holds the first pulse of each
+pattern until its queue holds the rest of the pattern (``ceil(EP_LENGTH / c)`` entries, with c the
+cycles per entry) or the hold level, until a command other than shift data is at the head of its
+queue, or until its queue has not grown for 64 core cycles. The hold level is 31 entries for one
+cycle per entry and 16 entries otherwise. The hold keeps a faster tile from draining its queue ahead
+of slower tiles on the same broadcast lane. A narrow group holds for half the queue only, so that
+the data delivered ahead of another group's launch gap finds room and its full queue does not pace
+the lane. Stalls are counted only after the first pulse of a pattern.
 
 Compare
 ~~~~~~~
@@ -693,6 +755,45 @@ divider, with ``scan_en_o`` high, and return the sampled scan-out bits. Each cyc
 bits of chains 0 to ``chains - 1``, packed from bit 0 upward across words, and the last word is padded
 with zeros. The data returns in UNLOAD_DATA responses of at most five data words each. Unload
 shifting waits while the response path is full, so no bit is lost.
+
+Wrapper operations
+~~~~~~~~~~~~~~~~~~
+
+The operations of a WRAP packet enter the endpoint's command queue in the packet's position among
+its other commands, so they execute in order with shift data, launches, CFG writes, status queries
+and unloads sent to that endpoint. From the first operation of a WRAP packet until its final chunk
+has been sent, scan pulses pause and no stall is counted.
+
+``wrck_o`` is the core clock gated to single pulses. Consecutive WRCK pulses are at least
+``max(divider, 2)`` core cycles apart, with the divider of EP_SHAPE. ``select_wir_o``,
+``shift_wr_o``, ``capture_wr_o``, ``update_wr_o``, ``transfer_dr_o`` and ``wsi_o`` change only on a
+rising edge of the core clock at which WRCK does not rise, so each is stable for at least one core
+cycle before every rising edge of WRCK and until the core edge after it. Every one of them is low
+outside its operation. For bit i of a WIR or WDR operation, ``wsi_o`` carries bit i of the data
+before the (i+1)-th pulse, and the endpoint samples ``wso_i`` on the core edge that carries that
+pulse, so the returned bit i is the value that the pulse shifts out of the wrapper.
+
+``wrstn_o`` is low after a core reset, after a network reset or domain flush and after a RESET
+operation. It rises at the start of the next operation other than RESET, at least 2 core cycles before
+that operation's first WRCK pulse, and stays high until the next reset, flush or RESET.
+
+The bits that WIR and WDR operations shift out are returned in WRAP_DATA responses. Each operation's
+bits start a new word and are packed from bit 0 upward, with the last word padded with zeros. The
+words of all operations of one packet are sent in order in chunks numbered from 0. Every chunk
+except the final one holds five data words. The final chunk is sent once the packet's last
+operation has completed, holds the remaining zero to four words, and has bit 0 of its code set.
+
+A WRAP packet addressed to an endpoint whose domain is down is answered once with a domain-down
+WRAP_DATA (code 3, no data words). When the domain goes down while a WRAP packet is outstanding, the
+network side sends the domain-down answer as its final chunk, numbered after the chunks already
+sent, so every WRAP packet gets exactly one final chunk. A flush or core reset in the middle of an
+operation ends it at once, with no partial WRCK pulse, every wrapper control output low and
+``wrstn_o`` low. A network reset loses the outstanding WRAP answers with the rest of the network
+state.
+
+While the domain is down, every word of a WRAP packet after the endpoint id counts as one dropped
+command. When the domain comes back up in the middle of a WRAP packet whose domain-down answer has
+been sent, the rest of that packet is dropped without being counted.
 
 Broadcast configuration
 -----------------------
@@ -773,6 +874,10 @@ header's length counts the source word and the data words.
      - chunk number, from 0 for each unload
      - 1 on the last chunk, else 0
      - one to five unload data words
+   * - WRAP_DATA
+     - chunk number, from 0 for each WRAP packet
+     - bit 0 set on the final chunk, bit 1 set when the domain is down
+     - zero to five wrapper data words
 
 .. list-table:: Endpoint status words
    :header-rows: 1
@@ -921,11 +1026,595 @@ Performance
    * - broadcast write target
      - 64 network cycles plus 4 cycles of the slowest running core domain
 
-Not built yet
--------------
+Memory-fed build
+----------------
 
-The 1500 wrapper controller is not built. ``wrstn_o`` is held low, so a wrapper stays in reset and
-its core in functional mode, and every other wrapper output is low. WRAP packets are checked and have
-no further effect, and no WRAP_DATA response is sent. The memory-fed build is not built. When it is,
-a network reset will keep the AXI transaction state on the interconnect's reset, complete open write
-bursts with their strobes low and drain outstanding read data before it takes a new descriptor.
+The memory-fed build, ``ctm_top_mem``, runs the same network as the pin-fed build from system
+memory. Software writes descriptors through an APB4 register block. For each descriptor an AXI4
+manager reads a stream of packet words from memory and feeds it to the framer, and a second AXI4
+path writes every response into a ring buffer in memory. An interrupt tells software that a
+descriptor has completed, that a response has landed or that something went wrong. The TAP and the
+tester port are not present, and the registers CTRL and STATUS take the place of TAM_CTRL and
+TAM_STATUS. Packets, responses, endpoints and wrappers behave exactly as in the rest of this
+document.
+
+Ports
+~~~~~
+
+The parameters ``NUM_BRANCHES``, ``HOPS`` and ``NUM_EP`` are those of ``ctm_top_pin``. APB4 and
+AXI4 are synchronous to ``net_clk_i``.
+
+.. list-table:: Ports of ctm_top_mem
+   :header-rows: 1
+
+   * - port
+     - width
+     - direction
+     - function
+   * - ``test_mode_i``
+     - 1
+     - in
+     - scan test of the block itself, as in ``ctm_top_pin``. Tie low in normal use.
+   * - ``net_clk_i``, ``net_rst_ni``
+     - 1 each
+     - in
+     - network clock (600 MHz) and reset, also the APB clock and reset
+   * - ``axi_rst_ni``
+     - 1
+     - in
+     - reset of the AXI channel state, from the interconnect
+   * - ``s_psel_i``, ``s_penable_i``, ``s_pwrite_i``
+     - 1 each
+     - in
+     - APB4 subordinate control
+   * - ``s_paddr_i``
+     - 12
+     - in
+     - byte address within the register block
+   * - ``s_pwdata_i``, ``s_pstrb_i``, ``s_pprot_i``
+     - 32, 4, 3
+     - in
+     - write data, write strobes and protection (``s_pprot_i`` is ignored)
+   * - ``s_pready_o``, ``s_prdata_o``, ``s_pslverr_o``
+     - 1, 32, 1
+     - out
+     - APB4 response
+   * - ``m_arvalid_o``, ``m_arready_i``, ``m_araddr_o``, ``m_arlen_o``, ``m_arsize_o``,
+       ``m_arburst_o``, ``m_arid_o``
+     - 1, 1, 32, 8, 3, 2, 4
+     - out, in, out, out, out, out, out
+     - AXI4 read address channel
+   * - ``m_rvalid_i``, ``m_rready_o``, ``m_rdata_i``, ``m_rresp_i``, ``m_rlast_i``, ``m_rid_i``
+     - 1, 1, 128, 2, 1, 4
+     - in, out, in, in, in, in
+     - AXI4 read data channel
+   * - ``m_awvalid_o``, ``m_awready_i``, ``m_awaddr_o``, ``m_awlen_o``, ``m_awsize_o``,
+       ``m_awburst_o``, ``m_awid_o``
+     - 1, 1, 32, 8, 3, 2, 4
+     - out, in, out, out, out, out, out
+     - AXI4 write address channel
+   * - ``m_wvalid_o``, ``m_wready_i``, ``m_wdata_o``, ``m_wstrb_o``, ``m_wlast_o``
+     - 1, 1, 128, 16, 1
+     - out, in, out, out, out
+     - AXI4 write data channel
+   * - ``m_bvalid_i``, ``m_bready_o``, ``m_bresp_i``, ``m_bid_i``
+     - 1, 1, 2, 4
+     - in, out, in, in
+     - AXI4 write response channel
+   * - ``irq_o``
+     - 1
+     - out
+     - interrupt, high while any bit is set in both IRQ_STATUS and IRQ_ENABLE
+   * - ``core_clk_i``, ``core_rst_ni``
+     - NUM_EP each
+     - in
+     - each endpoint's core clock and reset
+   * - ``scan_en_o`` to ``wso_i``
+     -
+     -
+     - the endpoint ports of ``ctm_top_pin``, with the same names, widths and timing
+
+Resets
+~~~~~~
+
+Every reset is active low, is asserted asynchronously and is released inside the block two
+``net_clk_i`` edges after the pin rises. The network reset is ``net_rst_ni`` or NET_SRST of CTRL.
+The register block is reset by ``net_rst_ni`` alone, so you can still reach every register while
+NET_SRST holds the network in reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reset
+     - effect
+   * - ``net_rst_ni``
+     - Every register returns to its reset value, ``irq_o`` is low and ``s_pready_o`` is low, so no
+       APB transfer completes until two edges after the pin rises. The network and the host's
+       network side reset as for NET_SRST below. The AXI channel state is not reset.
+   * - NET_SRST
+     - The network resets with the effect that the pin-fed build gives ``net_rst_ni``. The
+       descriptor queue is emptied, a descriptor that is being read is abandoned and counted
+       neither in DESC_DONE nor in DESC_ERROR, and RING_WPTR and RING_RPTR return to 0. AXI
+       requests in flight complete as given in `AXI transfers`_. The other registers keep their
+       values, APB transfers complete as usual, DESC_PUSH is refused, STATUS reads 0 and bit 6 of
+       HOST_STATUS is 1.
+   * - ``axi_rst_ni``
+     - The AXI channel state of the reader and the writer resets. While it is in reset,
+       ``m_arvalid_o``, ``m_awvalid_o``, ``m_wvalid_o``, ``m_rready_o`` and ``m_bready_o`` are
+       low. The effect on a descriptor being read and a response being written is given in
+       `AXI transfers`_.
+   * - ``core_rst_ni[e]``
+     - as in the pin-fed build
+
+APB access
+~~~~~~~~~~
+
+Every transfer has exactly one wait state: ``s_pready_o`` is low in the first access cycle and high
+in the second, so a transfer takes three cycles including the setup cycle. The register block acts
+on a transfer at the end of its first access cycle. A write takes effect at that edge, and a read
+returns the value that the register holds in that cycle. ``s_prdata_o`` and ``s_pslverr_o`` are
+valid in the cycle in which ``s_pready_o`` is high, and ``s_prdata_o`` is 0 in every other cycle and
+for every write.
+
+A transfer is refused with ``s_pslverr_o`` high in these cases, and a refused write has no effect
+on any register other than DESC_REFUSED:
+
+* an address that the register table does not list, including any address whose bits 1:0 are not
+  zero (a read returns 0)
+* a write whose ``s_pstrb_i`` is not ``4'hF``
+* a write to a read-only register
+* a write whose value breaks the rule that the register table gives for it
+* a write to DESC_PUSH that the descriptor queue cannot take (see `Descriptors`_)
+
+Reserved bits read 0 and ignore what is written. A read of DESC_PUSH returns 0 without error.
+
+Host registers
+~~~~~~~~~~~~~~
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - content and write rule
+   * - ``0x00``
+     - CTRL
+     - RW
+     - 0
+     - bit 0 ENABLE, bit 1 NET_SRST
+   * - ``0x04``
+     - STATUS
+     - RO
+     - 0
+     - network summary with the fields of TAM_STATUS
+   * - ``0x08``
+     - HOST_STATUS
+     - RO
+     -
+     - bits 2:0 descriptors in the queue (0 to 4), bit 4 reader busy, bit 5 ring full, bit 6
+       network in reset
+   * - ``0x10``
+     - DESC_ADDR
+     - RW
+     - 0
+     - byte address of the next descriptor. Bits 3:0 must be zero.
+   * - ``0x14``
+     - DESC_LENGTH
+     - RW
+     - 0
+     - bits 23:0 length in bytes, bit 31 IRQ. The length must be a non-zero multiple of 16.
+   * - ``0x18``
+     - DESC_PUSH
+     - WO
+     -
+     - any write pushes DESC_ADDR and DESC_LENGTH into the queue
+   * - ``0x20``
+     - DESC_DONE
+     - RO
+     - 0
+     - descriptors completed without error
+   * - ``0x24``
+     - DESC_ERROR
+     - RO
+     - 0
+     - descriptors aborted by a read error
+   * - ``0x28``
+     - DESC_REFUSED
+     - RO
+     - 0
+     - writes to DESC_PUSH that were refused
+   * - ``0x2C``
+     - WRITE_ERROR
+     - RO
+     - 0
+     - ring writes that returned SLVERR or DECERR
+   * - ``0x30``
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - bits 4:0, one per interrupt source
+   * - ``0x34``
+     - IRQ_STATUS
+     - RW1C
+     - 0
+     - bits 4:0, one per interrupt source. Writing 1 clears a bit.
+   * - ``0x40``
+     - RING_BASE
+     - RW
+     - 0
+     - byte address of the ring. Bits 3:0 must be zero.
+   * - ``0x44``
+     - RING_SIZE
+     - RW
+     - 64
+     - ring size in bytes. It must be a multiple of 16 and at least 64.
+   * - ``0x48``
+     - RING_WPTR
+     - RO
+     - 0
+     - byte offset in the ring at which the next response beat will be written
+   * - ``0x4C``
+     - RING_RPTR
+     - RW
+     - 0
+     - byte offset up to which software has read the ring. It must be a multiple of 16 and less
+       than RING_SIZE.
+
+The four counters are 32 bits wide, wrap and are reset by ``net_rst_ni`` only. STATUS is the
+network's summary word, updated every cycle. Its lost response count is always 0 in this build,
+because the writer holds responses back rather than dropping them. The full 16-bit root counters
+are read with a STATUS packet that has ROOT set.
+
+CTRL has the effect of TAM_CTRL in the pin-fed build. Setting ENABLE lets descriptors run, and
+clearing it cuts the link as described in `Framing`_. NET_SRST holds the network in reset while it
+is 1. The network counts as in reset, and HOST_STATUS bit 6 reads 1, while its reset is asserted
+and in the first cycle after the release. After you clear NET_SRST, read HOST_STATUS until bit 6 is
+0 before you push a descriptor, because a push that acts earlier is refused.
+
+Descriptors
+~~~~~~~~~~~
+
+A descriptor names LENGTH bytes of memory from byte address ADDR. The reader delivers them to the
+framer as 32-bit words in increasing address order, each word taken little-endian from four bytes,
+so the low 32 bits of a 128-bit beat come first. The words of consecutive descriptors form one
+stream, so a packet may span two descriptors. ADDR plus LENGTH must not exceed ``2**32``.
+
+To queue a descriptor, write DESC_ADDR and DESC_LENGTH and then write DESC_PUSH. The queue keeps
+the values that were pushed, so you can write the next descriptor's values at once. The queue holds
+four descriptors, and the reader holds one more while it reads it. A push is refused, counted in
+DESC_REFUSED and answered with ``s_pslverr_o`` high when, in the cycle in which it acts, the queue
+holds four descriptors (even if one leaves in that cycle), the network is in reset, or the length
+field of DESC_LENGTH is zero (possible only before the first accepted write to DESC_LENGTH).
+
+Descriptors run one at a time in push order. The head of the queue passes to the reader while
+ENABLE is set and the network is out of reset, once the reader has finished the previous descriptor
+and every read of it has returned. A push made while ENABLE is clear waits in the queue.
+
+A descriptor completes when its last word has been accepted by the framer. DESC_DONE then counts
+it, and the DONE interrupt is raised if its IRQ bit was set. When a read returns SLVERR or DECERR,
+the descriptor is aborted: no further word of it reaches the framer, the link is cut, so the framer
+drops a partial packet and hunts, DESC_ERROR counts it and the READ_ERROR interrupt is raised
+whatever its IRQ bit. The next descriptor runs normally once the aborted one's outstanding reads
+have returned.
+
+While ENABLE is clear, the words that the reader delivers are dropped. A descriptor that is being
+read when ENABLE is cleared is read to its end, its remaining words are dropped, and it is counted
+in DESC_DONE as usual.
+
+The framer hunts after every reset, cut and read error, so the first descriptor after one of these
+must begin with the SYNC sequence. Beginning every descriptor with it is the simplest way to meet
+this rule.
+
+Response ring
+~~~~~~~~~~~~~
+
+Every response leaves the egress as its header, its data words and its CRC word, and the writer
+stores it in the ring from ``RING_BASE + RING_WPTR``. Each response starts at a 16-byte boundary.
+Its words fill each 16-byte beat from the lowest address upward, and the last beat of a response is
+written with strobes on its own words only, so the bytes after the CRC word are not written. A
+response of header length L takes ``ceil((L + 2) / 4)`` beats. A beat at offset RING_SIZE - 16 is
+followed by the beat at offset 0, so a response can wrap around the end of the ring.
+
+RING_WPTR moves only after write responses have returned, as given in `AXI transfers`_, so every
+byte between RING_RPTR and RING_WPTR has landed. The ring is empty when RING_WPTR equals RING_RPTR.
+It is full when moving RING_WPTR on by 16 would make it equal RING_RPTR, so one beat always stays
+empty and the ring holds at most RING_SIZE - 16 bytes. While the ring is full the writer waits,
+the responses back up into the network, and no response is lost. Read the responses between
+RING_RPTR and RING_WPTR and then write RING_RPTR past them to free the space.
+
+A write to RING_BASE or RING_SIZE that is accepted returns RING_WPTR and RING_RPTR to 0. Write them
+only while no response can arrive, for example with ENABLE clear and after the last expected
+response has landed.
+
+Interrupts
+~~~~~~~~~~
+
+An event sets its bit in IRQ_STATUS at the edge that ends the cycle in which it occurs, whether or
+not its bit in IRQ_ENABLE is set. A bit stays set until software writes 1 to it. ``irq_o`` is driven
+by a flop and is high in exactly the cycles in which some bit is set in both IRQ_STATUS and
+IRQ_ENABLE.
+
+.. list-table:: Interrupt sources
+   :header-rows: 1
+
+   * - bit
+     - name
+     - event
+   * - 0
+     - DONE
+     - a descriptor whose IRQ bit is set has completed
+   * - 1
+     - READ_ERROR
+     - a descriptor was aborted by a read error
+   * - 2
+     - WRITE_ERROR
+     - a ring write returned SLVERR or DECERR
+   * - 3
+     - RING_FULL
+     - the ring has become full (not full in the previous cycle, full in this one)
+   * - 4
+     - RESPONSE
+     - a response has landed in the ring (the write response of its last beat has returned)
+
+AXI transfers
+~~~~~~~~~~~~~
+
+The reader and the writer are AXI4 managers with one ID each, and both IDs are 0. Every request is
+an INCR burst of 16-byte beats (``m_arsize_o`` and ``m_awsize_o`` are 4). The address, write data
+and ready outputs are driven from flops, and a request is held unchanged until its handshake.
+
+Reads
+^^^^^
+
+The reader splits a descriptor into bursts of at most 16 beats (256 bytes), each ending at or before
+the next 256-byte boundary. The first burst is shorter when ADDR is not a multiple of 256, and the
+last is shorter when fewer beats remain, so no burst crosses a 4 KB boundary. At most eight bursts
+are outstanding, counted from the rise of ``m_arvalid_o`` to the handshake of the burst's last beat.
+``m_arvalid_o`` is low for at least one cycle between two requests.
+
+Read data goes into a buffer of 256 beats (4 KB). A burst is requested only when the buffer has
+room for 16 beats beside the data that it holds and the data of every burst in flight. The space is
+reserved when the burst is requested, so ``m_rready_o`` never has to fall and stays high from the
+fourth edge after ``axi_rst_ni`` is released. A 128-to-32 gearbox sends the buffered beats to the
+framer, low word first, one word per cycle while the framer takes it.
+
+Once its first word has arrived, the framer receives one word in every cycle as long as the first
+beat of each burst arrives at most 495 cycles after its address handshake and the 16 beats follow
+back to back. A burst then returns within the 512 cycles that the framer needs to consume eight
+bursts. With a latency of L cycles above that, the rate is ``512 / (L + 17)`` words per cycle.
+
+A beat with ``m_rresp_i`` SLVERR or DECERR aborts the descriptor. That beat, every later beat of the
+descriptor and every word still in the buffer or the gearbox are discarded, so the words that the
+framer received are the descriptor's data up to some point before the failing beat. In the third
+cycle after the handshake of the failing beat the reader cuts the link and reports the error, with
+no word offered in that cycle. Bursts already requested are still completed with ``m_rready_o`` high
+and their data discarded, and the next descriptor is taken only after the last of them has returned
+its last beat. EXOKAY is treated as OKAY, and ``m_rid_i`` must be 0.
+
+Writes
+^^^^^^
+
+The writer collects the words of each response into beats. A response starts a new beat, its words
+fill the beat from bits 31:0 upward, and its last beat carries k words with ``m_wstrb_o`` set for
+bytes 0 to 4k - 1 (k from 1 to 4). Every other beat has all 16 strobes set. Each beat is written as
+a burst of its own (``m_awlen_o`` 0, ``m_wlast_o`` 1) at ``RING_BASE`` plus its ring offset, so no
+write crosses a 4 KB boundary. ``m_awvalid_o`` and ``m_wvalid_o`` rise in the same cycle, and the
+next beat is offered only after both handshakes of the previous one. At most eight writes are
+outstanding, counted from the rise of ``m_awvalid_o`` until its write response has been taken.
+``m_bready_o`` stays high from the fourth edge after ``axi_rst_ni`` is released.
+
+Write responses return in order. RING_WPTR moves in whole responses, to the end of a response in the
+second cycle after the handshake of the write response of its last beat. A write response of SLVERR
+or DECERR is reported and counted, and RING_WPTR still moves past the beat, so the response is
+published as if it had been written. When WRITE_ERROR has counted, treat the responses published
+since then as suspect.
+
+The writer takes a word from the egress only while the ring is not full, a queue of four beats
+between the egress and the AXI channels has room, and neither side is in reset. A full ring holds
+every later word in the egress, so no response is lost.
+
+Resets
+^^^^^^
+
+The reader and writer take no descriptor and no word at the first four edges after either reset is
+released. The AXI channel registers, the outstanding counts and the buffer pointers that follow
+them are reset by ``axi_rst_ni`` only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reset alone
+     - reader
+     - writer
+   * - network (``net_rst_ni`` or NET_SRST)
+     - A request on AR completes unchanged. The data of every outstanding burst is taken and
+       discarded, and no descriptor is taken until the last burst has returned. The framer is reset
+       with the network, so no cut is sent.
+     - A beat already on AW or W completes unchanged, as AXI requires. Because every write is one
+       beat long, no burst is ever left open with beats to fill with strobes low. The write
+       responses of earlier beats are taken and publish nothing, RING_WPTR returns to 0, and the next
+       response is written from offset 0. Responses that had not been published are lost.
+   * - ``axi_rst_ni``
+     - The descriptor being read is aborted as for a read error, with a cut and an error report, and
+       DESC_ERROR counts it. The next descriptor is read normally.
+     - Writes in flight are lost with the interconnect. RING_WPTR keeps its value and writing
+       resumes there. The rest of the response that was being written when the reset came is
+       dropped, and the next whole response is written.
+
+Where AXI transfers meet
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - a read error on a beat of a descriptor's last burst
+     - the descriptor is aborted and is not counted in DESC_DONE
+   * - a read error while the framer stalls with a word offered
+     - the word is withdrawn without a handshake and the cut follows in the next cycle
+   * - a second error beat in the bursts that are drained after an abort
+     - discarded, with no second error report
+   * - RING_BASE or RING_SIZE written with writes in flight
+     - the writes complete at their old addresses and publish nothing. Writing restarts at offset 0
+       with the next whole response, and the rest of a response that was partly written is
+       dropped.
+   * - two writes to the same ring beat outstanding, the later after a ring restart
+     - the interconnect keeps their order because they share an ID, so the later write lands last
+
+Where host requests meet
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - a write of 1 to an IRQ_STATUS bit in the cycle in which its event occurs again
+     - the event wins and the bit stays set
+   * - a push while the queue holds four descriptors and the reader takes one in the same cycle
+     - refused and counted
+   * - a push while the network is in reset
+     - refused and counted
+   * - a push while ENABLE is clear
+     - accepted, and the descriptor waits
+   * - a write to RING_RPTR in a cycle in which a network reset is asserted
+     - the reset wins and RING_RPTR is 0
+   * - a counter read in the cycle in which its event occurs
+     - returns the old value
+   * - NET_SRST set while a descriptor is being read
+     - the descriptor is abandoned, uncounted, and the queue is emptied
+   * - ENABLE cleared while a descriptor is being read
+     - the link is cut, the descriptor's remaining words are dropped and it completes
+   * - a read error in a descriptor that is followed by queued descriptors
+     - the next descriptor starts after the aborted one's reads have returned, and the framer
+       hunts for its SYNC sequence
+   * - a write to DESC_ADDR or DESC_LENGTH after a push
+     - does not change the descriptor that was pushed
+   * - responses while the ring is full
+     - wait in the network and are written once RING_RPTR moves, in egress order
+
+Core wrapper
+------------
+
+``ctm_wrapper`` is placed by the integrator around each core and connects to the endpoint's wrapper
+ports. It has a 4-bit wrapper instruction register (WIR), a one-bit bypass register (WBY) and a
+wrapper boundary register (WBR). Every wrapper flop is clocked on the rising edge of WRCK and reset
+asynchronously by ``wrstn_i`` low, which loads WS_BYPASS into both stages of the WIR and zero into
+every other flop.
+
+.. list-table:: ctm_wrapper parameters
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - meaning
+   * - NUM_IN
+     - 8
+     - one-bit input cells, on core inputs (at least 1)
+   * - NUM_OUT
+     - 8
+     - one-bit output cells, on core outputs (at least 1)
+   * - NUM_CELL2
+     - 1
+     - two-bit cells, on core clock and mode inputs (at least 1)
+   * - SAFE_IN
+     - 0
+     - NUM_IN bits, the value of each input cell under WS_SAFE
+   * - SAFE_OUT
+     - 0
+     - NUM_OUT bits, the value of each output cell under WS_SAFE
+   * - SAFE_CELL2
+     - 0
+     - NUM_CELL2 bits, the value of each two-bit cell under WS_SAFE
+
+.. list-table:: ctm_wrapper ports
+   :header-rows: 1
+
+   * - port
+     - width
+     - direction
+     - function
+   * - ``wrck_i``, ``wrstn_i``, ``select_wir_i``, ``shift_wr_i``, ``capture_wr_i``, ``update_wr_i``,
+       ``transfer_dr_i``, ``wsi_i``
+     - 1 each
+     - in
+     - from the endpoint's wrapper outputs
+   * - ``wso_o``
+     - 1
+     - out
+     - to the endpoint's ``wso_i``
+   * - ``func_in_i``, ``core_in_o``
+     - NUM_IN
+     - in, out
+     - functional inputs from the chip, and the core inputs they drive
+   * - ``core_out_i``, ``func_out_o``
+     - NUM_OUT
+     - in, out
+     - core outputs, and the functional outputs they drive
+   * - ``func_cell2_i``, ``core_cell2_o``
+     - NUM_CELL2
+     - in, out
+     - functional clock or mode inputs, and the core inputs they drive
+
+.. list-table:: Wrapper instructions
+   :header-rows: 1
+
+   * - code
+     - instruction
+     - data register
+     - cell outputs (``core_in_o``, ``core_cell2_o``, ``func_out_o``)
+     - cells capture
+   * - ``4'h0`` and every unlisted code
+     - WS_BYPASS
+     - WBY
+     - functional value
+     - no
+   * - ``4'h1``
+     - WS_EXTEST
+     - WBR
+     - update value
+     - yes
+   * - ``4'h2``
+     - WS_INTEST
+     - WBR
+     - update value
+     - yes
+   * - ``4'h3``
+     - WS_SAFE
+     - WBY
+     - safe value
+     - no
+   * - ``4'h4``
+     - WS_CLAMP
+     - WBY
+     - update value
+     - no
+
+The WIR has a shift stage and an update stage. With ``select_wir_i`` high, ShiftWR shifts the WIR
+shift stage, CaptureWR loads it with the instruction held in the update stage, and UpdateWR decodes
+it into the update stage, where every unlisted code becomes WS_BYPASS. TransferDR has no effect
+while ``select_wir_i`` is high. With ``select_wir_i`` low, ShiftWR, CaptureWR, UpdateWR and
+TransferDR act on the data register of the current instruction only. The WBY captures 0. ``wso_o``
+is bit 0 of the selected register's shift path. ShiftWR takes precedence, so CaptureWR, UpdateWR and
+TransferDR have no effect at an edge where it is high, and CaptureWR takes precedence over
+TransferDR.
+
+The WBR shift path holds ``NUM_IN + NUM_OUT + 2 x NUM_CELL2`` flops. Flop i for i below NUM_IN is
+input cell i, the next NUM_OUT flops are the output cells, and two-bit cell k has its primary flop
+at ``NUM_IN + NUM_OUT + 2k`` and its preparatory flop at the next position. Data enters at the
+highest flop and leaves from flop 0, as in the WIR, so after a shift of exactly the path's length
+flop i holds bit i of the data and bit i of the returned data is the old content of flop i.
+
+A one-bit cell has a shift flop, a capture path into it and an update flop, so its output holds
+while the register shifts. CaptureWR loads the shift flop with the cell's input (``func_in_i`` for
+an input cell, ``core_out_i`` for an output cell). UpdateWR copies the shift flop to the update flop.
+A two-bit cell captures its input into the primary flop and keeps its preparatory flop, UpdateWR
+copies the primary flop to the update flop, and TransferDR swaps the primary and preparatory flops.
+One load of a two-bit cell therefore gives two successive update values on its pin: the primary
+value at the first UpdateWR, and the preparatory value after TransferDR and the second UpdateWR.
+Further TransferDR and UpdateWR pairs alternate between the two values. CaptureWR, UpdateWR
+and TransferDR act on the WBR only under WS_EXTEST and WS_INTEST, so the values that WS_CLAMP holds
+are the ones updated before it was loaded. No cell output changes while ShiftWR is high.

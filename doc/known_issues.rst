@@ -9,9 +9,15 @@ Failing tests
 -------------
 
 Each line names a testbench that fails on the design as it stands, with the reason. Lines of the
-form ``:tb_name: reason`` are read by ``make test``. The run below is not part of ``make test``.
+form ``:tb_name: reason`` are read by ``make test``.
 
-- ``make targets-full`` (``tb_top_targets`` with ``+full``) fails the stall target, see below.
+:tb_mem_rate: with the first read beat 500 network cycles after its request, the memory-fed
+   reader feeds the framer 0.973 words per cycle (``tb_mem_host`` with ``+programs=stream``), not the
+   one word per cycle that the requirements ask. Eight outstanding bursts of 64 words cover at most
+   512 cycles, which at 500 cycles of latency leaves no room for the burst itself (design review
+   row 10).
+:tb_axi_rate: the same measurement on the reader alone (``tb_axi_host`` with ``+rate``) gives
+   0.9906 words per cycle at 500 cycles and full rate up to 495 cycles.
 
 Targets not met
 ---------------
@@ -22,15 +28,20 @@ Targets not met
    * - target
      - best figure
      - state
-   * - zero shift stalls with 128 tiles at 200 MHz and four cores at 100 MHz, tester at full rate
-     - up to 317 stalls per endpoint over the full mixed set (``make targets-full``). With the
-       tiles alone (``targets_tiles.tam``) and with the cores alone, no stall.
-     - missed. The first measurement gave 304 to 435 stalls per tile, and 1 to 8 on 49 tiles with
-       the tiles alone. The tiles-alone stalls came from a fast tile's lead carried into each pattern
-       and were removed by a 32-entry command queue (design review row 25). The stalls of the mixed
-       set remain. Their cause is not found; they appear only when tiles and cores share the lane,
-       which points at how the ATE compiler sets W and N around the launch gaps of the other
-       group (design review row 8).
+   * - memory-fed reader at one word per network cycle with 500 cycles of read latency
+     - 0.973 words per cycle at the top level (``tb_mem_rate``) and 0.9906 on the reader alone
+       (``tb_axi_rate``), with the first beat 500 cycles after its request. Full rate on the reader
+       alone up to 495 cycles.
+     - missed. Eight outstanding bursts of 256 bytes hold 512 words, and each burst keeps its slot
+       for its latency plus its 16 beats, so no reader within the requirements' eight bursts can
+       reach full rate at 500 cycles (design review row 27). The top-level figure is lower by about
+       nine cycles per burst, and the cause of that difference was not found.
+
+The three targets of the requirements' Targets list are met in the last runs. The stall target was
+missed with up to 317 stalls per endpoint over the full mixed set until the changes of design review
+row 26. ``make targets-full`` (seed 1) now counts no stall. Only seed 1 was run at full size, and
+the stall margin of the cores rests on the ATE compiler's estimate of the tile period (see the
+first-pulse hold below).
 
 Features not built
 ------------------
@@ -40,18 +51,13 @@ Features not built
 
    * - feature
      - state
-   * - 1500 wrapper controller (WIR, WBY, WBR cells, WS_* instructions, transfer)
-     - not built. ``wrstn_o`` is held low and WRAP packets have no effect. The LIFO example of the
-       wrapper reference document has no test yet.
-   * - memory-fed build (AXI4 reader and writer, APB4 registers, descriptors)
-     - not built, and no register header for it exists yet
    * - ``coverage`` and ``formal`` make targets
-     - not built. They join CI once every unit runs at the top level.
+     - not built. Every unit now runs at the top level, so they are the next checks to add to CI.
    * - ``make pnr``
-     - not run. The layout configuration synthesizes to about 225,000 cells, which is past what the
-       flow routes in the time available here.
-   * - full-size synthesis and timing
-     - not run. ``make timing`` covers the layout configuration only.
+     - not run. The layout configuration's cell count, given in the README, is past what the flow
+       routes in the time available here.
+   * - gate-level test of the synthesized netlist in Icarus, started from X
+     - not run.
 
 Weaknesses
 ----------
@@ -66,8 +72,37 @@ Weaknesses
        the constraints ask for an external hold time and the flops drive the ports directly. The
        layout flow's hold repair is expected to fix it, and has not been run.
    * - timing before layout
-     - the setup slacks of ``make timing`` use ideal clocks and unbuffered resets. Recovery and
-       removal are not checked.
+     - the setup slacks of ``make timing`` and ``make synth`` use ideal clocks and unbuffered resets.
+       Recovery and removal are not checked.
+   * - core-up crossing
+     - ``make synth`` found the crossing into ``u_core_up_sync`` of each endpoint 117 ps late at the
+       slow corner, because it was fed from the released core reset, which drives about 580 reset
+       pins. It is now fed from a flop of its own. The full-size synthesis was not run again after
+       that change, so the README's timing figures are those of the earlier netlist.
+   * - paths between the full-size parts
+     - ``make synth`` times the endpoint, the fabric and the root apart, so a path from one part into
+       another is checked only against the port budget of 20 % of the period on each side. The
+       layout configuration, which is one netlist, has every such path.
+   * - Gray code skew
+     - OpenSTA has no bus skew check. The skew between the bits of a Gray-coded pointer or counter is
+       bounded only by their common maximum delay of one network period, with no minimum.
+   * - wrapper cell output on a clock pin
+     - a cell's output switches from its functional input to its update value through a two-input
+       mux when a new instruction is updated. On a clock pin both inputs can be 1 at the switch, and
+       the mux can then glitch. Integrators must hold the functional clock low, or the core idle,
+       while the WIR is updated.
+   * - response ring writes
+     - the writer issues every ring write as a single beat, with at most eight outstanding. With 500
+       cycles of write latency that is about eight beats per 500 cycles, so responses and unloads
+       that exceed this rate backpressure the egress and, through it, the lane.
+   * - root counters in the memory-fed build
+     - the STATUS register gives only the TAM_STATUS summary. The full 16-bit root counters are read
+       with a STATUS packet that has ROOT set.
+   * - wrapper timing at the top level
+     - the reference model of the top-level tests does not model WRCK timing. Pulse spacing and the
+       lead of ``wrstn_o`` before the first pulse are checked by ``tb_ep_core`` and by assertions, and
+       the pin monitor of the top-level harness checks only that no wrapper control changes at a WRCK
+       edge.
    * - return path share of far endpoints
      - each hop merges its own endpoint with the hops behind it by round robin, so when the return
        path is saturated hop h gets about 1/2^(h+1) of its branch. A long unload from a near endpoint
@@ -78,7 +113,11 @@ Weaknesses
        and the asynchronous flush can then meet one of its edges.
    * - first-pulse hold
      - the hold also ends after 64 core cycles without the queue growing, so a pattern that is fed
-       slower than that still starts early and can stall.
+       slower than that still starts early and can stall. At a 600 MHz core clock that is 107 ns,
+       which a tile launch gap on the shared lane exceeds. In the full mixed set the cores' second
+       and third patterns start with about 7 of the 16 entries that their hold asks for, and their
+       margin against an underestimated launch gap is that much smaller. Counting the wait in pulse
+       slots instead of core cycles would remove this.
    * - queue crossings under a one-sided reset
      - when one side of an asynchronous FIFO resets, the other side's valid or ready changes at a
        time unrelated to its clock. The units were written to register these signals before use,

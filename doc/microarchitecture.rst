@@ -122,6 +122,9 @@ The network side of an endpoint pushes ``cmd_t`` entries into a 32-entry ``ctm_a
      - argument
    * - ``CMD_SHIFT``
      - ``cmd_shift_t``: stimulus, expected and mask bits of one shift cycle
+   * - ``CMD_PACK``
+     - ``cmd_shift_t`` holding four shift cycles of a group of up to four chains, or two of a group
+       of five to eight chains, one cycle per lane
    * - ``CMD_START``
      - ``cmd_start_t``: pattern length in shift cycles, pattern id, divider, compare mode and chain
        count
@@ -136,13 +139,98 @@ The network side of an endpoint pushes ``cmd_t`` entries into a 32-entry ``ctm_a
    * - ``CMD_UNLOAD``
      - ``cmd_unload_t``: cycle count, chain count and divider
    * - ``CMD_WRAP``
-     - ``wrap_op_t``
+     - ``cmd_wrap_t``: final flag, divider, raw operation code, WIR select and bit count
    * - ``CMD_WDATA``
-     - bits 31:0 are wrapper shift data
+     - ``cmd_wdata_t``: final flag and 32 bits of wrapper shift data
    * - ``CMD_ABORT``
      - none
+
+A group of up to eight chains packs its shift cycles so that the queue holds more of them. Each of
+the three 16-bit fields of ``cmd_shift_t`` is split into lanes of 4 bits (up to four chains) or 8
+bits (five to eight chains), and lane l holds shift cycle l of the entry, chain 0 in the lane's bit
+0. A group of nine chains or more has one lane of 16 bits and always uses ``CMD_SHIFT``. The slicer
+starts a ``CMD_PACK`` entry only once all of its cycles are in its accumulator, so an entry never
+waits for a later word. It sends a cycle alone as ``CMD_SHIFT`` in the last cycles of a pattern,
+when fewer than one entry's cycles remain, and ahead of an END or any other command, so that the
+cycles of a packet always enter the queue ahead of its END. The shift control takes one lane per
+pulse and pops the entry after its last lane, so it still fires one pulse per core cycle at a
+divider of 1.
+
+.. list-table:: Shift cycles held by the 32-entry command queue
+   :header-rows: 1
+
+   * - chains
+     - cycles per entry
+     - cycles held
+   * - 1 to 4
+     - 4
+     - 128
+   * - 5 to 8
+     - 2
+     - 64
+   * - 9 to 16
+     - 1
+     - 32
 
 The core side answers through an 8-entry ``ctm_async_fifo`` of ``rsp_t``. Each answer begins with a
 ``core_rsp_hdr_t`` word and ends with ``last``. A status answer carries status words 0 to 3, and the
 network side adds the down and missed flags to word 0 and appends word 4. Unload and wrapper data
 come in chunks of at most five words, and the network side numbers the chunks.
+
+Wrapper controller
+------------------
+
+``ctm_ep_net`` turns a ``MSG_WRAP`` for its own hop into queue entries. Each operation word becomes
+a ``CMD_WRAP`` and is followed by ``ceil(N / 32)`` ``CMD_WDATA`` entries for WIR and WDR. The entry
+made from the message's last word has its final flag set, and a packet without operations becomes
+one ``CMD_WRAP`` with code ``4'hF`` and the final flag. The divider is taken from EP_SHAPE as the
+entry is made.
+
+The network side owns each WRAP packet from its mask word. ``ctm_ep_rsp`` keeps WRAP packets and
+status queries in one four-entry list in command order, each entry marked bound when the domain was
+up at the push, and clears every bound flag while the domain is down. A bound WRAP entry is retired
+by the core's final chunk. An unbound one is answered locally with code 3, numbered with the count
+of chunks of that packet already assembled, which survives the domain going down. A final chunk
+without data words arrives as a lone header word with ``last`` set. Words of a packet whose domain
+went down are dropped on the network side, so a domain that returns in mid-packet never executes its
+tail.
+
+``ctm_ep_wrap`` runs in the core domain. The dispatcher hands it the queue head when that is a
+``CMD_WRAP`` or ``CMD_WDATA`` and no launch, unload, status answer or register write is active, and
+it blocks every other command from the first operation of a packet until the packet's final chunk
+has been sent. Its operation state machine has these states:
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - action
+   * - ``OP_IDLE``
+     - takes a ``CMD_WRAP``. RESET lowers WRSTN. Any other valid operation raises WRSTN, goes to
+       ``OP_WAKE`` if WRSTN was low and to ``OP_DRIVE`` otherwise. Skipped codes and zero-length
+       shifts end at once.
+   * - ``OP_HOLD``
+     - keeps WRSTN low for a second cycle after RESET
+   * - ``OP_WAKE``
+     - one cycle, so that WRSTN leads the first pulse by at least 2 core cycles
+   * - ``OP_DRIVE``
+     - once the spacing counter allows, the data word is present (or the packet has ended) and the
+       word buffer has room, sets the controls and WSI and enables the gate
+   * - ``OP_PULSE``
+     - the gated edge, at which WSO is sampled into the current word. The last pulse ends the
+       operation.
+   * - ``OP_CLOSE``
+     - the packet's last operation has ended, and the final chunk is being sent
+
+A spacing counter counts core cycles from each pulse. A pulse is enabled only when the counter has
+reached ``max(divider, 2) - 1``, so pulses are at least ``max(divider, 2)`` cycles apart. The
+control and WSI flops change only at edges where the gate enable is low, and they are cleared in
+every state but ``OP_DRIVE`` and ``OP_PULSE``. A data word is taken from the queue at each 32-bit
+boundary, and zeros are used once the packet's final entry has been taken. Returned bits are
+collected into a word that starts empty for each operation and enters an 8-word buffer when full or
+at the operation's last bit. A chunk of five words leaves as soon as five words wait, and the final
+chunk with the remaining zero to four words leaves in ``OP_CLOSE``.
+
+The synchronized flush clears the controller at the next core edge, and the gate enable is masked by
+the flush, so no pulse follows. The controller's asynchronous reset is the core reset combined with
+the clear of a lost domain, so WRSTN and every control fall with the core clock stopped.

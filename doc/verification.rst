@@ -16,8 +16,8 @@ controller model per endpoint, and the interface ``ctm_tb_if`` through which the
 the ports. The classes are plain SystemVerilog in the package ``ctm_env_pkg``.
 
 The ATE compiler (``ctm_ate``) turns pattern programs into packets. It packs stimulus, expected and
-mask bits cycle by cycle, sets W and N of every group in every SHIFT packet from the group's shift
-rate over the packet's period with the launch gap included, fills unused slots with random padding
+mask bits cycle by cycle, sets W and N of every group in every SHIFT packet by the rules of the
+interface specification (Shift layout), with a launch gap of 60 ns, fills unused slots with random padding
 and appends zlib CRCs. Programs live in ``dv/tests/cases`` and use the commands of the requirements
 (``ir TAM_EN``, ``cfg``, ``group``, ``shift``, ``launch``, ``status``, ``unload``) plus a few for the
 testbench, listed below.
@@ -54,8 +54,77 @@ that fails appear at a known pattern, cycle and channel. The clock controller mo
 acknowledge with random delays. Both models flag a scan pulse without scan enable or during a
 launch, a request with scan enable high and a pulse count that changes during a request.
 
+With the harness parameter ``WRAPPERS`` set, every endpoint of the last hop (ids 128 to 135 at full
+size, 4 and 5 in a 2 x 3 fabric) drives a ``ctm_wrapper`` through its wrapper ports, and ``wso_i``
+comes back from it. Behind the wrapper on branch 0 sits the 10-byte LIFO of "Design of an IEEE 1500
+wrapper for NoC resource nodes" (section 3.4). It has 10 input cells (data, push, pop), 10 output
+cells (data, full, empty) and its clock pin behind one two-bit cell. A push or pop happens on a rising
+edge of that pin, and the popped byte is registered. The other wrapped endpoints hold a registered
+core of 8 inputs and 8 outputs, whose output on a clock edge is its input rotated left by one bit and
+XORed with ``8'h96``. The functional inputs of the wrappers are constants and the functional clock
+pins are tied low, so the core clocks only through the WBR. The safe values and the constants are
+defined in ``ctm_env_util.svh``.
+
+The harness checks these cores on the pins, apart from the design's own assertions. A monitor
+follows each wrapper's WIR, WBY and WBR on WRCK from the specification and compares
+``core_in_o``, ``func_out_o``, ``core_cell2_o`` and ``wso_i`` with its own values at every falling
+core clock edge. It flags any change of a wrapped output while ``shift_wr_o`` is high, and it counts
+the sampled cycles of shift during which WS_SAFE or WS_CLAMP held the outputs, so that a test can
+show the check ran. For every endpoint the harness also flags a change of ``select_wir_o``,
+``shift_wr_o``, ``capture_wr_o``, ``update_wr_o``, ``transfer_dr_o`` or ``wsi_o`` while WRCK is
+high or at a WRCK edge, except while ``wrstn_o`` is low. The wrapper's reset pin gets one falling
+edge at power-on, because its flops start random and ``wrstn_o`` can start low without an edge.
+
+The reference model keeps each wrapper's registers and its core, runs the operations of every WRAP
+packet in stream order and predicts the WRAP_DATA words. Captured output cells are unknown while the
+core state is unknown, which happens after a network reset or domain loss with a WRAP packet still
+open, or when a core input changes on the same update as its clock pin. A WRAP packet sent while a
+domain may still be coming back up may be answered domain-down, and the model then takes back the
+wrapper state from before the packet.
+
 Every core clock runs within 0.5 % of its nominal period at a random phase, drawn from a fixed seed.
 The network clock runs at 600 MHz, the tester clock at 300 MHz and TCK at 50 MHz.
+
+Memory-fed build
+~~~~~~~~~~~~~~~~
+
+The memory-fed testbenches use ``ctm_tb_harness_mem``, which holds ``ctm_top_mem`` with the same
+tile and clock controller models, the AXI memory model ``ctm_axi_mem`` and the interface
+``ctm_host_if`` (APB4, ``irq_o`` and ``axi_rst_ni``). The environment class ``ctm_env_mem`` in
+``ctm_host_env_pkg`` extends the pin-fed one, so the same programs, ATE compiler, reference model and
+scoreboard run unchanged. It replaces the tester driver and monitor with these:
+
+* The descriptor feeder copies the compiled packet words into a 1 MB stream area of the memory model
+  and pushes them as descriptors of random length (16 bytes to 2 KB) through APB. It pushes only
+  while HOST_STATUS shows fewer than four queued descriptors. Every packet is padded with idle words
+  to a whole 16-byte beat, and a packet cut or paused by a program is split on a beat boundary.
+* The ring reader polls RING_WPTR, takes every whole response between its own read pointer and
+  RING_WPTR, checks the header check and the zlib CRC, and writes RING_RPTR. The ring is filled with
+  a known pattern before use and after each response is read, so a write with a wrong strobe or
+  outside the response shows up as a changed fill word.
+* ``ENABLE`` and ``NET_SRST`` of CTRL take the place of TAM_CTRL, and STATUS the place of
+  TAM_STATUS. A cut by ``disable``, ``net_reset`` or ``srst`` in a program is applied after the
+  descriptor that holds the first part of the packet has completed. TRST and tester resets do not
+  exist in this build, and a tester clock pause becomes a descriptor queue that runs dry in the
+  middle of a packet.
+
+The AXI memory model is a sparse store of 128-bit beats with random read latency, random write
+response latency, and random ``arready``, ``rvalid``, ``awready``, ``wready`` and ``bvalid`` stalls.
+It answers SLVERR or DECERR for any beat inside an injected address range. Its concurrent
+assertions check the manager: valid low in reset and never unknown, every request and write beat
+held until its handshake, INCR bursts of 16-byte beats no longer than 16 beats inside one 256-byte
+block, ``m_arvalid_o`` low for a cycle after each handshake, at most eight reads and eight writes
+outstanding counted from the rise of the valid, and one ID per direction. Procedural checks flag a
+WLAST on the wrong beat, a read issued for a new descriptor before the reads that were outstanding
+at a network reset have returned, and a write beat of a burst open at a network reset that was
+offered after the reset with strobes set. The harness adds the rules of the specification: both IDs
+0, single-beat writes with AW and W rising together, the allowed strobe patterns, and ready held high
+from the fourth edge after the internal release of ``axi_rst_ni``.
+
+The APB driver (``ctm_apb_driver``) inserts zero to two idle cycles before each transfer.
+``ctm_host_if`` checks the requester side (setup then access, stable address and data, no strobes on
+reads) and the completer side (exactly one wait state once the register block is out of reset, known
+PREADY, PSLVERR and read data, PRDATA zero outside a read's last cycle, known ``irq_o``).
 
 Power-on
 ~~~~~~~~
@@ -115,14 +184,27 @@ Program commands
      - option that sends k words of the n-th packet, waits and applies the event
    * - ``pause=NS[@n][:k]``
      - option that stops ``tp_clk_i`` for NS after k words of the n-th packet
-   * - ``clock stop|start ep=LIST [busy]``, ``core_reset ep=LIST ns=T``
-     - domain events, where ``busy`` stops a clock without waiting for its queue
+   * - ``clock stop|start ep=LIST [busy]``, ``core_reset ep=LIST ns=T [after=T] [hold|release]``
+     - domain events, where ``busy`` stops a clock without waiting for its queue, ``after`` sets
+       the wait before the reset and ``hold`` and ``release`` split the reset over two commands
+   * - ``wir ep=E WS_xxx|CODE``, ``wir ep=E read [expect=WS_xxx]``
+     - WIR shift of the instruction and its update, or a WIR capture and shift that reads it back
+   * - ``wbr ep=E load=V|v1..v4|random|ones [bits=N] [out=V]``, ``wbr ep=E read [out=V]``
+     - data register shift of N bits (the WBR length by default), where ``out`` also checks the
+       model's prediction of the output cells in the bits shifted out. ``wdr`` is the same command.
+       ``v1`` to ``v4`` are the LIFO vectors (push 31h, push A8h, pop, pop)
+   * - ``update [wir]``, ``capture [wir]``, ``transfer``, ``wreset``, ``skip code=C``
+     - the other wrapper operations, and an operation word with an unused code. Wrapper commands
+       after a semicolon act on the same endpoint and go into one WRAP packet, as in
+       ``wir ep=131 WS_INTEST; wbr ep=131 load=v1; update``
    * - ``fault set|clear ep=LIST chain=C flop=F val=V``
      - capture faults in the tile models
    * - ``wait idle``, ``wait ns=T``, ``settle``
      - waits for every predicted response, for a time, or for stopped domains to come back
-   * - ``check common|counts|wrapper|tam``
-     - compares ``common_o``, scan pulse and capture counts, the wrapper outputs or TAM_STATUS
+   * - ``check common|counts|wrapper|tam``, ``check held ep=LIST``
+     - compares ``common_o``, scan pulse and capture counts, the wrapper controls at rest with
+       ``wrstn_o`` and the harness's pin checks, or TAM_STATUS. ``held`` checks that the outputs
+       were seen held during a shift under WS_SAFE or WS_CLAMP since the last such check
 
 Testbenches
 -----------
@@ -149,6 +231,15 @@ Testbenches
      - unit
      - every instruction, the 32 transitions against a table, Test-Logic-Reset from every state,
        TRST, TDO timing and its rest value, the TAM_CTRL crossing
+   * - ``tb_apb_regs``
+     - unit
+     - the host register block against a cycle model written from the register rules, with stand-ins
+       for the reader and writer: reset values, one wait state, unused and misaligned addresses,
+       read-only registers, partial strobes, descriptor and ring value rules, the queue filled, a
+       push refused when full, during a network reset and in the first cycle after it, a push
+       meeting a pop, W1C meeting its event, a counter read meeting its event, the RING_FULL edge,
+       ``irq_o``, NET_SRST, a network reset meeting a write, a pin reset in mid-transfer, a transfer
+       in the first cycle after it, and 6,000 random transfers with random events and resets
    * - ``tb_sequencer``
      - unit
      - every packet type with the broadcast root and the egress, random masks, CFG holding later
@@ -167,16 +258,30 @@ Testbenches
      - unit
      - random group layouts, CFG acknowledgments with the domain up, down and masked, every status
        answered once, heartbeat timeout, a write taken just before a clock stop never lands, network
-       reset
+       reset, WRAP packets through a testbench wrapper (queue entries and WRAP_DATA chunks, empty and
+       cut-short packets, WRAP between shift packets), WRAP to a down domain, core reset and clock
+       stop in mid-packet (domain-down answer numbered after the chunks sent) and WRAP in the first
+       cycle after the core reset
    * - ``tb_ep_core``
      - unit
      - chains of length 1 to 3, dividers 1, 2 and 5, stalls, the first-pulse hold, aborts and chain-
-       valid, launch, common registers, status and unload answers, flush and core reset
+       valid, launch, common registers, status and unload answers, flush and core reset, every
+       wrapper operation against a testbench wrapper at dividers 1 to 6 (WRCK spacing, controls and
+       WSI still at WRCK edges, WRSTN timing, chunks of 0 to 11 words), late data words, a stopped
+       response path, WRAP inside an open pattern without a stall, flush and core reset in
+       mid-operation followed by an operation in the first cycle after
+   * - ``tb_wrapper``
+     - 8/8/2 and 10/10/1 cells
+     - two ``ctm_wrapper`` instances against the testbench's own wrapper model at every WRCK edge:
+       every WIR code, WIR and WBR readback, capture, update, transfer, the precedence of ShiftWR,
+       WS_SAFE and WS_CLAMP held through 600 shifts, WRSTN in mid-shift, the LIFO example of
+       "Design of an IEEE 1500 wrapper for NoC resource nodes" (section 3.4) with a behavioral
+       10-byte LIFO, and 100,000 random cycles with resets
    * - ``tb_top_smoke``
      - 2 x 3
      - IDCODE, Capture-IR, BYPASS on used and unused codes, TAM_CTRL read-back, enable through
        TAM_CTRL, SYNC, STATUS to the root and to every endpoint by ALL and by mask, broadcast and
-       unicast CFG with CFG_DONE, ``common_o`` values, a WRAP packet without response, wrapper
+       unicast CFG with CFG_DONE, ``common_o`` values, a WRAP packet of WIR shifts and its WRAP_DATA, wrapper
        outputs held low, TAM_STATUS
    * - ``tb_top_shift``
      - 2 x 4
@@ -204,15 +309,70 @@ Testbenches
        reset by pin and by NET_SRST during shift, core reset mid-pattern, a tile clock stopped with
        its queue full while the others finish, regrouping between and during patterns, and an
        access right after each reset ends
+   * - ``tb_top_lifo``
+     - 2 x 3, wrapped
+     - the LIFO example of "Design of an IEEE 1500 wrapper for NoC resource nodes" (section 3.4):
+       WS_INTEST loaded and read back, 31h and then A8h pushed by update, transfer, update, then two
+       pops with capture that return A8h and then 31h in WRAP_DATA, once with one packet per
+       vector and once with the whole sequence in the requirements' one-line form
+   * - ``tb_top_wrap``
+     - 2 x 3, wrapped
+     - every instruction read back through the WIR, an unlisted code read back as WS_BYPASS, WBY under WS_BYPASS and
+       an unlisted code, EXTEST and INTEST capture with WBR read-back on both cores, WS_SAFE and
+       WS_CLAMP held through shifts of 1500 bits and WS_SAFE through 600 bits on the pins, skipped
+       operation codes, an empty WRAP packet, a WRAP packet beyond the last endpoint that gets no
+       answer, WRAP
+       packets between the SHIFT packets of a tile group and inside an open pattern of the wrapped
+       cores' own group, WRAP to a stopped domain and to a domain in reset, a RESET operation,
+       core reset and network reset in the middle of an 1800-bit shift, each followed by a WRAP in
+       the first cycle after the reset ends
    * - ``tb_top_targets``
      - 8 x 17
      - the targets at full size. Payload efficiency and stalls over a mixed pattern set with 128
        tiles of 16 chains by 412 cells in broadcast and four cores of 4 chains at 100 MHz,
        broadcast write latency to all 136 domains and the serial time for the same writes
+   * - ``tb_mem_bcast``
+     - 2 x 3, memory-fed
+     - ``smoke.tam`` and ``bcast.tam`` through descriptors and the response ring, with random AXI
+       latency up to 64 cycles and 20 % stalls on every channel
+   * - ``tb_mem_shift``
+     - 2 x 4, memory-fed
+     - ``shift.tam`` as above
+   * - ``tb_mem_errors``
+     - 2 x 3, memory-fed
+     - ``errors.tam`` and ``resets_mem.tam``: the descriptor queue running dry in mid-packet, ENABLE
+       cleared, network reset by pin and by NET_SRST during shift, core reset, clock stop and
+       regrouping, each followed by an access right after
+   * - ``tb_mem_host``
+     - 2 x 3, memory-fed
+     - register rules (refused addresses, strobes, read-only registers and values, reserved bits,
+       RW1C, interrupts enabled and not), streaming at 500 and 495 cycles of read latency from one
+       descriptor off a 256-byte boundary, two descriptors back to back, SLVERR and DECERR in the
+       middle of a packet with the next descriptor, ring writes answered with SLVERR, RING_FULL with
+       a 64-byte ring and no response lost, four queued descriptors and a refused fifth, ENABLE
+       cleared in mid-descriptor, and each of ``net_rst_ni``, NET_SRST, ``axi_rst_ni`` and one
+       ``core_rst_ni`` alone with eight reads and a write in flight, each followed by an APB access
+       in the first cycle after and a new descriptor
 
 Each top-level testbench closes with its figures, if any, and one line ``N passed, N failed``. You
 can run any of them on another program with ``+program=FILE``, where a name without a leading
 slash is looked up in ``dv/tests/cases``.
+
+The memory-fed testbenches take a comma-separated list with ``+programs=LIST``, where a name ending
+in ``.tam`` is a program and any other name is a directed test of ``tb_mem_host`` (``regs``,
+``stream``, ``read_error``, ``write_error``, ``ring_full``, ``desc_full``, ``enable_cut``,
+``net_reset``, ``srst``, ``axi_reset`` and ``core_reset``). For example:
+
+.. code-block:: sh
+
+   CTM_BUILD=build/mine TEST_ARGS=+programs=stream scripts/run_test.sh tb_mem_host
+
+``stream`` prints the rate that the framer received, taken from the AXI read beats between a quarter
+and three quarters of a 24,000-word descriptor, with the first beat of every burst a fixed number of
+cycles after its address handshake and the beats back to back. It expects one word per cycle at 500
+cycles (design review row 10) and at 495 cycles, and also checks the figure against the
+specification's ``512 / (L + 17)``. ``+stream_latency=N`` sets the first of the two latencies to
+N + 1 cycles. ``net_reset`` and ``srst`` cover design review row 17.
 
 The design of ``tb_top_targets`` is always built at full size. Its default run is the reduced one
 that CI uses: the broadcast latency and ``targets_ci.tam``, which loads two tile patterns against
@@ -266,7 +426,7 @@ The environment counts these events as it runs and prints the count of each at t
 
    * - cover point
      - testbench
-   * - every response type except WRAP_DATA, and every ERROR code
+   * - every response type, and every ERROR code
      - ``tb_top_smoke``, ``tb_top_errors``, ``tb_top_resets``
    * - CFG_DONE complete and incomplete
      - ``tb_top_bcast``
@@ -288,73 +448,81 @@ The environment counts these events as it runs and prints the count of each at t
      - ``tb_top_shift``
    * - a write to a group register during an open pattern
      - ``tb_top_resets``
+   * - every wrapper instruction, RESET, WRAP_DATA over several chunks, a shift over 1000 bits
+     - ``tb_top_wrap``
+   * - WRAP to a down domain and its domain-down answer
+     - ``tb_top_wrap``
 
 What was run
 ------------
 
-Every top-level testbench was built with ``scripts/run_test.sh`` and run with seed 1 against the
-current ``ctm_top_pin``. The five reduced testbenches were also run with random initial states 2 to
-5, with the same results.
+Every testbench below was built and run by ``make test`` on the design as committed, with seed 1
+and random initial state. The two rate runs fail and are listed in the known issues.
 
 .. list-table::
    :header-rows: 1
 
    * - testbench
      - closing line
-     - run time
-   * - ``tb_top_smoke``
-     - 208 passed, 0 failed
-     - under 1 s
-   * - ``tb_top_shift``
-     - 227 passed, 0 failed
-     - under 1 s
+   * - ``tb_apb_regs``
+     - 49 passed, 0 failed
+   * - ``tb_async_fifo``
+     - 66 passed, 0 failed
+   * - ``tb_axi_host``
+     - 12 passed, 0 failed
+   * - ``tb_axi_rate``
+     - 0 passed, 2 failed
+   * - ``tb_endpoint``
+     - 15725 passed, 0 failed
+   * - ``tb_ep_core``
+     - 47 passed, 0 failed
+   * - ``tb_fabric``
+     - 120 passed, 0 failed
+   * - ``tb_fabric_ep``
+     - 8 passed, 0 failed
+   * - ``tb_framer``
+     - 18 passed, 0 failed
+   * - ``tb_mem_bcast``
+     - 785 passed, 0 failed
+   * - ``tb_mem_errors``
+     - 1637 passed, 0 failed
+   * - ``tb_mem_host``
+     - 1510 passed, 0 failed
+   * - ``tb_mem_rate``
+     - 2204 passed, 3 failed
+   * - ``tb_mem_shift``
+     - 429 passed, 0 failed
+   * - ``tb_sequencer``
+     - 270195 passed, 0 failed
+   * - ``tb_tap``
+     - 34 passed, 0 failed
    * - ``tb_top_bcast``
-     - 298 passed, 0 failed
-     - under 1 s
+     - 304 passed, 0 failed
    * - ``tb_top_errors``
-     - 249 passed, 0 failed
-     - under 1 s
+     - 276 passed, 0 failed
+   * - ``tb_top_lifo``
+     - 142 passed, 0 failed
    * - ``tb_top_resets``
-     - 408 passed, 0 failed
-     - under 1 s
+     - 414 passed, 0 failed
+   * - ``tb_top_shift``
+     - 235 passed, 0 failed
+   * - ``tb_top_smoke``
+     - 229 passed, 0 failed
    * - ``tb_top_targets``
-     - 1409 passed, 0 failed
-     - 57 s, after a build of about ten minutes
+     - 1545 passed, 0 failed
+   * - ``tb_top_wrap``
+     - 576 passed, 0 failed
+   * - ``tb_tp_port``
+     - 36 passed, 0 failed
+   * - ``tb_wrapper``
+     - 132 passed, 0 failed
 
-.. list-table:: Figures of the default ``tb_top_targets`` run
-   :header-rows: 1
+The default ``tb_top_targets`` run measured a payload efficiency of 97.27 % (5562 of 5718 words),
+no shift stall at any endpoint, and at most 75.0 network cycles (86.0 at the ports) for the
+broadcast write to 136 domains, against 94 %, 0 and 76.1 cycles.
 
-   * - figure
-     - measured
-     - target
-   * - payload efficiency
-     - 97.48 % (1854 of 1902 words)
-     - at least 94 %
-   * - shift stalls
-     - 0 at every endpoint
-     - 0
-   * - broadcast write to 136 domains
-     - at most 75.0 network cycles (86.0 at the ports)
-     - 76.1 network cycles
+The run with ``+full`` (``make targets-full``, seed 1) closed with ``2363 passed, 0 failed``. It
+counted no shift stall at any endpoint, a payload efficiency of 97.51 % (27450 of 28152 words), at
+most 75.0 network cycles (86.0 at the ports) for the broadcast write, and 8595.1 network cycles for
+the same writes sent one domain at a time. Other seeds were not run at full size.
 
-The run with ``+full`` took about nine minutes and closed with ``2094 passed, 133 failed``. Every
-failure is the stall count. Payload efficiency was 97.42 % (27450 of 28178 words), the broadcast
-write again took at most 75.0 network cycles (86.0 at the ports), and the serial writes to all 136
-domains took 8595.1 network cycles, 114.6 times the broadcast. Every tile reported between 304 and
-435 stalls and every core between 324 and 363, so the zero-stall target is not met over the long
-pattern set. Compare results, capture counts and common registers all agreed with the model. The
-stalls are a known issue until their cause is found, and the check stays in.
-
-Two shorter programs narrow the stalls down. ``targets_tiles.tam`` (six tile patterns, no cores)
-closed with ``1335 passed, 50 failed``: 49 of the 128 tiles reported between 1 and 8 stalls, and
-efficiency was 98.41 %. ``targets_cores.tam`` (the four cores alone, one pattern of 1980 cycles
-each) closed with ``1409 passed, 0 failed`` and no stall. The tiles therefore stall without any core data on the lanes, which points at the first-pulse hold
-rather than at the ATE's sizing of riding core data.
-
-The following are not checked. The model does not follow timing, so the stall count outside
-``tb_top_targets``, the first-pulse hold and the moment a down domain is seen are not checked. The
-framer word count in the root STATUS_RSP is not checked after a cut or a network reset. An ERROR
-response for a packet cut by a tester reset may be sent or counted as lost. Core compares in the
-default ``tb_top_targets`` run are unknown to the model, because the core loads are cut short. The
-1500 wrapper and the memory-fed build are not built, so only the wrapper outputs held low are
-checked.

@@ -6,21 +6,26 @@ with a CRC-32 check and a sequencer onto a fabric of eight branches of 17 hops. 
 takes its group's bits from each bus word, crosses into its core's clock, pulses the core's scan
 chains, compares the scan-out stream with expected values under a mask, and writes the core's
 common registers. One CFG packet writes a common register in every clock domain at once, and the
-block reports whether every domain took it.
+block reports whether every domain took it. WRAP packets drive the IEEE 1500 wrapper that you place
+around each core. A second build takes the same packets from memory over AXI4, under APB4 control.
 
 ```
  tck ─► ctm_tap ── TAM_CTRL ──────────────────────────────────────────────┐
                                                                           ▼
- tester port ─► ctm_tp_ingress ─► ctm_framer ─► ctm_sequencer ─► ctm_fab_root ─► 8 branches × 17 ctm_fab_hop
- (64 b, tp_clk)  FIFO, 64→32       CRC-32, hunt    buffer, masks      lockstep fork     │
-                                                        ▲                               ▼
-                                               ctm_bcast_root ◄── ack chain ──  136 × ctm_endpoint
-                                                                                  slicer │ core clock
- tester out ◄─ ctm_tp_egress ◄─ ctm_egress ◄── return merges ◄──────────────────  shift, compare,
- (64 b, tp_clk)  32→64, FIFO     CRC-32                                          common registers
+ tester port ─► ctm_tp_ingress ─┬─► ctm_framer ─► ctm_sequencer ─► ctm_fab_root ─► 8 branches × 17 ctm_fab_hop
+ (64 b, tp_clk)  FIFO, 64→32    │    CRC-32, hunt    buffer, masks      lockstep fork     │
+ AXI4 read ─► ctm_axi_reader ───┘                         ▲                               ▼
+ (128 b)      4 KB buffer, 128→32           ctm_bcast_root ◄── ack chain ──  136 × ctm_endpoint
+                                                                              slicer │ core clock
+ tester out ◄─ ctm_tp_egress ◄─┬─ ctm_egress ◄── return merges ◄────────────  shift, compare,
+ (64 b, tp_clk)  32→64, FIFO   │   CRC-32                                      common registers,
+ AXI4 write ◄─ ctm_axi_writer ◄┘                                              ctm_ep_wrap ─► ctm_wrapper
+ APB4 ─► ctm_apb_regs (descriptors, ring, interrupts)                                          around the core
 ```
 
-The pin-fed top level is `ctm_top_pin`. What you see at its ports is specified in
+The pin-fed top level is `ctm_top_pin` and the memory-fed one is `ctm_top_mem`. Only the upper
+inputs (TAP and tester port, or APB4 and AXI4 read) and the response path's last stage differ.
+What you see at their ports is specified in
 [doc/interface.rst](doc/interface.rst), the internal formats in
 [doc/microarchitecture.rst](doc/microarchitecture.rst), and the tests in
 [doc/verification.rst](doc/verification.rst).
@@ -44,10 +49,21 @@ The pin-fed top level is `ctm_top_pin`. What you see at its ports is specified i
 - Broadcast configuration of four 16-bit common registers per core domain, completed or reported
   incomplete with the missed count and first missed endpoint. Stopped or reset domains are detected
   by a heartbeat and skipped.
+- IEEE 1500 wrapper control from WRAP packets (WIR, WDR, UPDATE, CAPTURE, TRANSFER and RESET) in
+  order with the endpoint's other commands, with WRCK gated from the core clock and the shifted-out
+  bits returned in numbered WRAP_DATA chunks. `ctm_wrapper` provides the WIR with WS_BYPASS,
+  WS_EXTEST, WS_INTEST, WS_SAFE and WS_CLAMP, the bypass register, one-bit boundary cells with
+  separate shift, capture and update flops, and the two-bit cell with transfer for clock and mode
+  pins.
+- Memory-fed build `ctm_top_mem` with an APB4 register block (one wait state, PSLVERR on refused
+  accesses), a four-entry descriptor queue, network enable and soft reset, status and descriptor
+  counters, write-1-to-clear interrupts on `irq_o`, and the response ring registers. The AXI4
+  reader issues 256-byte bursts, up to eight outstanding, into a 4 KB buffer, and the writer puts
+  every response into a ring in memory. The register map is in `sw/ctm_regs.h`.
 
 ## Not built yet
 
-The 1500 wrapper controller and the memory-fed build (AXI4 and APB4 host) are not built.
+The `coverage` and `formal` targets are not built, and `make pnr` has not been run.
 `doc/known_issues.rst` lists every feature not yet built, every missed target and every failing
 test.
 
@@ -55,15 +71,19 @@ test.
 
 | command | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the pin-fed build, with the waivers and reasons in `rtl/lint_waivers.vlt` and the Makefile |
+| `make lint` | Verilator `-Wall` and slang on both builds, with the waivers and reasons in `rtl/lint_waivers.vlt` and the Makefile |
 | `make test` | every testbench in `dv/tb_*`, closing with `N passed, N failed` |
-| `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
+| `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets (the memory-fed build with two hops per branch) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy |
 | `make model` | the Murphi models of `model/` (installs the Debian package rumur) |
-| `make synth`, `make pnr` | the OpenROAD flow on ASAP7 for the layout configuration of `syn/config.mk` |
+| `make synth` | full-size synthesis of the pin-fed build on ASAP7 in three parts, timed at the slow and fast corners (`build/synth/cells.txt`, `build/synth/timing.txt`) |
+| `make timing` | synthesis of the layout configuration (`make synth-layout`) and its timing at both corners |
+| `make pnr` | the OpenROAD flow on ASAP7 for the layout configuration of `syn/config.mk` |
 
-The test command is `make test`. `.ci/run` installs what the tests use and runs `make lint`,
-`make elab`, `make test` and `make mutants-ci`.
+The test command is `make test`. `.ci/run` installs what the tests use, including ccache, and runs
+`make lint`, `make elab`, `make mutants-ci` and `make test` side by side, with a log of each in
+`build/ci/`. It fails when any of them fails. Testbenches are built with Verilator's split C++ output
+through ccache, so a mutant's copy recompiles only the files that its changed line reaches.
 
 The tests need Verilator 5, slang, Yosys with `read_slang`, zlib and Python 3 with kyupy. The
 requirements name kyupy 0.0.6, which the package index does not serve, so the nearest served
@@ -71,27 +91,95 @@ version, 0.0.5, is used (`dv/requirements.txt`).
 
 `make pnr` runs eight endpoints on one branch (`NUM_BRANCHES = 1`, `HOPS = 8`), not the full block.
 
+One Yosys run cannot hold the full-size block, so `make synth` synthesizes three parts apart from
+the same `syn/config.mk` (selected by `CTM_UNIT`) and `syn/constraint.sdc`: the endpoint
+(`ctm_endpoint` with the full-size parameters, endpoint 135), the fabric (`ctm_fabric`, eight
+branches of 17 hops) and the root (`ctm_top_pin` at full size with the endpoints and the fabric as
+blackboxes). The full-size figure is 136 endpoints plus the fabric plus the root. Each part is
+synthesized flat for timing and the sum, and again with its hierarchy kept for the cell table.
+
+The clocks are asynchronous. Every crossing goes through `ctm_sync` or the storage of
+`ctm_async_fifo` and carries a maximum datapath delay of one network period (`set_max_delay
+-ignore_clock_latency`, which is OpenSTA's form of `-datapath_only`), with its hold check removed.
+The timing script checks that no path between two clocks is timed any other way.
+
 ## Results
 
-Each figure names the make target that measured it. Timing is of the layout configuration after
-synthesis, before placement, with ideal clocks.
+Each figure names the make target that measured it. Timing is after synthesis, before placement,
+with ideal clocks and unbuffered resets. The full-size timing is in its own table below.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| worst setup slack, network clock, slow corner | 0 ps or more at 600 MHz | +478 ps | `make timing` |
-| worst setup slack, core clocks, slow corner | 0 ps or more at 600 MHz | +518 ps | `make timing` |
-| worst setup slack, tester clock, slow corner | 0 ps or more at 300 MHz | +2369 ps | `make timing` |
-| worst setup slack, TCK, slow corner | 0 ps or more at 50 MHz | +5911 ps | `make timing` |
-| worst hold slack of internal paths, fast corner | 0 ps or more | +31 ps | `make timing` |
-| cells of the layout configuration | | about 225,000 | `make synth` |
+| worst setup slack, network clock, slow corner, layout configuration | 0 ps or more at 600 MHz | +396 ps | `make timing` |
+| worst setup slack, core clocks, slow corner, layout configuration | 0 ps or more at 600 MHz | +443 ps | `make timing` |
+| worst setup slack, tester clock, slow corner, layout configuration | 0 ps or more at 300 MHz | +2436 ps | `make timing` |
+| worst setup slack, TCK, slow corner, layout configuration | 0 ps or more at 50 MHz | +5911 ps | `make timing` |
+| worst hold slack between flops, both corners, layout configuration | 0 ps or more | +31 ps | `make timing` |
+| clock crossings with a maximum delay, layout configuration | every crossing | 3423 endpoints, worst -118 ps (missed) | `make timing` |
+| cells of the layout configuration | | 254,539 | `make timing` |
+| CI run: lint, elab, mutants and tests side by side on 8 cores | ten minutes | 578 s, and 9 min 40 s with the package installation | `.ci/run` |
+| cells of the full-size block (136 endpoints, the fabric and the root) | | 3,950,202 | `make synth` |
 | broadcast write model | no violation, under 5 minutes | 3.1 million states, 54 s | `make model` |
 | fabric credit model | no violation, under 5 minutes | 186,000 states, 53 s | `make model` |
-| payload efficiency, 128 tiles in broadcast and four cores | at least 94 % | 97.42 % | `make targets-full` |
-| shift stalls, 128 tiles at 200 MHz and four cores at 100 MHz, tester at full rate | 0 | up to 317 per endpoint over the mixed set (missed) | `make targets-full` |
-| shift stalls, the same 128 tiles alone | 0 | 0 | `TEST_ARGS=+program=targets_tiles.tam make test-tb_top_targets` |
+| payload efficiency, 128 tiles in broadcast and four cores | at least 94 % | 97.51 % | `make targets-full` |
+| shift stalls, 128 tiles at 200 MHz and four cores at 100 MHz, tester at full rate | 0 | 0 | `make targets-full` |
+| words per network cycle into the framer of the memory-fed build, 500 cycles of read latency | 1 | 0.973 (missed), 0.9906 on the reader alone | `make test` (`tb_mem_rate`, `tb_axi_rate`) |
 | broadcast write to all 136 domains | 64 network cycles plus 4 cycles of the slowest core, 76.1 cycles here | at most 75.0 network cycles (86.0 at the ports) | `make test` (`tb_top_targets`) |
 | the same writes sent one domain at a time | | 8595 network cycles | `make targets-full` |
 
 The broadcast figure is the time at the ports less the smallest possible ingress and egress
-crossings, so it is an upper bound. Hold slack on output ports is negative before layout. Both
-misses are listed in `doc/known_issues.rst`.
+crossings, so it is an upper bound. Hold slack on ports is negative before layout. The misses are
+listed in `doc/known_issues.rst`.
+
+### Full-size synthesis
+
+`make synth` gives the worst slack per clock over the three parts below, in picoseconds and over
+every path, ports included. Between flops the worst hold slack is +67 ps at the slow corner and
++31 ps at the fast corner on every clock, so the negative hold figures are all on ports, whose
+external hold time the flops cannot meet before layout. The setup figures of the core clocks are
+set by the scan clock leaving through `wrck_o`, and between flops they are +735 ps and +1226 ps.
+
+| clock | setup, slow corner | setup, fast corner | hold, slow corner | hold, fast corner |
+|---|---|---|---|---|
+| network, 600 MHz | +631 | +885 | -1 | -44 |
+| core, 600 MHz | +487 | +494 | -71 | -77 |
+| tester, 300 MHz | +2400 | +2627 | -86 | -128 |
+| TCK, 50 MHz | +5911 | +5960 | +67 | +31 |
+
+The crossings carry 55,007 constrained endpoints at full size (403 in each endpoint and 199 in the
+root). Their worst slack is +909 ps at the fast corner and -117 ps at the slow corner, where the
+one failing crossing is the reset net described in `doc/known_issues.rst`. No path between two clocks is timed as a
+synchronous path, and no path fails within a clock domain, so no unit needed a further pipeline
+stage.
+
+The parts and their units have these cell counts. The unit rows come from the runs that keep the
+hierarchy. The full-size figure in the results table is 136 flat endpoints plus the flat fabric
+and root.
+
+| unit | cells |
+|---|---|
+| endpoint | 27,656 |
+| endpoint slicer | 4,808 |
+| endpoint network side | 1,493 |
+| endpoint response | 1,959 |
+| endpoint command queue (32 entries of 52 bits) | 9,679 |
+| endpoint response queue | 1,630 |
+| endpoint core side, with shift, compare and cfg | 8,064 |
+| endpoint shift control | 1,256 |
+| endpoint response compare | 1,310 |
+| endpoint common registers (cfg) | 288 |
+| fabric | 290,261 |
+| hop | 2,081 |
+| last hop of a branch | 1,982 |
+| fabric root | 8,030 |
+| root, without the endpoints and the fabric | 25,383 |
+| TAP | 496 |
+| tester port ingress | 6,737 |
+| framer | 1,977 |
+| sequencer | 10,743 |
+| broadcast root | 1,077 |
+| egress | 846 |
+| tester port egress | 3,493 |
+| endpoint, flat | 26,845 |
+| fabric, flat | 274,870 |
+| root, flat | 24,412 |
