@@ -90,7 +90,9 @@ Memory-fed build
 
 The memory-fed testbenches use ``ctm_tb_harness_mem``, which holds ``ctm_top_mem`` with the same
 tile and clock controller models, the AXI memory model ``ctm_axi_mem`` and the interface
-``ctm_host_if`` (APB4, ``irq_o`` and ``axi_rst_ni``). The environment class ``ctm_env_mem`` in
+``ctm_host_if`` (APB4, ``irq_o`` and ``axi_rst_ni``). Both harnesses take a ``WRAPPERS`` parameter
+that places the last hop's endpoints behind ``ctm_wrapper`` through ``ctm_tb_wrapped_core``, with the
+LIFO core on branch 0. The environment class ``ctm_env_mem`` in
 ``ctm_host_env_pkg`` extends the pin-fed one, so the same programs, ATE compiler, reference model and
 scoreboard run unchanged. It replaces the tester driver and monitor with these:
 
@@ -343,6 +345,10 @@ Testbenches
      - ``errors.tam`` and ``resets_mem.tam``: the descriptor queue running dry in mid-packet, ENABLE
        cleared, network reset by pin and by NET_SRST during shift, core reset, clock stop and
        regrouping, each followed by an access right after
+   * - ``tb_mem_wrap``
+     - 2 x 3, memory-fed, wrapped
+     - ``lifo.tam`` and ``wrap.tam`` unchanged, with the wrapped cores and pin monitor of the
+       pin-fed harness behind endpoints 4 and 5
    * - ``tb_mem_host``
      - 2 x 3, memory-fed
      - register rules (refused addresses, strobes, read-only registers and values, reserved bits,

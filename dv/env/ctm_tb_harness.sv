@@ -235,41 +235,18 @@ module ctm_tb_harness #(
       end
     end
 
-    // Give the wrapper's asynchronous reset one falling edge at power-on. Its flops start random,
-    // and wrstn_o can start low without an edge, which the simulator would not treat as a reset.
-    logic wrapper_power_on;
-    logic wrapper_follow;
-    logic wrapper_rst_n;
-    initial begin
-      wrapper_power_on = 1'b1;
-      wrapper_follow   = 1'b0;
-      #1 wrapper_power_on = 1'b0;
-      wait (tbif.core_rst_n[e] === 1'b0);
-      wait (tbif.core_rst_n[e] === 1'b1);
-      wrapper_follow = 1'b1;
-    end
-    assign wrapper_rst_n = wrapper_follow ? wrstn[e] : wrapper_power_on;
+    // Wrapped cores on the last hop, the LIFO core on branch 0
+    if (WRAPPERS && e >= NUM_EP - NUM_BRANCHES) begin : g_wrapped
+      int unsigned core_errors;
 
-    // Wrapped cores on the last hop
-    if (WRAPPERS && e == NUM_EP - NUM_BRANCHES) begin : g_lifo
-      localparam int unsigned NumIn = ctm_env_pkg::LifoIn;
-      localparam int unsigned NumOut = ctm_env_pkg::LifoOut;
-      logic [ NumIn-1:0] core_in;
-      logic [NumOut-1:0] core_out;
-      logic [NumOut-1:0] func_out;
-      logic [       0:0] core_clock;
-      int unsigned       monitor_errors;
-
-      ctm_wrapper #(
-          .NUM_IN    (NumIn),
-          .NUM_OUT   (NumOut),
-          .NUM_CELL2 (1),
-          .SAFE_IN   (ctm_env_pkg::LifoSafeIn),
-          .SAFE_OUT  (ctm_env_pkg::LifoSafeOut),
-          .SAFE_CELL2(1'b0)
-      ) u_wrapper (
+      ctm_tb_wrapped_core #(
+          .LIFO(e == NUM_EP - NUM_BRANCHES)
+      ) u_wrapped (
+          .core_clk_i   (tbif.core_clk[e]),
+          .core_rst_ni  (tbif.core_rst_n[e]),
+          .check_i      (tbif.assertions_on),
           .wrck_i       (wrck[e]),
-          .wrstn_i      (wrapper_rst_n),
+          .wrstn_i      (wrstn[e]),
           .select_wir_i (select_wir[e]),
           .shift_wr_i   (shift_wr[e]),
           .capture_wr_i (capture_wr[e]),
@@ -277,130 +254,11 @@ module ctm_tb_harness #(
           .transfer_dr_i(transfer_dr[e]),
           .wsi_i        (wsi[e]),
           .wso_o        (wso[e]),
-          .func_in_i    (ctm_env_pkg::LifoFuncIn),
-          .core_in_o    (core_in),
-          .core_out_i   (core_out),
-          .func_out_o   (func_out),
-          .func_cell2_i (1'b0),
-          .core_cell2_o (core_clock)
-      );
-
-      ctm_lifo_model #(
-          .DEPTH(ctm_env_pkg::LifoDepth)
-      ) u_core (
-          .clk_i  (core_clock[0]),
-          .rst_ni (tbif.core_rst_n[e]),
-          .data_i (core_in[7:0]),
-          .push_i (core_in[8]),
-          .pop_i  (core_in[9]),
-          .data_o (core_out[7:0]),
-          .full_o (core_out[8]),
-          .empty_o(core_out[9])
-      );
-
-      ctm_wrap_monitor #(
-          .NUM_IN    (NumIn),
-          .NUM_OUT   (NumOut),
-          .NUM_CELL2 (1),
-          .SAFE_IN   (ctm_env_pkg::LifoSafeIn),
-          .SAFE_OUT  (ctm_env_pkg::LifoSafeOut),
-          .SAFE_CELL2(1'b0)
-      ) u_monitor (
-          .core_clk_i   (tbif.core_clk[e]),
-          .check_i      (tbif.assertions_on),
-          .wrck_i       (wrck[e]),
-          .wrstn_i      (wrapper_rst_n),
-          .select_wir_i (select_wir[e]),
-          .shift_wr_i   (shift_wr[e]),
-          .capture_wr_i (capture_wr[e]),
-          .update_wr_i  (update_wr[e]),
-          .transfer_dr_i(transfer_dr[e]),
-          .wsi_i        (wsi[e]),
-          .wso_i        (wso[e]),
-          .func_in_i    (ctm_env_pkg::LifoFuncIn),
-          .core_in_i    (core_in),
-          .core_out_i   (core_out),
-          .func_out_i   (func_out),
-          .func_cell2_i (1'b0),
-          .core_cell2_i (core_clock),
-          .errors_o     (monitor_errors),
+          .errors_o     (core_errors),
           .held_o       (tbif.wrap_held[e])
       );
 
-      assign tbif.wrap_errors[e] = wsc_errors + monitor_errors;
-    end else if (WRAPPERS && e > NUM_EP - NUM_BRANCHES) begin : g_reg
-      localparam int unsigned NumIn = ctm_env_pkg::RegIn;
-      localparam int unsigned NumOut = ctm_env_pkg::RegOut;
-      logic [ NumIn-1:0] core_in;
-      logic [NumOut-1:0] core_out;
-      logic [NumOut-1:0] func_out;
-      logic [       0:0] core_clock;
-      int unsigned       monitor_errors;
-
-      ctm_wrapper #(
-          .NUM_IN    (NumIn),
-          .NUM_OUT   (NumOut),
-          .NUM_CELL2 (1),
-          .SAFE_IN   (ctm_env_pkg::RegSafeIn),
-          .SAFE_OUT  (ctm_env_pkg::RegSafeOut),
-          .SAFE_CELL2(1'b0)
-      ) u_wrapper (
-          .wrck_i       (wrck[e]),
-          .wrstn_i      (wrapper_rst_n),
-          .select_wir_i (select_wir[e]),
-          .shift_wr_i   (shift_wr[e]),
-          .capture_wr_i (capture_wr[e]),
-          .update_wr_i  (update_wr[e]),
-          .transfer_dr_i(transfer_dr[e]),
-          .wsi_i        (wsi[e]),
-          .wso_o        (wso[e]),
-          .func_in_i    (ctm_env_pkg::RegFuncIn),
-          .core_in_o    (core_in),
-          .core_out_i   (core_out),
-          .func_out_o   (func_out),
-          .func_cell2_i (1'b0),
-          .core_cell2_o (core_clock)
-      );
-
-      ctm_reg_core_model #(
-          .MIX(ctm_env_pkg::RegMix)
-      ) u_core (
-          .clk_i (core_clock[0]),
-          .rst_ni(tbif.core_rst_n[e]),
-          .data_i(core_in),
-          .data_o(core_out)
-      );
-
-      ctm_wrap_monitor #(
-          .NUM_IN    (NumIn),
-          .NUM_OUT   (NumOut),
-          .NUM_CELL2 (1),
-          .SAFE_IN   (ctm_env_pkg::RegSafeIn),
-          .SAFE_OUT  (ctm_env_pkg::RegSafeOut),
-          .SAFE_CELL2(1'b0)
-      ) u_monitor (
-          .core_clk_i   (tbif.core_clk[e]),
-          .check_i      (tbif.assertions_on),
-          .wrck_i       (wrck[e]),
-          .wrstn_i      (wrapper_rst_n),
-          .select_wir_i (select_wir[e]),
-          .shift_wr_i   (shift_wr[e]),
-          .capture_wr_i (capture_wr[e]),
-          .update_wr_i  (update_wr[e]),
-          .transfer_dr_i(transfer_dr[e]),
-          .wsi_i        (wsi[e]),
-          .wso_i        (wso[e]),
-          .func_in_i    (ctm_env_pkg::RegFuncIn),
-          .core_in_i    (core_in),
-          .core_out_i   (core_out),
-          .func_out_i   (func_out),
-          .func_cell2_i (1'b0),
-          .core_cell2_i (core_clock),
-          .errors_o     (monitor_errors),
-          .held_o       (tbif.wrap_held[e])
-      );
-
-      assign tbif.wrap_errors[e] = wsc_errors + monitor_errors;
+      assign tbif.wrap_errors[e] = wsc_errors + core_errors;
     end else begin : g_bare
       assign wso[e] = 1'b0;
       assign tbif.wrap_errors[e] = wsc_errors;

@@ -7,6 +7,7 @@ module ctm_tb_harness_mem #(
     parameter  int unsigned               HOPS         = 3,
     parameter  logic        [135:0][ 4:0] EP_CHAINS    = '{default: 5'd1},
     parameter  logic        [135:0][11:0] EP_LENGTH    = '{default: 12'd1},
+    parameter  bit                        WRAPPERS     = 1'b0,
     localparam int unsigned               NUM_EP       = NUM_BRANCHES * HOPS
 ) (
     ctm_tb_if   tbif,
@@ -349,9 +350,34 @@ module ctm_tb_harness_mem #(
       end
     end
 
-    // No wrapped cores in this harness
-    assign wso[e] = 1'b0;
-    assign tbif.wrap_errors[e] = wsc_errors;
-    assign tbif.wrap_held[e] = 0;
+    // Wrapped cores on the last hop, the LIFO core on branch 0
+    if (WRAPPERS && e >= NUM_EP - NUM_BRANCHES) begin : g_wrapped
+      int unsigned core_errors;
+
+      ctm_tb_wrapped_core #(
+          .LIFO(e == NUM_EP - NUM_BRANCHES)
+      ) u_wrapped (
+          .core_clk_i   (tbif.core_clk[e]),
+          .core_rst_ni  (tbif.core_rst_n[e]),
+          .check_i      (tbif.assertions_on),
+          .wrck_i       (wrck[e]),
+          .wrstn_i      (wrstn[e]),
+          .select_wir_i (select_wir[e]),
+          .shift_wr_i   (shift_wr[e]),
+          .capture_wr_i (capture_wr[e]),
+          .update_wr_i  (update_wr[e]),
+          .transfer_dr_i(transfer_dr[e]),
+          .wsi_i        (wsi[e]),
+          .wso_o        (wso[e]),
+          .errors_o     (core_errors),
+          .held_o       (tbif.wrap_held[e])
+      );
+
+      assign tbif.wrap_errors[e] = wsc_errors + core_errors;
+    end else begin : g_bare
+      assign wso[e] = 1'b0;
+      assign tbif.wrap_errors[e] = wsc_errors;
+      assign tbif.wrap_held[e] = 0;
+    end
   end
 endmodule
