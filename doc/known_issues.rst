@@ -74,11 +74,6 @@ Weaknesses
    * - timing before layout
      - the setup slacks of ``make timing`` and ``make synth`` use ideal clocks and unbuffered resets.
        Recovery and removal are not checked.
-   * - core-up crossing
-     - ``make synth`` found the crossing into ``u_core_up_sync`` of each endpoint 117 ps late at the
-       slow corner, because it was fed from the released core reset, which drives about 580 reset
-       pins. It is now fed from a flop of its own. The full-size synthesis was not run again after
-       that change, so the README's timing figures are those of the earlier netlist.
    * - paths between the full-size parts
      - ``make synth`` times the endpoint, the fabric and the root apart, so a path from one part into
        another is checked only against the port budget of 20 % of the period on each side. The
@@ -91,6 +86,11 @@ Weaknesses
        mux when a new instruction is updated. On a clock pin both inputs can be 1 at the switch, and
        the mux can then glitch. Integrators must hold the functional clock low, or the core idle,
        while the WIR is updated.
+   * - wrapper operation after shift data
+     - the core side starts a wrapper operation once the shift control is idle, without waiting for
+       its pipeline to finish the last pulse of the shift data ahead of it. The first WRCK pulse
+       comes at least three core cycles later, which is believed to cover that pipeline, but no test
+       or assertion checks the order of the two pins.
    * - response ring writes
      - the writer issues every ring write as a single beat, with at most eight outstanding. With 500
        cycles of write latency that is about eight beats per 500 cycles, so responses and unloads

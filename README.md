@@ -110,15 +110,15 @@ with ideal clocks and unbuffered resets. The full-size timing is in its own tabl
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| worst setup slack, network clock, slow corner, layout configuration | 0 ps or more at 600 MHz | +396 ps | `make timing` |
-| worst setup slack, core clocks, slow corner, layout configuration | 0 ps or more at 600 MHz | +443 ps | `make timing` |
-| worst setup slack, tester clock, slow corner, layout configuration | 0 ps or more at 300 MHz | +2436 ps | `make timing` |
+| worst setup slack, network clock, slow corner, layout configuration | 0 ps or more at 600 MHz | +381 ps | `make timing` |
+| worst setup slack, core clocks, slow corner, layout configuration | 0 ps or more at 600 MHz | +395 ps | `make timing` |
+| worst setup slack, tester clock, slow corner, layout configuration | 0 ps or more at 300 MHz | +2414 ps | `make timing` |
 | worst setup slack, TCK, slow corner, layout configuration | 0 ps or more at 50 MHz | +5911 ps | `make timing` |
 | worst hold slack between flops, both corners, layout configuration | 0 ps or more | +31 ps | `make timing` |
-| clock crossings with a maximum delay, layout configuration | every crossing | 3423 endpoints, worst -118 ps (missed) | `make timing` |
-| cells of the layout configuration | | 254,539 | `make timing` |
-| CI run: lint, elab, mutants and tests side by side on 8 cores | ten minutes | 578 s, and 9 min 40 s with the package installation | `.ci/run` |
-| cells of the full-size block (136 endpoints, the fabric and the root) | | 3,950,202 | `make synth` |
+| clock crossings with a maximum delay, layout configuration | every crossing | 3423 endpoints, worst +770 ps | `make timing` |
+| cells of the layout configuration | | 254,669 | `make timing` |
+| CI run: lint, elab, mutants and tests side by side on 8 cores, from a clean clone with an empty HOME | ten minutes | 605 s, and 10 min 7 s with the package installation | `.ci/run` |
+| cells of the full-size block (136 endpoints, the fabric and the root) | | 3,974,954 | `make synth` |
 | broadcast write model | no violation, under 5 minutes | 3.1 million states, 54 s | `make model` |
 | fabric credit model | no violation, under 5 minutes | 186,000 states, 53 s | `make model` |
 | payload efficiency, 128 tiles in broadcast and four cores | at least 94 % | 97.51 % | `make targets-full` |
@@ -136,21 +136,21 @@ listed in `doc/known_issues.rst`.
 `make synth` gives the worst slack per clock over the three parts below, in picoseconds and over
 every path, ports included. Between flops the worst hold slack is +67 ps at the slow corner and
 +31 ps at the fast corner on every clock, so the negative hold figures are all on ports, whose
-external hold time the flops cannot meet before layout. The setup figures of the core clocks are
-set by the scan clock leaving through `wrck_o`, and between flops they are +735 ps and +1226 ps.
+external hold time the flops cannot meet before layout. The worst setup path of the core clocks is
+between flops, at +415 ps at the slow corner and +1095 ps at the fast corner, and the fast-corner
+figure in the table is set by a port.
 
 | clock | setup, slow corner | setup, fast corner | hold, slow corner | hold, fast corner |
 |---|---|---|---|---|
-| network, 600 MHz | +631 | +885 | -1 | -44 |
-| core, 600 MHz | +487 | +494 | -71 | -77 |
+| network, 600 MHz | +628 | +885 | -1 | -44 |
+| core, 600 MHz | +415 | +494 | -71 | -77 |
 | tester, 300 MHz | +2400 | +2627 | -86 | -128 |
 | TCK, 50 MHz | +5911 | +5960 | +67 | +31 |
 
 The crossings carry 55,007 constrained endpoints at full size (403 in each endpoint and 199 in the
-root). Their worst slack is +909 ps at the fast corner and -117 ps at the slow corner, where the
-one failing crossing is the reset net described in `doc/known_issues.rst`. No path between two clocks is timed as a
-synchronous path, and no path fails within a clock domain, so no unit needed a further pipeline
-stage.
+root). Their worst slack is +896 ps at the slow corner and +1306 ps at the fast corner. No path
+between two clocks is timed as a synchronous path, and no path fails within a clock domain, so no
+unit needed a further pipeline stage.
 
 The parts and their units have these cell counts. The unit rows come from the runs that keep the
 hierarchy. The full-size figure in the results table is 136 flat endpoints plus the flat fabric
@@ -158,7 +158,7 @@ and root.
 
 | unit | cells |
 |---|---|
-| endpoint | 27,656 |
+| endpoint | 27,659 |
 | endpoint slicer | 4,808 |
 | endpoint network side | 1,493 |
 | endpoint response | 1,959 |
@@ -180,6 +180,6 @@ and root.
 | broadcast root | 1,077 |
 | egress | 846 |
 | tester port egress | 3,493 |
-| endpoint, flat | 26,845 |
+| endpoint, flat | 27,027 |
 | fabric, flat | 274,870 |
 | root, flat | 24,412 |
