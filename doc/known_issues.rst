@@ -128,6 +128,18 @@ Weaknesses
      - each survives its catching test and is believed equivalent, with the argument given in
        ``dv/mutants/survivors.tsv``. No proof by eqy or mcy was completed, so they stand as open
        rows. M003 and M010 are the two waived survivors.
+   * - storage that could be smaller
+     - ``make synth`` shows the command queue at 35 % of the endpoint's cells (32 entries of 52 bits
+       in flops), a 7-word response assembly buffer in ``ctm_ep_rsp`` beside the 8-entry response
+       queue (about 1,000 to 1,500 cells per endpoint), and a slicer accumulator of 128 bits where
+       about 80 would do. None of these was changed, so the layout configuration stays at about
+       254,000 cells.
+   * - repeated code
+     - the reset hand-over between the network and AXI sides is written twice, in
+       ``ctm_axi_reader`` and ``ctm_axi_writer``, and the tile and clock controller wiring of
+       ``ctm_tb_harness`` and ``ctm_tb_harness_mem`` is the same code twice. The Gray-code helpers
+       of ``ctm_async_fifo``, ``ctm_tp_ingress`` and ``ctm_tp_egress`` and the near-identical
+       top-level testbench wrappers are also left as they are.
    * - testbench lint
      - the testbenches build with Verilator's lint and style warnings off, and are not linted with
        ``-Wall`` or slang.
