@@ -135,9 +135,9 @@ Weaknesses
        about 80 would do. None of these was changed, so the layout configuration stays at about
        254,000 cells.
    * - repeated code
-     - the reset hand-over between the network and AXI sides is written twice, in
-       ``ctm_axi_reader`` and ``ctm_axi_writer``, and the tile and clock controller wiring of
-       ``ctm_tb_harness`` and ``ctm_tb_harness_mem`` is the same code twice. The Gray-code helpers
+     - the tile and clock controller wiring of ``ctm_tb_harness`` and ``ctm_tb_harness_mem`` is the
+       same code twice, and so are the wrapper, core model and monitor instances of the two core
+       kinds in ``ctm_tb_wrapped_core``. The Gray-code helpers
        of ``ctm_async_fifo``, ``ctm_tp_ingress`` and ``ctm_tp_egress`` and the near-identical
        top-level testbench wrappers are also left as they are.
    * - testbench lint

@@ -1,5 +1,6 @@
 -f ${CTM_ROOT}/rtl/pkg.f
 -f ${CTM_ROOT}/rtl/prim.f
+${CTM_ROOT}/rtl/host/ctm_axi_alive.sv
 ${CTM_ROOT}/rtl/host/ctm_axi_reader.sv
 ${CTM_ROOT}/rtl/host/ctm_axi_writer.sv
 ${CTM_ROOT}/dv/tb_axi_host/tb_axi_host_pkg.sv

@@ -68,8 +68,6 @@ module ctm_axi_reader
   } net_state_e;
 
   // Reset domains
-  logic [ALIVE_DELAY-1:0] net_alive_pipe_q;
-  logic [ALIVE_DELAY-1:0] axi_alive_pipe_q;
   logic net_alive;
   logic axi_alive;
   logic net_alive_sync;
@@ -128,40 +126,17 @@ module ctm_axi_reader
   logic error_q;
   logic unused_inputs;
 
-  // Bring each side up a few cycles after its reset, and tell the other side through a
-  // synchronizer. Either side clears its buffer pointers while the other is down, and the delay
-  // lets the clear land before any traffic is taken again.
-  always_ff @(posedge net_clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      net_alive_pipe_q <= '0;
-    end else begin
-      net_alive_pipe_q <= {net_alive_pipe_q[ALIVE_DELAY-2:0], 1'b1};
-    end
-  end
-
-  always_ff @(posedge net_clk_i or negedge axi_rst_ni) begin
-    if (!axi_rst_ni) begin
-      axi_alive_pipe_q <= '0;
-    end else begin
-      axi_alive_pipe_q <= {axi_alive_pipe_q[ALIVE_DELAY-2:0], 1'b1};
-    end
-  end
-
-  assign net_alive = net_alive_pipe_q[ALIVE_DELAY-1];
-  assign axi_alive = axi_alive_pipe_q[ALIVE_DELAY-1];
-
-  ctm_sync u_net_alive_sync (
-      .clk_i (net_clk_i),
-      .rst_ni(axi_rst_ni),
-      .d_i   (net_alive),
-      .q_o   (net_alive_sync)
-  );
-
-  ctm_sync u_axi_alive_sync (
-      .clk_i (net_clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (axi_alive),
-      .q_o   (axi_alive_sync)
+  // Bring each side up after its reset, and tell the other side
+  ctm_axi_alive #(
+      .DELAY(ALIVE_DELAY)
+  ) u_alive (
+      .net_clk_i       (net_clk_i),
+      .rst_ni          (rst_ni),
+      .axi_rst_ni      (axi_rst_ni),
+      .net_alive_o     (net_alive),
+      .axi_alive_o     (axi_alive),
+      .net_alive_sync_o(net_alive_sync),
+      .axi_alive_sync_o(axi_alive_sync)
   );
 
   // Take a descriptor only when both sides are idle
