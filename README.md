@@ -117,7 +117,7 @@ with ideal clocks and unbuffered resets. The full-size timing is in its own tabl
 | worst hold slack between flops, both corners, layout configuration | 0 ps or more | +31 ps | `make timing` |
 | clock crossings with a maximum delay, layout configuration | every crossing | 3423 endpoints, worst +770 ps | `make timing` |
 | cells of the layout configuration | | 254,669 | `make timing` |
-| CI run: lint, elab, mutants and tests side by side on 8 cores, from a clean clone with an empty HOME | ten minutes | 605 s, and 10 min 7 s with the package installation | `.ci/run` |
+| CI run: lint, elab, mutants and tests side by side on 8 cores, from a clean clone with an empty HOME | ten minutes | 581 s, and 9 min 43 s with the package installation | `.ci/run` |
 | cells of the full-size block (136 endpoints, the fabric and the root) | | 3,974,954 | `make synth` |
 | broadcast write model | no violation, under 5 minutes | 3.1 million states, 54 s | `make model` |
 | fabric credit model | no violation, under 5 minutes | 186,000 states, 53 s | `make model` |
