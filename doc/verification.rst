@@ -373,8 +373,10 @@ in ``.tam`` is a program and any other name is a directed test of ``tb_mem_host`
 
    CTM_BUILD=build/mine TEST_ARGS=+programs=stream scripts/run_test.sh tb_mem_host
 
-``stream`` prints the rate that the framer received, taken from the AXI read beats between a quarter
-and three quarters of a 24,000-word descriptor, with the first beat of every burst a fixed number of
+``stream`` prints the rate that the framer received, counted at the framer's input handshake while
+the AXI read beats pass from a quarter to three quarters of a 24,000-word descriptor. The read beats
+themselves are not counted, because the read buffer's fill differs at the two ends of the window.
+The first beat of every burst comes a fixed number of
 cycles after its address handshake and the beats back to back. It expects one word per cycle at 500
 cycles (design review row 10) and at 495 cycles, and also checks the figure against the
 specification's ``512 / (L + 17)``. ``+stream_latency=N`` sets the first of the two latencies to
@@ -495,7 +497,7 @@ and random initial state. The two rate runs fail and are listed in the known iss
    * - ``tb_mem_host``
      - 1510 passed, 0 failed
    * - ``tb_mem_rate``
-     - 2204 passed, 3 failed
+     - 2206 passed, 1 failed
    * - ``tb_mem_shift``
      - 429 passed, 0 failed
    * - ``tb_sequencer``

@@ -27,6 +27,9 @@ interface ctm_host_if #(
   bit                       net_srst;
   bit                       check;
 
+  // Words taken by the framer, counted by the harness
+  longint unsigned          framer_words;
+
   // Wait states of the transfer in its access phase
   int unsigned              waits;
 

@@ -141,9 +141,9 @@ class ctm_host_tests extends ctm_env_mem;
     longint start_beats;
     longint total_beats;
     longint cycle_a;
-    longint beats_a;
+    longint words_a;
     longint cycle_b;
-    longint beats_b;
+    longint words_b;
     bit [4:0] irq;
     quiet();
     irq_clear();
@@ -162,11 +162,11 @@ class ctm_host_tests extends ctm_env_mem;
     // Measure between a quarter and three quarters of the stream
     while (mem.read_beats < start_beats + total_beats / 4) @(posedge hif.clk);
     cycle_a = mem.cycle;
-    beats_a = mem.read_beats;
+    words_a = hif.framer_words;
     while (mem.read_beats < start_beats + 3 * total_beats / 4) @(posedge hif.clk);
     cycle_b = mem.cycle;
-    beats_b = mem.read_beats;
-    stream_rate = 4.0 * (beats_b - beats_a) / real'(cycle_b - cycle_a);
+    words_b = hif.framer_words;
+    stream_rate = real'(words_b - words_a) / real'(cycle_b - cycle_a);
     drain();
     say($sformatf(
         "streaming, first beat %0d cycles after the request: %0.3f words per network cycle",
@@ -184,8 +184,8 @@ class ctm_host_tests extends ctm_env_mem;
       real formula;
       formula = 512.0 / (latency + 1 + 17);
       if (formula > 1.0) formula = 1.0;
-      check(stream_rate >= 0.99, $sformatf(
-            "framer fed one word per network cycle in steady state (%0.3f)", stream_rate));
+      check(words_b - words_a >= cycle_b - cycle_a - 1, $sformatf(
+            "framer fed one word per network cycle in steady state (%0.4f)", stream_rate));
       check(stream_rate >= formula - 0.005, $sformatf(
             "rate at least 512 / (L + 17) = %0.3f for L = %0d (%0.3f)",
             formula,

@@ -123,7 +123,7 @@ with ideal clocks and unbuffered resets. The full-size timing is in its own tabl
 | fabric credit model | no violation, under 5 minutes | 186,000 states, 53 s | `make model` |
 | payload efficiency, 128 tiles in broadcast and four cores | at least 94 % | 97.51 % | `make targets-full` |
 | shift stalls, 128 tiles at 200 MHz and four cores at 100 MHz, tester at full rate | 0 | 0 | `make targets-full` |
-| words per network cycle into the framer of the memory-fed build, 500 cycles of read latency | 1 | 0.973 (missed), 0.9906 on the reader alone | `make test` (`tb_mem_rate`, `tb_axi_rate`) |
+| words per network cycle into the framer of the memory-fed build, 500 cycles of read latency | 1 | 0.990 (missed), 0.9906 on the reader alone | `make test` (`tb_mem_rate`, `tb_axi_rate`) |
 | broadcast write to all 136 domains | 64 network cycles plus 4 cycles of the slowest core, 76.1 cycles here | at most 75.0 network cycles (86.0 at the ports) | `make test` (`tb_top_targets`) |
 | the same writes sent one domain at a time | | 8595 network cycles | `make targets-full` |
 
