@@ -59,14 +59,35 @@ module tb_async_fifo_harness #(
   real write_half = WRITE_HALF;
   real read_half = READ_HALF;
 
-  always #(write_half) wr_clk = ~wr_clk;
-  always #(read_half) rd_clk = ~rd_clk;
+  bit  hold_clocks = 1'b0;
+  bit  write_clock_held = 1'b0;
+  bit  read_clock_held = 1'b0;
+
+  // Stop each clock low while held, so both restart with rising edges at the same time
+  always begin
+    #(write_half) wr_clk = ~wr_clk;
+    if (!wr_clk && hold_clocks) begin
+      write_clock_held = 1'b1;
+      wait (!hold_clocks);
+      write_clock_held = 1'b0;
+    end
+  end
+
+  always begin
+    #(read_half) rd_clk = ~rd_clk;
+    if (!rd_clk && hold_clocks) begin
+      read_clock_held = 1'b1;
+      wait (!hold_clocks);
+      read_clock_held = 1'b0;
+    end
+  end
 
   // Stimulus settings
   int unsigned             write_rate = 100;
   int unsigned             read_rate = 100;
   bit                      hold_read = 1'b0;
   bit                      producing = 1'b0;
+  bit                      random_data = 1'b0;
 
   // Reference model: words accepted and not yet read or flushed
   logic        [WIDTH-1:0] model              [$];
@@ -121,7 +142,7 @@ module tb_async_fifo_harness #(
       end
       if (producing && ($urandom_range(99) < write_rate)) begin
         wr_valid <= 1'b1;
-        wr_data  <= next_seq;
+        wr_data  <= random_data ? WIDTH'($urandom()) : WIDTH'(next_seq);
       end else if (!(wr_valid && !wr_ready)) begin
         wr_valid <= 1'b0;
       end
@@ -215,6 +236,39 @@ module tb_async_fifo_harness #(
           "%s: first push accepted %0d cycles after release", what, latency));
   endtask
 
+  // Restart both clocks in phase with new half periods
+  task automatic align_clocks(input real new_write_half, input real new_read_half);
+    hold_clocks = 1'b1;
+    wait (write_clock_held && read_clock_held);
+    write_half  = new_write_half;
+    read_half   = new_read_half;
+    #1 hold_clocks = 1'b0;
+  endtask
+
+  // Write one word into every row back to back with the reader held, then read them all
+  task automatic fill_every_row(input string what);
+    int unsigned start_pushes;
+    int unsigned start_cycle;
+    int unsigned before_mismatch = mismatches;
+    hold_read = 1'b1;
+    read_cycles_wait(4);
+    start_pushes = pushes;
+    producing = 1'b1;
+    write_rate = 100;
+    @(posedge wr_clk);
+    start_cycle = write_cycles;
+    while (pushes < start_pushes + DEPTH && write_cycles < start_cycle + 4 * DEPTH) begin
+      @(posedge wr_clk);
+    end
+    producing = 1'b0;
+    check(pushes == start_pushes + DEPTH && write_cycles - start_cycle <= DEPTH + 1, $sformatf(
+          "%s: %0d rows written in %0d cycles", what, pushes - start_pushes,
+          write_cycles - start_cycle));
+    drain(4 * DEPTH + 20);
+    check(mismatches == before_mismatch && model.size() == 0, $sformatf(
+          "%s: every row read back", what));
+  endtask
+
   task automatic run_stream(input int unsigned words, input int unsigned wrate,
                             input int unsigned rrate);
     int unsigned target = pushes + words;
@@ -229,6 +283,8 @@ module tb_async_fifo_harness #(
   initial begin
     int unsigned accepted;
     int unsigned before_mismatch;
+    real fast_half;
+    string label;
     done_o = 1'b0;
 
     // Start with both sides in reset and a word offered from the first cycle
@@ -319,6 +375,41 @@ module tb_async_fifo_harness #(
           "%0d words read, %0d flushed, in order", pops, flushed));
     check(blocked_errors == 0 && level_errors == 0, "levels and reset blocking");
     check(pushes == pops + flushed, "every accepted word read or flushed");
+
+    // Gated rows: random words, with the write and read edges in the same time step at equal
+    // clocks and at the exact ratio of this shape
+    $display("[%s] gated rows with coincident clock edges", NAME);
+    random_data = 1'b1;
+    fast_half = WRITE_HALF < READ_HALF ? WRITE_HALF : READ_HALF;
+    for (int ratio = 0; ratio < 2; ratio++) begin
+      label = ratio == 0 ? "equal clocks" : "ratio of two";
+      if (ratio == 0) begin
+        align_clocks(fast_half, fast_half);
+      end else if (WRITE_HALF < READ_HALF) begin
+        align_clocks(fast_half, 2 * fast_half);
+      end else begin
+        align_clocks(2 * fast_half, fast_half);
+      end
+      before_mismatch = mismatches;
+      fill_every_row({label, ", back to back"});
+      run_stream(STREAM_WORDS / 2, 100, 100);
+      run_stream(STREAM_WORDS / 2, 100, 35);
+      run_stream(STREAM_WORDS / 2, 40, 100);
+      producing = 1'b1;
+      write_rate = 100;
+      write_cycles_wait(10 + $urandom_range(20));
+      pulse_write_reset(2);
+      first_push_after_reset({label, ", write reset"});
+      write_cycles_wait(10 + $urandom_range(20));
+      pulse_read_reset(2);
+      first_push_after_reset({label, ", read reset"});
+      producing = 1'b0;
+      drain(20000);
+      check(mismatches == before_mismatch && spurious == 0 && model.size() == 0,
+            {label, ": random words through every row in order"});
+    end
+    check(blocked_errors == 0 && level_errors == 0, "levels and reset blocking with gated rows");
+    check(pushes == pops + flushed, "every accepted word read or flushed at the end");
 
     done_o = 1'b1;
   end

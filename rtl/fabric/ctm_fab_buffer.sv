@@ -17,18 +17,18 @@ module ctm_fab_buffer #(
     input  logic             pop_i
 );
 
-  logic [  WIDTH-1:0] entry_q     [DEPTH];
   logic [ ADDR_W-1:0] write_ptr_q;
   logic [ ADDR_W-1:0] read_ptr_q;
   logic [COUNT_W-1:0] count_q;
   logic               empty;
   logic               store;
   logic               advance;
+  logic [  WIDTH-1:0] stored_head;
 
   // Pass an arriving word straight to the head while the buffer is empty
   assign empty = (count_q == '0);
   assign head_valid_o = !empty || push_i;
-  assign head_o = empty ? push_data_i : entry_q[read_ptr_q];
+  assign head_o = empty ? push_data_i : stored_head;
 
   // Keep every word that does not leave in its arrival cycle
   assign store = push_i && !(empty && pop_i);
@@ -50,11 +50,19 @@ module ctm_fab_buffer #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (store) begin
-      entry_q[write_ptr_q] <= push_data_i;
-    end
-  end
+  ctm_regfile #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_entries (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .test_enable_i(1'b0),
+      .write_i      (store),
+      .write_addr_i (write_ptr_q),
+      .write_data_i (push_data_i),
+      .read_addr_i  (read_ptr_q),
+      .read_data_o  (stored_head)
+  );
 
   // Checks
   `CTM_ASSERT_INIT(depth_at_least_two, DEPTH >= 2)

@@ -21,6 +21,7 @@ module ctm_framer
 );
 
   localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned BEAT_W = $bits(frm_t);
   localparam int unsigned PTR_W = $clog2(OUT_DEPTH);
   localparam int unsigned COUNT_W = PTR_W + 1;
   localparam int unsigned ERR_COUNT_W = 16;
@@ -80,7 +81,6 @@ module ctm_framer
   logic                     push;
   frm_t                     push_beat;
 
-  frm_t                     out_mem_q       [OUT_DEPTH];
   logic   [      PTR_W-1:0] wr_ptr_q;
   logic   [      PTR_W-1:0] rd_ptr_q;
   logic   [    COUNT_W-1:0] out_count_q;
@@ -245,13 +245,20 @@ module ctm_framer
   // Queue beats for the sequencer
   assign pop = out_valid_o && out_ready_i;
   assign out_valid_o = out_count_q != '0;
-  assign out_o = out_mem_q[rd_ptr_q];
 
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      out_mem_q[wr_ptr_q] <= push_beat;
-    end
-  end
+  ctm_regfile #(
+      .WIDTH(BEAT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_mem (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .test_enable_i(1'b0),
+      .write_i      (push),
+      .write_addr_i (wr_ptr_q),
+      .write_data_i (push_beat),
+      .read_addr_i  (rd_ptr_q),
+      .read_data_o  (out_o)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

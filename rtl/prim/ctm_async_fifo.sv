@@ -42,8 +42,6 @@ module ctm_async_fifo #(
   logic             wr_push;
   logic             rd_pop;
 
-  logic [WIDTH-1:0] mem_q[DEPTH];
-
   function automatic logic [PTR_W-1:0] bin_to_gray(input logic [PTR_W-1:0] bin);
     return bin ^ (bin >> 1);
   endfunction
@@ -90,11 +88,21 @@ module ctm_async_fifo #(
     end
   end
 
-  always_ff @(posedge wr_clk_i) begin
-    if (wr_push) begin
-      mem_q[wr_bin_q[ADDR_W-1:0]] <= wr_data_i;
-    end
-  end
+  // Storage rows, written on the write clock and read by the read pointer. The row clock gates
+  // have no test enable, like the reset synchronizers above.
+  ctm_regfile #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+  ) u_fifo_mem (
+    .clk_i        (wr_clk_i),
+    .rst_ni       (wr_side_rst_n),
+    .test_enable_i(1'b0),
+    .write_i      (wr_push),
+    .write_addr_i (wr_bin_q[ADDR_W-1:0]),
+    .write_data_i (wr_data_i),
+    .read_addr_i  (rd_bin_q[ADDR_W-1:0]),
+    .read_data_o  (rd_data_o)
+  );
 
   ctm_sync #(
     .WIDTH(PTR_W)
@@ -135,7 +143,6 @@ module ctm_async_fifo #(
   assign wr_bin_in_rd = gray_to_bin(wr_gray_in_rd);
   assign rd_fill_o = wr_bin_in_rd - rd_bin_q;
   assign rd_valid_o = rd_side_rst_n && (rd_fill_o != '0);
-  assign rd_data_o = mem_q[rd_bin_q[ADDR_W-1:0]];
 
   // Checks
   `CTM_ASSERT_INIT(depth_power_of_two, (DEPTH >= 4) && ((DEPTH & (DEPTH - 1)) == 0))
