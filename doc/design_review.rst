@@ -154,7 +154,7 @@ reading of the RTL against the specification, the full-size target run and the m
      - serious
      - An endpoint holds the first shift pulse of a pattern until its queue is full or already holds
        the rest of the pattern, until a non-shift command is at the head, or until the queue has
-       not grown for 64 core cycles (row 21).
+       not grown for 64 pulse slots (row 21).
      - ``tb_ep_core``, ``tb_top_targets``
    * - 19
      - A hunt that resumes at an idle word followed by a passing header locks onto scan data with
@@ -175,7 +175,8 @@ reading of the RTL against the specification, the full-size target run and the m
        release the first-pulse hold. The write never reaches the head of the queue, and the
        sequencer waits for its completion forever.
      - serious
-     - The hold also ends once the queue has not grown for 64 core cycles.
+     - The hold also ends once the queue has not grown for 64 pulse slots. It first counted 64
+       core cycles, which let a core pattern paused by a tile launch gap start early.
      - ``tb_ep_core``
    * - 22
      - The end of each acknowledgment chain merged its endpoint with itself, so a miss at hop 16

@@ -185,6 +185,34 @@ module tb_endpoint;
     $finish;
   end
 
+  // Spacing of unload pulses in core cycles
+  int core_cycles = 0;
+  bit track_pulses = 0;
+  int pulses_tracked = 0;
+  int late_pulses = 0;
+  int last_pulse_cycle = 0;
+  int first_pulse_cycle = 0;
+  int pulse_spacing = 1;
+
+  always @(posedge core_clk) core_cycles++;
+
+  always @(posedge scan_clk) begin
+    if (track_pulses) begin
+      if (pulses_tracked != 0 && core_cycles - last_pulse_cycle != pulse_spacing) late_pulses++;
+      if (pulses_tracked == 0) first_pulse_cycle = core_cycles;
+      last_pulse_cycle = core_cycles;
+      pulses_tracked++;
+    end
+  end
+
+  // Words that the slicer refused
+  bit track_refusals = 0;
+  int refusals = 0;
+
+  always @(posedge net_clk) begin
+    if (track_refusals && dut.word_valid && !dut.word_ready && !dut.word.eop) refusals++;
+  end
+
   // Hop model
   fwd_t lane[$];
   int bubble_pct = 30;
@@ -722,6 +750,73 @@ module tb_endpoint;
     bubble_pct = 30;
   endtask
 
+  // The widest group, 48 bits per cycle, still takes one word per network cycle. The pattern fits
+  // under the first-pulse hold level, so the command queue never runs out of room.
+  task automatic phase_wide_throughput();
+    ep_group_t group_value;
+    ep_shape_t shape_value;
+    word_t stream[$];
+    $display("[%0d] one word per network cycle for 16 chains with compare", cycle);
+    core_half = 1.5;
+    bubble_pct = 0;
+    group_value = '0;
+    group_value.member = 1'b1;
+    group_value.group_id = 4'd9;
+    cfg(REG_EP_GROUP, word_t'(group_value), 1, "wide group");
+    shape_value = '0;
+    shape_value.chains = 5'd16;
+    shape_value.compare = 1'b1;
+    shape_value.divider = 8'd1;
+    cfg(REG_EP_SHAPE, word_t'(shape_value), 1, "wide shape");
+    cfg(REG_EP_LENGTH, 32'd24, 1, "wide length");
+    wait_quiet("wide setup");
+    for (int i = 0; i < 36; i++) stream.push_back($urandom());
+    refusals = 0;
+    track_refusals = 1;
+    send_shift(1, 0, 4'd9, 1, 16'h7778, stream, 1);
+    wait_quiet("wide throughput");
+    track_refusals = 0;
+    $display("[%0d] 36 words of the widest group, %0d refused", cycle, refusals);
+    check(refusals == 0, $sformatf("36 words of the widest group, %0d refused", refusals));
+    core_half  = 6.85;
+    bubble_pct = 30;
+  endtask
+
+  // Unload at the highest shift rate with the core clock as fast as the network clock. The core
+  // side holds back one pulse while it starts each chunk, and the response queue must cost no more.
+  task automatic phase_unload_rate();
+    ep_shape_t shape_value;
+    $display("[%0d] unload at one pulse per three core cycles", cycle);
+    core_half = 5.0;
+    ready_pct = 100;
+    shape_value = '0;
+    shape_value.chains = 5'd16;
+    shape_value.divider = 8'd3;
+    cfg(REG_EP_SHAPE, word_t'(shape_value), 1, "unload shape");
+    wait_quiet("unload setup");
+    pulse_spacing = 3;
+    pulses_tracked = 0;
+    late_pulses = 0;
+    track_pulses = 1;
+    send_unload(200);
+    wait_quiet("unload rate");
+    wait_responses("unload rate");
+    track_pulses = 0;
+    $display("[%0d] %0d unload pulses over %0d core cycles, %0d late", cycle, pulses_tracked,
+             last_pulse_cycle - first_pulse_cycle, late_pulses);
+    check(pulses_tracked == 200 && late_pulses <= 20, $sformatf(
+          "200 unload pulses in 20 chunks, %0d pulses and %0d late", pulses_tracked, late_pulses));
+
+    // Leave the shape of the one-chain throughput phase for the phases that follow
+    shape_value = '0;
+    shape_value.chains = 5'd1;
+    shape_value.divider = 8'd1;
+    cfg(REG_EP_SHAPE, word_t'(shape_value), 1, "one-chain shape");
+    wait_quiet("one-chain shape");
+    core_half = 6.85;
+    ready_pct = 70;
+  endtask
+
   task automatic phase_regroup();
     ep_group_t group_value;
     word_t stream[$];
@@ -998,7 +1093,11 @@ module tb_endpoint;
     if (by_reset) check(!wrstn && !wrck, {what, ": WRSTN low at once"});
     wait_domain(0, what);
     repeat (4) @(posedge net_clk);
-    if (!by_reset) check(!wrstn && !wrck, {what, ": WRSTN low once the clock is lost"});
+    // A clock that stopped high in the middle of a WRCK pulse holds WRCK high through the closed
+    // clock-gate latch, until it falls again
+    if (!by_reset) begin
+      check(!wrstn && (!wrck || core_clk), {what, ": WRSTN low once the clock is lost"});
+    end
     wait_responses({what, " answers"});
 
     // A WRAP while down, and one in the first network cycle after the release
@@ -1033,6 +1132,8 @@ module tb_endpoint;
     $display("[%0d] random patterns", cycle);
     random_patterns(300, "random");
     phase_throughput();
+    phase_wide_throughput();
+    phase_unload_rate();
     phase_regroup();
     phase_domain_loss(1);
     phase_domain_loss(0);

@@ -666,6 +666,22 @@ module tb_ep_core;
     end_test();
   endtask
 
+  // A pause in the feed longer than 64 core cycles but shorter than 64 pulse slots keeps the hold
+  task automatic test_hold_across_pause();
+    int stalls_before;
+    begin_test("hold_across_pause");
+    set_chain_length(3);
+    stalls_before = stall_min;
+    model.start(40, pattern_id++, 4, 1, 16);
+    for (int i = 0; i < 40; i++) model.shift((i == 10) ? 150 : 0);
+    model.end_packet(1);
+    model.launch(1);
+    build_status();
+    run_until_drained();
+    if (stall_min != stalls_before) error("the paused pattern stalled after its first pulse");
+    end_test();
+  endtask
+
   // Narrow groups take one lane of a packed entry per pulse, also at a divider of 1
   task automatic test_packed_entries();
     int chain_counts[5] = '{1, 3, 4, 6, 8};
@@ -1248,6 +1264,7 @@ module tb_ep_core;
     test_lengths_and_dividers();
     test_stalls();
     test_first_pulse_hold();
+    test_hold_across_pause();
     test_packed_entries();
     test_aborts();
     test_launches();

@@ -62,7 +62,10 @@ module ctm_endpoint
   // lead carried into a pattern, the drift within it and the pointer round trip need about 28 entries.
   localparam int unsigned CMD_DEPTH = 32;
   localparam int unsigned CMD_PTR_W = $clog2(CMD_DEPTH) + 1;
-  localparam int unsigned RSP_DEPTH = 8;
+  // The assembly buffer in ctm_ep_rsp holds a whole response, so the response queue only covers
+  // the pointer round trip while the core side writes a chunk. Four entries keep up with an
+  // unload at one pulse per three core cycles.
+  localparam int unsigned RSP_DEPTH = 4;
   localparam int unsigned RSP_PTR_W = $clog2(RSP_DEPTH) + 1;
 
   // Core domain

@@ -37,8 +37,6 @@ module ctm_ep_rsp
   localparam int unsigned WORD_IDX_W = $clog2(WORDS);
   localparam int unsigned FIRST_DATA = 2;
   localparam int unsigned STATUS_LAST = 6;
-  localparam word_t STATUS_HDR = make_hdr(PKT_STATUS_RSP, 4'h0, 16'd6);
-  localparam word_t WRAP_EMPTY_HDR = make_hdr(PKT_WRAP_DATA, 4'h0, 16'd1);
   localparam logic [7:0] WRAP_FINAL = 8'h01;
   localparam logic [7:0] WRAP_DOWN = 8'h03;
 
@@ -64,9 +62,12 @@ module ctm_ep_rsp
   logic [7:0] head_tag;
   logic head_wrap;
 
-  // Assembly buffer
+  // Assembly buffer. The header and source words are rebuilt from their fields as they leave.
   asm_state_e state_q;
-  word_t [WORDS-1:0] buffer_q;
+  word_t [WORDS-1:FIRST_DATA] buffer_q;
+  pkt_type_e send_type_q;
+  rsp_src_t send_src_q;
+  rsp_src_t send_src;
   logic [WORD_IDX_W-1:0] write_idx_q;
   logic [WORD_IDX_W-1:0] read_idx_q;
   logic [WORD_IDX_W-1:0] last_idx_q;
@@ -88,7 +89,6 @@ module ctm_ep_rsp
   sts_word4_t word4;
   rsp_src_t status_src;
   rsp_src_t chunk_src;
-  logic [15:0] chunk_length;
   logic unused_fields;
 
   // Keep the outstanding tags
@@ -134,7 +134,7 @@ module ctm_ep_rsp
   end
 
   // Ignore reserved fields
-  assign unused_fields = ^{core_hdr.reserved, core_hdr.code};
+  assign unused_fields = ^{core_hdr.reserved, core_hdr.code, send_src_q.source};
 
   // Read core answers
   assign core_hdr = core_rsp_hdr_t'(core_i.data);
@@ -182,8 +182,6 @@ module ctm_ep_rsp
     wrap_src.seq = wrap_seq_q;
     wrap_src.code = local_answer ? WRAP_DOWN : (core_hdr.final_chunk ? WRAP_FINAL : 8'h00);
     wrap_src.source = ep_id_t'(EP_ID);
-
-    chunk_length = 16'(write_idx_q);
   end
 
   // Assemble one response
@@ -280,14 +278,14 @@ module ctm_ep_rsp
   // Store the words
   always_ff @(posedge clk_i) begin
     if (local_answer && head_wrap) begin
-      buffer_q[0] <= WRAP_EMPTY_HDR;
-      buffer_q[1] <= word_t'(wrap_src);
+      send_type_q <= PKT_WRAP_DATA;
+      send_src_q  <= wrap_src;
     end else if (empty_chunk) begin
-      buffer_q[0] <= WRAP_EMPTY_HDR;
-      buffer_q[1] <= word_t'(wrap_src);
+      send_type_q <= PKT_WRAP_DATA;
+      send_src_q  <= wrap_src;
     end else if (local_answer) begin
-      buffer_q[0] <= STATUS_HDR;
-      buffer_q[1] <= word_t'(status_src);
+      send_type_q <= PKT_STATUS_RSP;
+      send_src_q  <= status_src;
       buffer_q[2] <= word_t'(local_word0);
       buffer_q[3] <= '0;
       buffer_q[4] <= '0;
@@ -300,23 +298,34 @@ module ctm_ep_rsp
         buffer_q[write_idx_q] <= core_i.data;
       end
       if (core_i.last) begin
-        buffer_q[0] <= STATUS_HDR;
-        buffer_q[1] <= word_t'(status_src);
+        send_type_q <= PKT_STATUS_RSP;
+        send_src_q <= status_src;
         buffer_q[STATUS_LAST] <= word_t'(word4);
       end
     end else if (core_pop && state_q == ASM_CHUNK && ep_up_i) begin
       buffer_q[write_idx_q] <= core_i.data;
       if (core_i.last) begin
-        buffer_q[0] <= make_hdr(chunk_type_q, 4'h0, chunk_length);
-        buffer_q[1] <= word_t'(chunk_src);
+        send_type_q <= chunk_type_q;
+        send_src_q  <= chunk_src;
       end
     end
   end
 
-  // Offer the complete response
+  // Offer the complete response, whose length is its last word index
   assign rsp_valid_o = state_q == ASM_SEND;
-  assign rsp_o.data  = buffer_q[read_idx_q];
   assign rsp_o.last  = read_idx_q == last_idx_q;
+
+  always_comb begin
+    send_src = send_src_q;
+    send_src.source = ep_id_t'(EP_ID);
+    if (read_idx_q == '0) begin
+      rsp_o.data = make_hdr(send_type_q, 4'h0, 16'(last_idx_q));
+    end else if (read_idx_q == WORD_IDX_W'(1)) begin
+      rsp_o.data = word_t'(send_src);
+    end else begin
+      rsp_o.data = buffer_q[read_idx_q];
+    end
+  end
 
   // Checks
   `CTM_ASSERT(rsp_held, clk_i, rst_ni, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o

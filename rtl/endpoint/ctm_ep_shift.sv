@@ -107,6 +107,7 @@ module ctm_ep_shift
   logic          [    LEVEL_W-1:0] hold_level_q;
   logic          [    LEVEL_W-1:0] hold_seen_q;
   logic          [HOLD_WAIT_W-1:0] hold_wait_q;
+  logic          [            7:0] hold_cycle_q;
   logic          [            2:0] lanes_q;
   logic          [ LANE_IDX_W-1:0] lane_q;
 
@@ -139,6 +140,7 @@ module ctm_ep_shift
   logic                            pattern_slot;
   logic                            unload_slot;
   logic                            hold_met;
+  logic                            hold_slot;
   logic                            pattern_issue;
   logic                            unload_issue;
   logic                            accept;
@@ -202,15 +204,25 @@ module ctm_ep_shift
 
   // Release the first-pulse hold once the queue has stopped filling. A command behind the data that
   // waits on this pattern, such as a CFG whose completion holds the stream, would otherwise deadlock.
+  // The wait is counted in pulse slots, because a slow pattern may also be fed slowly.
+  assign hold_slot = ({1'b0, hold_cycle_q} + 9'd1) >= {1'b0, pattern_divider_q};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_seen_q <= '0;
-      hold_wait_q <= '0;
+      hold_seen_q  <= '0;
+      hold_wait_q  <= '0;
+      hold_cycle_q <= '0;
     end else if (!first_hold_q || (queue_level_i != hold_seen_q)) begin
-      hold_seen_q <= queue_level_i;
-      hold_wait_q <= '0;
-    end else if (!(&hold_wait_q)) begin
-      hold_wait_q <= hold_wait_q + HOLD_WAIT_W'(1);
+      hold_seen_q  <= queue_level_i;
+      hold_wait_q  <= '0;
+      hold_cycle_q <= '0;
+    end else if (hold_slot) begin
+      hold_cycle_q <= '0;
+      if (!(&hold_wait_q)) begin
+        hold_wait_q <= hold_wait_q + HOLD_WAIT_W'(1);
+      end
+    end else begin
+      hold_cycle_q <= hold_cycle_q + 8'd1;
     end
   end
 

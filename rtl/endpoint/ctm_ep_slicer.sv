@@ -36,14 +36,13 @@ module ctm_ep_slicer
 );
 
   localparam int unsigned WORD_W = 32;
-  localparam int unsigned ACC_WORDS = 4;
-  localparam int unsigned ACC_BITS = ACC_WORDS * WORD_W;
-  localparam int unsigned POS_W = $clog2(ACC_BITS);
-  localparam int unsigned FILL_W = POS_W + 1;
-  localparam int unsigned SLOT_W = $clog2(ACC_WORDS);
   localparam int unsigned LANE_W = 16;
-  localparam int unsigned NUM_LANES = ACC_BITS / LANE_W;
-  localparam int unsigned LANE_SEL_W = $clog2(NUM_LANES);
+  // Hold one widest entry (48 bits) plus one incoming word, rounded up to whole lanes
+  localparam int unsigned ACC_LANES = 5;
+  localparam int unsigned ACC_BITS = ACC_LANES * LANE_W;
+  localparam int unsigned POS_W = $clog2(ACC_BITS);
+  localparam int unsigned FILL_W = $clog2(ACC_BITS + 1);
+  localparam int unsigned LANE_SEL_W = $clog2(ACC_LANES);
   localparam int unsigned WINDOW_LANES = 4;
   localparam int unsigned WINDOW_W = WINDOW_LANES * LANE_W;
   localparam int unsigned FINE_W = $clog2(LANE_W);
@@ -82,8 +81,8 @@ module ctm_ep_slicer
   logic compare_q, compare_d;
   logic [FILL_W-1:0] fill_q, fill_d;
   logic [POS_W-1:0] read_pos_q, read_pos_d;
-  logic [SLOT_W-1:0] write_slot_q, write_slot_d;
-  logic [ACC_BITS-1:0] acc_q;
+  logic [LANE_SEL_W-1:0] write_lane_q, write_lane_d;
+  logic [ACC_LANES-1:0][LANE_W-1:0] acc_q;
 
   // Cycles packed per entry
   logic [LANES_W-1:0] lanes_q, lanes_d;
@@ -100,13 +99,13 @@ module ctm_ep_slicer
   cmd_shift_t pack_merged;
   logic [LANES_W-1:0] p3_lanes;
   cmd_e p1_cmd_q, p2_cmd_q, p3_cmd_q;
-  logic [CMD_ARG_W-1:0] p1_arg_q;
-  logic [POS_W-1:0] p1_pos_q;
+  logic [WINDOW_W-1:0] p1_data_q;
+  logic [  FINE_W-1:0] p1_fine_q;
   chains_t p1_chains_q, p2_chains_q, p3_chains_q;
-  logic p1_compare_q, p2_compare_q, p3_compare_q;
-  logic [WINDOW_W-1:0] p2_data_q;
-  logic [FINE_W-1:0] p2_fine_q;
+  logic p1_compare_q, p2_compare_q;
+  logic [CMD_ARG_W-1:0] p2_data_q;
   logic [CMD_ARG_W-1:0] p3_data_q;
+  cmd_shift_t p3_split;
   cmd_t p4_cmd_q;
 
   shift_desc_t desc;
@@ -121,6 +120,9 @@ module ctm_ep_slicer
   logic own_slot;
   logic taking;
   logic room;
+  logic [FILL_W-1:0] fill_after_issue;
+  logic [POS_W:0] read_sum;
+  logic [LANE_SEL_W-1:0] write_high;
   logic want_unpack;
   logic cycle_ready;
   logic pack_open;
@@ -160,7 +162,7 @@ module ctm_ep_slicer
   // Ignore reserved fields
   assign unused_fields = ^{group_i.reserved, shape_i.reserved, shape_i.reserved_mode, desc.pattern_end,
                            desc.reserved, desc_id.reserved, end_word.reserved,
-                           fine_shifted[WINDOW_W-1:CMD_ARG_W]};
+                           fine_shifted[WINDOW_W-1:CMD_ARG_W], p1_data_q[WINDOW_W-1:CMD_ARG_W]};
 
   // Classify the head word
   assign desc = shift_desc_t'(word_i.data);
@@ -198,7 +200,11 @@ module ctm_ep_slicer
 
   // Decide what to issue this cycle
   assign taking = active_q && ep_up_i;
-  assign room = fill_q <= FILL_W'(ACC_BITS - WORD_W);
+  // Let a word in on the cycle that an issue frees its space. The window is read on the issue
+  // cycle, so the word can never overwrite bits that are still on their way out.
+  assign fill_after_issue = fill_q - FILL_W'(bits_q);
+  assign room = (fill_q <= FILL_W'(ACC_BITS - WORD_W)) ||
+      (issue_shift && (fill_after_issue <= FILL_W'(ACC_BITS - WORD_W)));
   assign cycle_ready = taking && (cycles_left_q != '0) && (fill_q >= FILL_W'(bits_q));
   assign want_start = is_desc_second && own_hit_q && own_start_q && ep_up_i;
   assign req_abort = req_i.cmd == CMD_ABORT;
@@ -301,6 +307,8 @@ module ctm_ep_slicer
   end
 
   // Follow the open pattern
+  assign read_sum = (POS_W + 1)'(read_pos_q) + (POS_W + 1)'(bits_q);
+
   always_comb begin
     active_d = active_q;
     cycles_left_d = cycles_left_q;
@@ -309,7 +317,7 @@ module ctm_ep_slicer
     compare_d = compare_q;
     fill_d = fill_q;
     read_pos_d = read_pos_q;
-    write_slot_d = write_slot_q;
+    write_lane_d = write_lane_q;
     lanes_d = lanes_q;
     pack_bits_d = pack_bits_q;
     lane_d = lane_q;
@@ -322,7 +330,7 @@ module ctm_ep_slicer
       compare_d = shape_i.compare;
       fill_d = '0;
       read_pos_d = '0;
-      write_slot_d = '0;
+      write_lane_d = '0;
       lanes_d = shape_lanes;
       pack_bits_d = shape_pack_bits;
       lane_d = '0;
@@ -331,14 +339,17 @@ module ctm_ep_slicer
       cycles_left_d = '0;
       fill_d = '0;
       read_pos_d = '0;
-      write_slot_d = '0;
+      write_lane_d = '0;
       lane_d = '0;
     end else begin
       if (acc_write) begin
-        write_slot_d = write_slot_q + 1'b1;
+        write_lane_d = lane_step(write_high);
       end
       if (issue_shift) begin
-        read_pos_d = read_pos_q + POS_W'(bits_q);
+        read_pos_d = POS_W'(read_sum);
+        if (read_sum >= (POS_W + 1)'(ACC_BITS)) begin
+          read_pos_d = POS_W'(read_sum - (POS_W + 1)'(ACC_BITS));
+        end
         cycles_left_d = cycles_left_q - 1'b1;
         lane_d = (issue_pack && !issue_push) ? lane_q + 1'b1 : '0;
       end
@@ -367,7 +378,7 @@ module ctm_ep_slicer
       compare_q     <= 1'b0;
       fill_q        <= '0;
       read_pos_q    <= '0;
-      write_slot_q  <= '0;
+      write_lane_q  <= '0;
       lanes_q       <= LANES_W'(1);
       pack_bits_q   <= BITS_W'(1);
       lane_q        <= '0;
@@ -391,20 +402,30 @@ module ctm_ep_slicer
       compare_q     <= compare_d;
       fill_q        <= fill_d;
       read_pos_q    <= read_pos_d;
-      write_slot_q  <= write_slot_d;
+      write_lane_q  <= write_lane_d;
       lanes_q       <= lanes_d;
       pack_bits_q   <= pack_bits_d;
       lane_q        <= lane_d;
     end
   end
 
+  // Step a lane index around the accumulator
+  function automatic logic [LANE_SEL_W-1:0] lane_step(input logic [LANE_SEL_W-1:0] lane);
+    return (lane == LANE_SEL_W'(ACC_LANES - 1)) ? '0 : lane + 1'b1;
+  endfunction
+
   // Store the group's words
+  assign write_high = lane_step(write_lane_q);
+
   always_ff @(posedge clk_i) begin
-    if (acc_write) begin
-      acc_q[write_slot_q*WORD_W+:WORD_W] <= word_i.data;
+    for (int lane = 0; lane < ACC_LANES; lane++) begin
+      if (acc_write && (LANE_SEL_W'(lane) == write_lane_q)) begin
+        acc_q[lane] <= word_i.data[LANE_W-1:0];
+      end else if (acc_write && (LANE_SEL_W'(lane) == write_high)) begin
+        acc_q[lane] <= word_i.data[WORD_W-1:LANE_W];
+      end
     end
   end
-
 
   // Build the issued command
   always_comb begin
@@ -430,29 +451,32 @@ module ctm_ep_slicer
   end
 
   // Select the cycle's lanes
-  assign first_lane = p1_pos_q[POS_W-1-:LANE_SEL_W];
+  assign first_lane = read_pos_q[FINE_W+:LANE_SEL_W];
 
   always_comb begin
     for (int lane = 0; lane < WINDOW_LANES; lane++) begin
-      logic [LANE_SEL_W-1:0] source;
+      logic [LANE_SEL_W:0] source;
       source = first_lane + LANE_SEL_W'(lane);
-      window[lane] = acc_q[source*LANE_W+:LANE_W];
+      if (source >= (LANE_SEL_W + 1)'(ACC_LANES)) begin
+        source = source - (LANE_SEL_W + 1)'(ACC_LANES);
+      end
+      window[lane] = acc_q[LANE_SEL_W'(source)];
     end
   end
 
   // Align to the first bit
-  assign fine_shifted = p2_data_q >> p2_fine_q;
+  assign fine_shifted = p1_data_q >> p1_fine_q;
 
   // Split stimulus, expected and mask
-  assign chain_mask = LANE_CHANS'((32'd1 << p3_chains_q) - 1);
-  assign expect_shifted = LANE_CHANS'(p3_data_q >> p3_chains_q);
-  assign mask_shifted = LANE_CHANS'(p3_data_q >> {p3_chains_q, 1'b0});
+  assign chain_mask = LANE_CHANS'((32'd1 << p2_chains_q) - 1);
+  assign expect_shifted = LANE_CHANS'(p2_data_q >> p2_chains_q);
+  assign mask_shifted = LANE_CHANS'(p2_data_q >> {p2_chains_q, 1'b0});
 
   always_comb begin
-    split.stim = p3_data_q[LANE_CHANS-1:0] & chain_mask;
+    split.stim = p2_data_q[LANE_CHANS-1:0] & chain_mask;
     split.expect_bits = '0;
     split.mask = '0;
-    if (p3_compare_q) begin
+    if (p2_compare_q) begin
       split.expect_bits = expect_shifted & chain_mask;
       split.mask = mask_shifted & chain_mask;
     end
@@ -479,8 +503,8 @@ module ctm_ep_slicer
     p1_pack_q <= issue_shift && issue_pack;
     p1_lane_q <= lane_q;
     p1_cmd_q <= issue_cmd;
-    p1_arg_q <= issue_arg;
-    p1_pos_q <= read_pos_q;
+    p1_data_q <= issue_shift ? window : WINDOW_W'(issue_arg);
+    p1_fine_q <= read_pos_q[FINE_W-1:0];
     p1_chains_q <= chains_q;
     p1_compare_q <= compare_q;
 
@@ -489,8 +513,7 @@ module ctm_ep_slicer
     p2_pack_q <= p1_pack_q;
     p2_lane_q <= p1_lane_q;
     p2_cmd_q <= p1_cmd_q;
-    p2_data_q <= (p1_cmd_q == CMD_SHIFT) ? window : WINDOW_W'(p1_arg_q);
-    p2_fine_q <= p1_pos_q[FINE_W-1:0];
+    p2_data_q <= (p1_cmd_q == CMD_SHIFT) ? fine_shifted[CMD_ARG_W-1:0] : p1_data_q[CMD_ARG_W-1:0];
     p2_chains_q <= p1_chains_q;
     p2_compare_q <= p1_compare_q;
 
@@ -499,32 +522,31 @@ module ctm_ep_slicer
     p3_pack_q <= p2_pack_q;
     p3_lane_q <= p2_lane_q;
     p3_cmd_q <= p2_cmd_q;
-    p3_data_q <= (p2_cmd_q == CMD_SHIFT) ? fine_shifted[CMD_ARG_W-1:0] : p2_data_q[CMD_ARG_W-1:0];
+    p3_data_q <= (p2_cmd_q == CMD_SHIFT) ? CMD_ARG_W'(split) : p2_data_q;
     p3_chains_q <= p2_chains_q;
-    p3_compare_q <= p2_compare_q;
 
     p4_drop_q <= p3_drop_q;
     p4_cmd_q.cmd <= p3_pack_q ? CMD_PACK : p3_cmd_q;
-    p4_cmd_q.arg <= p3_pack_q ? CMD_ARG_W'(pack_merged) :
-        ((p3_cmd_q == CMD_SHIFT) ? CMD_ARG_W'(split) : p3_data_q);
+    p4_cmd_q.arg <= p3_pack_q ? CMD_ARG_W'(pack_merged) : p3_data_q;
   end
 
   // Place the cycle in its lane of the packed entry
   assign p3_lanes = shift_lanes(p3_chains_q);
+  assign p3_split = cmd_shift_t'(p3_data_q);
 
   always_comb begin
     pack_merged = pack_q;
     for (int b = 0; b < LANE_CHANS; b++) begin
       if (p3_lanes == LANES_W'(4)) begin
         if (LANE_W_IDX'(b / 4) == p3_lane_q) begin
-          pack_merged.stim[b] = split.stim[b%4];
-          pack_merged.expect_bits[b] = split.expect_bits[b%4];
-          pack_merged.mask[b] = split.mask[b%4];
+          pack_merged.stim[b] = p3_split.stim[b%4];
+          pack_merged.expect_bits[b] = p3_split.expect_bits[b%4];
+          pack_merged.mask[b] = p3_split.mask[b%4];
         end
       end else if (LANE_W_IDX'(b / 8) == p3_lane_q) begin
-        pack_merged.stim[b] = split.stim[b%8];
-        pack_merged.expect_bits[b] = split.expect_bits[b%8];
-        pack_merged.mask[b] = split.mask[b%8];
+        pack_merged.stim[b] = p3_split.stim[b%8];
+        pack_merged.expect_bits[b] = p3_split.expect_bits[b%8];
+        pack_merged.mask[b] = p3_split.mask[b%8];
       end
     end
   end
@@ -538,8 +560,9 @@ module ctm_ep_slicer
   // Push or count
   assign queue_valid_o = p4_valid_q && !p4_drop_q && queue_up_i;
   assign queue_cmd_o = p4_cmd_q;
-  // Count dropped commands, and the group's words while the domain is down
-  assign dropped_o = 2'(p4_valid_q && (p4_drop_q || !queue_up_i)) +
+  // Count dropped commands, and the group's words while the domain is down. A status query is
+  // answered by the network side, so it is not counted.
+  assign dropped_o = 2'(p4_valid_q && (p4_drop_q || !queue_up_i) && (p4_cmd_q.cmd != CMD_STATUS)) +
       2'(word_fire && is_payload && own_slot && !ep_up_i);
   assign idle_o = !p1_valid_q && !p2_valid_q && !p3_valid_q && !p4_valid_q && !pack_open;
 
