@@ -9,6 +9,8 @@ out=$build/mutants
 # Each copy builds its tests in its own folder, sharing one compiler cache
 export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
 unset CTM_BUILD
+# Mutants run without coverage counters, which only slow them down
+export CTM_COVERAGE=0
 jobs=${MUTANT_JOBS:-4}
 limit=${MUTANT_TIME_LIMIT:-900}
 
@@ -119,17 +121,27 @@ for id in "${ids[@]}"; do
     case $(status_of "$id") in
       waived) result="survived, waived" ;;
       open) result="survived, known issue" ;;
+      proved)
+        # Run the equivalence proof that the table names for this row
+        if CTM_BUILD=$build "$root/scripts/prove_mutants.sh" "$id" >"$out/$id/proof.log" 2>&1; then
+          result="survived, proved equivalent"
+        else
+          result="survived, proof failed"
+        fi
+        echo "[$id] $result"
+        ;;
     esac
   fi
   printf '%s\t%s\n' "$id" "$result" >>"$summary"
   case $result in
-    killed* | "survived, waived") killed=$((killed + 1)) ;;
+    killed* | "survived, waived" | "survived, proved equivalent") killed=$((killed + 1)) ;;
     "survived, known issue") listed=$((listed + 1)) ;;
     *) other=$((other + 1)) ;;
   esac
 done
 
-for kind in survived "survived, waived" "survived, known issue" "no build" "time-out" "line gone" "no result"; do
+for kind in survived "survived, waived" "survived, proved equivalent" "survived, proof failed" \
+  "survived, known issue" "no build" "time-out" "line gone" "no result"; do
   n=$(grep -c $'\t'"$kind"'$' "$summary" || true)
   [ "$n" -gt 0 ] && echo "[mutants] $kind: $(grep $'\t'"$kind"'$' "$summary" | cut -f1 | tr '\n' ' ')"
 done

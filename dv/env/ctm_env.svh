@@ -315,6 +315,9 @@ class ctm_env;
     if (rsp.kind == RspStatus && !root && rsp.source < MaxEp && rsp.data.size() == 5) begin
       stalls[rsp.source] = rsp.data[2][31:16];
     end
+    if (rsp.kind == RspStatus && !root && rsp.source < cfg.num_ep && rsp.code == 1) begin
+      model.hit({"domain-down status answer after ", model.ep[rsp.source].down_cause});
+    end
     if (!root && rsp.source >= cfg.num_ep) begin
       check(0, {"response from an unknown source: ", rsp.image()});
       return;
@@ -459,6 +462,14 @@ class ctm_env;
     while (model.outstanding() != 0 && $realtime < limit) #100ns;
     check(model.outstanding() == 0, $sformatf("%0d responses still missing", model.outstanding()));
     #200ns;
+
+    // Line the wrapper order checks up again, now that no WRAP is in flight
+    for (int e = 0; e < cfg.num_ep; e++) begin
+      wrap_scan_before[e].delete();
+      wrap_wrck_count[e].delete();
+      wrap_order_epoch[e]++;
+      wrap_order_hold[e] = model.ep[e].down || model.ep[e].maybe_down || !model.ep[e].pulses_known;
+    end
   endtask
 
   // Count network cycles in steps of one microsecond to keep the simulation fast

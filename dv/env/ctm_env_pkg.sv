@@ -24,6 +24,13 @@ package ctm_env_pkg;
   int unsigned fault_flop[MaxEp];
   bit fault_value[MaxEp];
 
+  // Scan pulses that the model orders ahead of each run of WRCK pulses, for the order monitor. A
+  // hold stops the check while the model cannot tell which WRAP packets reach the pins.
+  int unsigned wrap_scan_before[MaxEp][$];
+  int unsigned wrap_wrck_count[MaxEp][$];
+  bit wrap_order_hold[MaxEp];
+  int unsigned wrap_order_epoch[MaxEp];
+
   `include "ctm_patterns.svh"
   `include "ctm_wrap_model.svh"
   `include "ctm_ref_model.svh"

@@ -46,10 +46,15 @@ class ctm_ep_model;
   bit chain_valid;
   bit chain_valid_known;
 
+  // Last causes of a cleared chain-valid and of a down domain, for the cover points
+  string invalid_cause;
+  string down_cause;
+
   // Open pattern
   pat_state_e state;
   bit [15:0] pattern;
   int cycle;
+  int pattern_packets;
   bit suppress;
   bit stimulus_ok;
   bit [127:0] buffer;
@@ -93,6 +98,7 @@ class ctm_ep_model;
     reset_network();
     reset_core();
     chain_known = 0;
+    invalid_cause = "power-on";
   endfunction
 
   function void reset_network();
@@ -352,6 +358,11 @@ class ctm_ref_model;
     rsp.add(detail);
     root_q.push_back(rsp);
     for (int e = 0; e < num_ep; e++) abort(e);
+
+    // Name the cause when the packet lost was a LAUNCH
+    if (code != ErrHeader && detail[31:28] == PktLaunch) begin
+      for (int e = 0; e < num_ep; e++) if (!ep[e].down) ep[e].invalid_cause = "a lost LAUNCH";
+    end
   endfunction
 
   function void abort(int e);
@@ -359,6 +370,7 @@ class ctm_ref_model;
     s = ep[e];
     if (s.down) return;
     s.chain_valid = 0;
+    s.invalid_cause = "an abort";
     if (s.is_open()) begin
       hit("pattern aborted");
       s.aborts = saturate16(s.aborts + 1);
@@ -533,6 +545,7 @@ class ctm_ref_model;
     if (filled != 0) rsp.add(value, mask | ~((32'd1 << filled) - 1));
     s.pulses += cycles;
     s.chain_valid = 0;
+    s.invalid_cause = "an unload";
     ep_q[e].push_back(rsp);
   endfunction
 
@@ -626,8 +639,10 @@ class ctm_ref_model;
     ctm_ep_model s;
     ctm_wrap_model w;
     ctm_exp rsp;
+    int wrck_run;
     length = packet[0][15:0];
     e = packet[1][7:0];
+    wrck_run = 0;
     wrap_bits.delete();
     wrap_known.delete();
     if (e >= num_ep) begin
@@ -653,6 +668,7 @@ class ctm_ref_model;
       rsp.wrap_before = w.copy();
     end
     hit("WRAP packet");
+    if (s.maybe_down || !s.pulses_known) wrap_order_hold[e] = 1;
     position = 2;
     while (position <= length) begin
       bit [31:0] op;
@@ -660,6 +676,15 @@ class ctm_ref_model;
       op = packet[position];
       position++;
       bits = op[15:0];
+
+      // Count the WRCK pulses of the run, which a RESET ends
+      case (op[31:28])
+        WopWir, WopWdr: wrck_run += bits;
+        WopUpdate, WopCapture, WopTransfer: wrck_run++;
+        WopReset: wrap_order_push(e, wrck_run);
+        default: ;
+      endcase
+
       case (op[31:28])
         WopReset: begin
           hit("wrapper RESET");
@@ -719,10 +744,20 @@ class ctm_ref_model;
         default: hit("skipped wrapper operation code");
       endcase
     end
+    wrap_order_push(e, wrck_run);
     w.outstanding++;
     w.serial++;
     rsp.wrap_serial = w.serial;
     ep_q[e].push_back(rsp);
+  endfunction
+
+  // Record a run of WRCK pulses with the scan pulses ordered ahead of it
+  function void wrap_order_push(int e, ref int wrck_run);
+    if (wrck_run > 0) begin
+      wrap_scan_before[e].push_back(ep[e].pulses);
+      wrap_wrck_count[e].push_back(wrck_run);
+    end
+    wrck_run = 0;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -743,6 +778,7 @@ class ctm_ref_model;
     int frame;
     bit sane;
     bit [31:0] group_words[8][$];
+    int group_length[8];
     groups = packet[0][19:16];
     length = packet[0][15:0];
     hit($sformatf("SHIFT packet with %0d groups", groups));
@@ -792,11 +828,21 @@ class ctm_ref_model;
         if (!s.member) continue;
         for (int k = 0; k < groups; k++) begin
           if (id[k] != s.group_id) continue;
+          group_length[k] = s.length;
           if (s.down) begin
             s.dropped_known = 0;
             continue;
           end
           feed(e, start[k], pattern_id[k], group_words[k]);
+        end
+      end
+
+      // Note groups in one packet whose lengths differ by one
+      for (int k = 0; k < groups; k++) begin
+        for (int j = k + 1; j < groups; j++) begin
+          if (group_length[k] > 0 && group_length[j] > 0 &&
+              (group_length[k] - group_length[j] == 1 || group_length[j] - group_length[k] == 1))
+            hit("groups whose lengths differ by one in one packet");
         end
       end
     end
@@ -819,7 +865,9 @@ class ctm_ref_model;
       end
       s.state = PatLoading;
       s.pattern = pattern_id;
+      s.pattern_packets = 0;
       s.cycle = 0;
+      if (s.length <= 3) hit($sformatf("chain length %0d", s.length));
       s.buffered = 0;
       s.suppress = !s.chain_valid;
       s.stimulus_ok = patterns.has(s.chains, s.tile_length, pattern_id, 0) &&
@@ -832,12 +880,15 @@ class ctm_ref_model;
       if (s.suppress && s.compare) begin
         s.unchecked = saturate16(s.unchecked + 1);
         hit("unchecked load");
+        hit({"unchecked load after ", s.invalid_cause});
       end
       if (!s.chain_valid_known) s.results_known = 0;
       if (s.come_up_pending) s.come_up_pending = 0;
     end
     if (s.state != PatLoading) return;
     if (!start) hit("pattern continued in a later packet");
+    s.pattern_packets++;
+    if (s.pattern_packets == 3) hit("pattern over three packets");
     foreach (words[i]) begin
       s.buffer[s.buffered+:32] = words[i];
       s.buffered += 32;
@@ -933,10 +984,12 @@ class ctm_ref_model;
       end
       s.clear_pending();
       s.chain_valid  = 0;
+      s.invalid_cause = "a reset";
       s.pulses_known = 0;
       s.chain_known  = 0;
       s.reset_network();
       s.maybe_down = 1;
+      wrap_order_hold[e] = 1;
 
       // A WRAP in flight may have stopped anywhere, and its answers are lost
       s.wrap.reset_wrapper();
@@ -967,6 +1020,9 @@ class ctm_ref_model;
     s.chain_valid = 0;
     s.chain_known = 0;
     s.down = 1;
+    wrap_order_hold[e] = 1;
+    s.invalid_cause = "a domain loss";
+    s.down_cause = "a stopped clock";
 
     // The flush resets the wrapper, and a WRAP in flight may end with a domain-down chunk
     s.wrap.reset_wrapper();
@@ -992,6 +1048,8 @@ class ctm_ref_model;
     s.wrap.reset_core();
     s.aborts_known = 0;
     s.state = PatSkip;
+    s.invalid_cause = "a reset";
+    s.down_cause = "a core reset";
   endfunction
 
   function void settle();

@@ -235,6 +235,25 @@ module ctm_tb_harness #(
       end
     end
 
+    // Scan and WRCK pulses in the model's order
+    int unsigned order_errors;
+
+    ctm_wrap_order_monitor #(
+        .ENDPOINT(e)
+    ) u_order (
+        .check_i      (tbif.assertions_on),
+        .scan_clk_i   (scan_clk[e]),
+        .scan_pulses_i(tbif.shift_pulses[e]),
+        .wrck_i       (wrck[e]),
+        .wrstn_i      (wrstn[e]),
+        .select_wir_i (select_wir[e]),
+        .shift_wr_i   (shift_wr[e]),
+        .capture_wr_i (capture_wr[e]),
+        .update_wr_i  (update_wr[e]),
+        .transfer_dr_i(transfer_dr[e]),
+        .errors_o     (order_errors)
+    );
+
     // Wrapped cores on the last hop, the LIFO core on branch 0
     if (WRAPPERS && e >= NUM_EP - NUM_BRANCHES) begin : g_wrapped
       int unsigned core_errors;
@@ -258,10 +277,10 @@ module ctm_tb_harness #(
           .held_o       (tbif.wrap_held[e])
       );
 
-      assign tbif.wrap_errors[e] = wsc_errors + core_errors;
+      assign tbif.wrap_errors[e] = wsc_errors + order_errors + core_errors;
     end else begin : g_bare
       assign wso[e] = 1'b0;
-      assign tbif.wrap_errors[e] = wsc_errors;
+      assign tbif.wrap_errors[e] = wsc_errors + order_errors;
       assign tbif.wrap_held[e] = 0;
     end
   end

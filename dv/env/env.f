@@ -8,4 +8,5 @@ ${CTM_ROOT}/dv/env/ctm_lifo_model.sv
 ${CTM_ROOT}/dv/env/ctm_reg_core_model.sv
 ${CTM_ROOT}/dv/env/ctm_wrap_monitor.sv
 ${CTM_ROOT}/dv/env/ctm_tb_wrapped_core.sv
+${CTM_ROOT}/dv/env/ctm_wrap_order_monitor.sv
 ${CTM_ROOT}/dv/env/ctm_tb_harness.sv
