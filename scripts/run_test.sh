@@ -23,6 +23,13 @@ exec {build_lock}>"$build_out.lock"
 flock "$build_lock"
 stamp=$build_out/built.${CTM_RUN_ID:-single}
 
+# Count RTL lines, branches and cover properties unless CTM_COVERAGE=0. The control file comes
+# first because Verilator applies it only to the files read after it.
+coverage_args=()
+if [ "${CTM_COVERAGE:-1}" != 0 ]; then
+  coverage_args=(--coverage-line --coverage-user dv/coverage/exclusions.vlt)
+fi
+
 build_simulator() {
   # Generate the test's inputs, where it has a preparation step
   if [ -x "$build_dir/prepare" ]; then
@@ -36,16 +43,16 @@ build_simulator() {
 
   # Use the compiler cache where it is installed. The first build of each testbench holds a lock,
   # so that copies built at the same time (the mutants) wait for it and then reuse its objects.
-  local first_build= lock=
+  local first_build= lock= variant=$build${coverage_args:+.coverage}
   if command -v ccache >/dev/null; then
     export OBJCACHE=ccache
     export CCACHE_DIR=${CCACHE_DIR:-$CTM_BUILD/ccache}
     export CCACHE_BASEDIR=$root
     mkdir -p "$CCACHE_DIR/built"
-    if [ ! -e "$CCACHE_DIR/built/$build" ]; then
-      exec {lock}>"$CCACHE_DIR/built/$build.lock"
+    if [ ! -e "$CCACHE_DIR/built/$variant" ]; then
+      exec {lock}>"$CCACHE_DIR/built/$variant.lock"
       flock "$lock"
-      [ -e "$CCACHE_DIR/built/$build" ] || first_build=1
+      [ -e "$CCACHE_DIR/built/$variant" ] || first_build=1
     fi
   fi
 
@@ -53,10 +60,10 @@ build_simulator() {
   # split, so a copy of the repository with one changed line recompiles only what that line reaches.
   local csrc
   csrc=$(cd "$root" && find "dv/$build" dv/common -maxdepth 1 -name '*.c' 2>/dev/null | sort)
-  echo "[$name] building $build"
+  echo "[$name] building $build${coverage_args:+ with coverage}"
   (cd "$root" && CTM_ROOT=. verilator --binary --timing --assert -j "${BUILD_JOBS:-4}" -O2 \
     --output-split 5000 --x-assign unique --x-initial unique \
-    -Wno-fatal -Wno-lint -Wno-style -Wno-SYNCASYNCNET \
+    -Wno-fatal -Wno-lint -Wno-style -Wno-SYNCASYNCNET "${coverage_args[@]}" \
     -CFLAGS "-O1 -I$root/dv/common" -LDFLAGS "-lz" \
     -f "dv/$build/files.f" $csrc \
     --top-module "$build" --Mdir "$build_out/obj" -o "$build") >"$build_out/build.log" 2>&1 || {
@@ -65,7 +72,7 @@ build_simulator() {
     return 1
   }
   if [ -n "$lock" ]; then
-    [ -n "$first_build" ] && touch "$CCACHE_DIR/built/$build"
+    [ -n "$first_build" ] && touch "$CCACHE_DIR/built/$variant"
     exec {lock}>&-
   fi
   touch "$stamp"
@@ -85,8 +92,9 @@ args=()
 echo "[$name] running with seed $seed"
 set +e
 read -r -a extra <<<"${TEST_ARGS:-}"
+rm -f "$out/coverage.dat"
 "$build_out/obj/$build" +verilator+rand+reset+2 +verilator+seed+"$seed" "${args[@]}" "${extra[@]}" \
-  2>&1 | tee "$out/run.log"
+  +verilator+coverage+file+"$out/coverage.dat" 2>&1 | tee "$out/run.log"
 status=${PIPESTATUS[0]}
 set -e
 
