@@ -13,7 +13,7 @@ KNOWN_FAIL := $(shell sed -n 's/^:\(tb_[a-z0-9_]*\): .*/\1/p' doc/known_issues.r
 
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: all lint test elab model mutants targets-full clean $(addprefix test-,$(TESTS))
+.PHONY: all lint test elab model mutants targets-full coverage clean $(addprefix test-,$(TESTS))
 
 all: lint test elab
 
@@ -44,12 +44,21 @@ test:
 $(addprefix test-,$(TESTS)): test-%:
 	scripts/run_test.sh $*
 
+# RTL lines, branches and the test plan's cover points, from the data of the last make test
+coverage:
+	scripts/run_coverage.sh $(TESTS)
+
 # The full-size target measurement, outside CI
 targets-full:
 	TEST_ARGS=+full scripts/run_test.sh tb_top_targets
 
 model:
 	scripts/run_models.sh
+
+# SymbiYosys proofs of dv/formal, and their properties in simulation
+.PHONY: formal
+formal:
+	scripts/run_formal.sh
 
 mutants:
 	scripts/run_mutants.sh
@@ -73,9 +82,37 @@ flow_var = $$($(MAKE) -s --no-print-directory $(FLOW_ARGS) $(2) print-$(1) | sed
 
 .PHONY: synth synth-layout pnr timing
 
+# Layout outside CI. The layout configuration is too large to route whole here, so each of its
+# units is placed and routed alone, from the same config and SDC, and timed after routing.
+PNR_WORK := $(BUILD)/pnr
+PNR_UNITS := endpoint sequencer fab_root tp_ingress tp_egress fab_hop fab_hop_last framer \
+  bcast_root egress tap
+PNR_JOBS ?= 4
+PNR_CORES ?= 2
+PNR_CORES_endpoint ?= 4
+pnr_results = $(PNR_WORK)/$(1)/results/asap7/ctm_layout_$(1)/base
+
 pnr:
-	mkdir -p $(FLOW_WORK)
-	$(MAKE) $(FLOW_ARGS)
+	mkdir -p $(PNR_WORK)
+	-$(MAKE) -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS))
+	scripts/pnr_summary.sh $(PNR_WORK) $(PNR_UNITS) | tee $(PNR_WORK)/summary.txt
+
+# Run the flow serially, because in a parallel make its floorplan and route SDC files have no rule
+pnr-%:
+	rm -rf $(PNR_WORK)/$*
+	mkdir -p $(PNR_WORK)/$* $(FLOW_WORK)
+	@echo "pnr $*: flow started"
+	MAKEFLAGS= $(MAKE) -C $(PNR_WORK)/$* \
+	  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK)/$* \
+	  CTM_UNIT=$* CTM_SIZE=layout NUM_CORES=$(or $(PNR_CORES_$*),$(PNR_CORES)) \
+	  >$(PNR_WORK)/$*/flow.log 2>&1
+	@echo "pnr $*: flow done, timing"
+	ODB_FILE=$(call pnr_results,$*)/6_final.odb SPEF_FILE=$(call pnr_results,$*)/6_final.spef \
+	  NETLIST=$(call pnr_results,$*)/6_final.v SDC_FILE=$(CURDIR)/syn/constraint.sdc \
+	  DESIGN_NAME="$(call flow_var,DESIGN_NAME,CTM_UNIT=$* CTM_SIZE=layout)" \
+	  REPORT_DIR=$(PNR_WORK)/$* \
+	  WC_LIB_FILES="$(call flow_var,WC_LIB_FILES)" BC_LIB_FILES="$(call flow_var,BC_LIB_FILES)" \
+	  openroad -no_splash -exit syn/timing.tcl >$(PNR_WORK)/$*/timing.log 2>&1
 
 synth-layout:
 	mkdir -p $(FLOW_WORK)
@@ -88,6 +125,17 @@ timing: synth-layout
 	  DESIGN_NAME=ctm_top_pin REPORT_DIR=$(TIMING_WORK) \
 	  WC_LIB_FILES="$(call flow_var,WC_LIB_FILES)" BC_LIB_FILES="$(call flow_var,BC_LIB_FILES)" \
 	  sta -no_splash -exit syn/timing.tcl 2>&1 | tee $(TIMING_WORK)/timing.log
+
+# Gate-level checks of the netlist at the size of tb_top_smoke, outside CI. Their folders,
+# dv/gate_smoke and dv/gate_reset, fall outside the dv/tb_* list, so make test leaves them out.
+GATE_NETLIST := $(FLOW_WORK)/results/asap7/ctm_gate_b2h3/base/1_2_yosys.v
+
+.PHONY: gate
+
+gate:
+	mkdir -p $(FLOW_WORK)
+	$(MAKE) $(FLOW_ARGS) CTM_UNIT=gate $(GATE_NETLIST)
+	FLOW_HOME=$(FLOW_HOME) CTM_BUILD=$(BUILD) scripts/run_gate.sh $(GATE_NETLIST)
 
 # Full-size synthesis and timing, outside CI. One Yosys run cannot hold 136 endpoints, so the
 # endpoint, the fabric and the root (everything else) are synthesized apart from one configuration

@@ -1,4 +1,4 @@
-# Layout configuration, or one unit of the full-size build when CTM_UNIT is set
+# Layout configuration, one of its units, a unit of the full-size build or the gate-level test size
 
 export PLATFORM = asap7
 
@@ -8,27 +8,61 @@ export VERILOG_FILES = $(shell sed -e '/^-f/d' -e '/^+incdir/d' -e 's|$${CTM_ROO
 export VERILOG_INCLUDE_DIRS = $(CTM_ROOT)/rtl/pkg
 export VERILOG_DEFINES = -D CTM_ASAP7
 
-# Select the top and its size
+# Select the top and its size. CTM_SIZE = layout takes the unit from the layout configuration,
+# one branch of eight hops, instead of the full-size build.
 CTM_UNIT ?=
+CTM_SIZE ?= full
+ifeq ($(CTM_SIZE),layout)
+ctm_branches := 1
+ctm_hops := 8
+ctm_last_ep := 7
+else
+ctm_branches := 8
+ctm_hops := 17
+ctm_last_ep := 135
+endif
+ctm_fabric_params := NUM_BRANCHES $(ctm_branches) HOPS $(ctm_hops)
+
 ifeq ($(CTM_UNIT),)
 export DESIGN_NAME = ctm_top_pin
 export DESIGN_NICKNAME = ctm_top_pin_b1h8
 export VERILOG_TOP_PARAMS = NUM_BRANCHES 1 HOPS 8
 else ifeq ($(CTM_UNIT),endpoint)
 export DESIGN_NAME = ctm_endpoint
-export DESIGN_NICKNAME = ctm_full_endpoint
-export VERILOG_TOP_PARAMS = EP_ID 135 CHANS 16 BRANCHES 8 BRANCH_HOPS 17
+export DESIGN_NICKNAME = ctm_$(CTM_SIZE)_endpoint
+export VERILOG_TOP_PARAMS = EP_ID $(ctm_last_ep) CHANS 16 BRANCHES $(ctm_branches) \
+  BRANCH_HOPS $(ctm_hops)
 else ifeq ($(CTM_UNIT),fabric)
 export DESIGN_NAME = ctm_fabric
-export DESIGN_NICKNAME = ctm_full_fabric
-export VERILOG_TOP_PARAMS = NUM_BRANCHES 8 HOPS 17
+export DESIGN_NICKNAME = ctm_$(CTM_SIZE)_fabric
+export VERILOG_TOP_PARAMS = $(ctm_fabric_params)
 else ifeq ($(CTM_UNIT),root)
 export DESIGN_NAME = ctm_top_pin
-export DESIGN_NICKNAME = ctm_full_root
-export VERILOG_TOP_PARAMS = NUM_BRANCHES 8 HOPS 17
+export DESIGN_NICKNAME = ctm_$(CTM_SIZE)_root
+export VERILOG_TOP_PARAMS = $(ctm_fabric_params)
 export SYNTH_BLACKBOXES = ctm_endpoint ctm_fabric
+else ifneq ($(filter fab_root sequencer,$(CTM_UNIT)),)
+export DESIGN_NAME = ctm_$(CTM_UNIT)
+export DESIGN_NICKNAME = ctm_$(CTM_SIZE)_$(CTM_UNIT)
+export VERILOG_TOP_PARAMS = $(ctm_fabric_params)
+else ifeq ($(CTM_UNIT),bcast_root)
+export DESIGN_NAME = ctm_bcast_root
+export DESIGN_NICKNAME = ctm_$(CTM_SIZE)_bcast_root
+export VERILOG_TOP_PARAMS = NUM_BRANCHES $(ctm_branches)
+else ifeq ($(CTM_UNIT),fab_hop_last)
+export DESIGN_NAME = ctm_fab_hop
+export DESIGN_NICKNAME = ctm_$(CTM_SIZE)_fab_hop_last
+export VERILOG_TOP_PARAMS = LAST 1
+else ifneq ($(filter fab_hop tp_ingress framer tp_egress egress tap,$(CTM_UNIT)),)
+export DESIGN_NAME = ctm_$(CTM_UNIT)
+export DESIGN_NICKNAME = ctm_$(CTM_SIZE)_$(CTM_UNIT)
+export VERILOG_TOP_PARAMS =
+else ifeq ($(CTM_UNIT),gate)
+export DESIGN_NAME = ctm_top_pin
+export DESIGN_NICKNAME = ctm_gate_b2h3
+export VERILOG_TOP_PARAMS = NUM_BRANCHES 2 HOPS 3
 else
-$(error CTM_UNIT must be empty, endpoint, fabric or root)
+$(error CTM_UNIT must be empty, endpoint, fabric, root, gate or a unit of make pnr)
 endif
 
 # Keep every module when CTM_PARTS is set, so the parts of a unit can be counted. Timing uses the

@@ -8,6 +8,11 @@ set io_fraction 0.2
 set chans 16
 set commons 64
 
+# The external hold window is the same on every port. It comes from the neighbour's clock to
+# output time and the clock skew, not from the period, so a slow clock such as TCK does not ask
+# for a nanosecond of hold.
+set io_hold [expr {$net_period * 0.05}]
+
 # Serve the whole block and its units, whose network clock may be named clk_i
 set net_port [get_ports -quiet net_clk_i]
 if {[llength $net_port] == 0} {
@@ -47,7 +52,7 @@ proc port_delays {clock period ports direction} {
     return
   }
   set max [expr {$period * $::io_fraction}]
-  set min [expr {$period * 0.05}]
+  set min $::io_hold
   if {$direction eq "in"} {
     set_input_delay -clock $clock -max $max $ports
     set_input_delay -clock $clock -min $min $ports
@@ -64,11 +69,11 @@ proc port_delays {clock period ports direction} {
 port_delays tp_clk $tp_period [get_ports -quiet {tp_valid_i tp_data_i*}] in
 port_delays tp_clk $tp_period [get_ports -quiet {tp_stop_o tp_out_valid_o tp_out_data_o*}] out
 port_delays tck $tck_period [get_ports -quiet {tms_i tdi_i}] in
-port_delays tck $tck_period [get_ports -quiet {tdo_o tdo_en_o}] out
+port_delays tck $tck_period [get_ports -quiet {tdo_o tdo_en_o net_srst_o}] out
 
 # Endpoint ports, each on its own core clock
-set single_inputs {cc_ack_i wso_i}
-set single_outputs {scan_en_o cc_req_o wrck_o wrstn_o select_wir_o shift_wr_o capture_wr_o
+set single_inputs {core_rst_ni cc_ack_i wso_i}
+set single_outputs {scan_en_o scan_clk_o cc_req_o wrck_o wrstn_o select_wir_o shift_wr_o capture_wr_o
   update_wr_o transfer_dr_o wsi_o}
 for {set ep 0} {$ep < $num_ep} {incr ep} {
   set inputs {}
@@ -93,14 +98,17 @@ for {set ep 0} {$ep < $num_ep} {incr ep} {
   port_delays core_clk_$ep $core_period $outputs out
 }
 
-# Resets and the test mode pin are asynchronous or static, and every reset enters through a
-# synchronizer
+# Resets and the test mode pin
+port_delays net_clk $net_period [get_ports -quiet {net_rst_ni rst_ni test_mode_i}] in
+port_delays tp_clk $tp_period [get_ports -quiet tp_rst_ni] in
+port_delays tck $tck_period [get_ports -quiet trst_ni] in
+
+# Resets assert asynchronously and release through ctm_reset_sync, and the test mode pin is static,
+# so none of them is timed from its port. In a unit run the release comes from a synchronizer
+# outside the unit, and its recovery and removal at the unit's flops are not checked.
 set static_ports [get_ports -quiet {net_rst_ni tp_rst_ni trst_ni rst_ni core_rst_ni* test_mode_i}]
 if {[llength $static_ports] > 0} {
   set_false_path -from $static_ports
-}
-foreach port $static_ports {
-  dict set timed_ports [get_full_name $port] 1
 }
 
 # Time the functional mode. Scan test of the block itself runs slower, and test_mode_i otherwise
@@ -114,9 +122,6 @@ if {[llength $test_mode] > 0} {
 set scan_clocks [get_ports -quiet scan_clk_o*]
 if {[llength $scan_clocks] > 0} {
   set_false_path -to $scan_clocks
-}
-foreach port $scan_clocks {
-  dict set timed_ports [get_full_name $port] 1
 }
 
 # A unit's remaining ports face the network side of its neighbours
@@ -143,7 +148,7 @@ port_delays net_clk $net_period $unit_outputs out
 # with the core clocks, so one bound of the shorter period serves all of them.
 set cdc_bound [expr {min($net_period, $core_period)}]
 set sync_inputs [get_pins -quiet -hierarchical *meta_q*/D]
-set fifo_storage [get_cells -quiet -hierarchical *mem_q*]
+set fifo_storage [get_cells -quiet -hierarchical *u_fifo_mem*row_q*]
 
 # Gray pointers, Gray counters and levels into a two-flop synchronizer. The bound is no longer than
 # either period, so two bits of a Gray code never arrive more than one sampling edge apart and the

@@ -16,12 +16,49 @@ foreach lib $::env(WC_LIB_FILES) {
 foreach lib $::env(BC_LIB_FILES) {
   read_liberty -corner BC $lib
 }
-read_verilog $netlist
-link_design $top
-read_sdc $sdc
 
-# Resets are not buffered before placement, so only data pins are timed here
-set sta_recovery_removal_checks_enabled 0
+# Read a routed database with its parasitics, or a synthesized netlist. Resets are not buffered
+# before placement, so only data pins are timed there.
+set routed [info exists ::env(ODB_FILE)]
+if {$routed} {
+  read_db $::env(ODB_FILE)
+  read_sdc $sdc
+  foreach corner {WC BC} {
+    read_spef -corner $corner $::env(SPEF_FILE)
+  }
+  set_propagated_clock [all_clocks]
+} else {
+  read_verilog $netlist
+  link_design $top
+  read_sdc $sdc
+  set sta_recovery_removal_checks_enabled 0
+}
+
+# Count the logic cells and the signal nets without wires of a routed database
+if {$routed} {
+  set block [ord::get_db_block]
+  set cells 0
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    if {[$master getType] eq "CORE" && ![string match -nocase *decap* [$master getName]]} {
+      incr cells
+    }
+  }
+  set unrouted 0
+  foreach net [$block getNets] {
+    if {[$net getSigType] in {POWER GROUND} || [$net isSpecial]} {
+      continue
+    }
+    if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+      continue
+    }
+    if {[$net getWire] eq "NULL"} {
+      incr unrouted
+    }
+  }
+  puts "cells $cells"
+  puts "unrouted nets $unrouted"
+}
 
 # List the clocks that clock a flop here, so a root with blackboxed endpoints skips their clocks
 set clocks {}
