@@ -443,7 +443,8 @@ class ep_model;
       end
       MSG_STATUS: begin
         if (words[1].data[hop]) begin
-          emit(CMD_STATUS, CMD_ARG_W'(hdr.tag));
+          // A query to a down domain is answered, not dropped
+          if (up) emit(CMD_STATUS, CMD_ARG_W'(hdr.tag));
           responses.push_back(status_rsp(hdr.tag, up));
         end
       end
