@@ -75,6 +75,18 @@ show the check ran. For every endpoint the harness also flags a change of ``sele
 high or at a WRCK edge, except while ``wrstn_o`` is low. The wrapper's reset pin gets one falling
 edge at power-on, because its flops start random and ``wrstn_o`` can start low without an edge.
 
+An order monitor (``ctm_wrap_order_monitor``) on every endpoint checks the scan clock against
+WRCK. A wrapper operation is open from its first WRCK pulse until its controls are all low again,
+and a scan pulse inside it, or on the same core edge as a WRCK pulse, is an error. The reference
+model also records, for every run of WRCK pulses of a WRAP packet, how many scan pulses the packets
+ahead of it give that endpoint. Half a core cycle after each pulse of the run, the scan pulse count
+of the tile model must equal that figure, so a WRCK pulse that comes before the last pulse of the
+shift data ahead of it, or a scan pulse of later data that overtakes the WRAP, fails. Because the
+model processes packets when they are queued, it cannot tell which packets reach the pins around a
+reset, a domain loss or a WRAP sent while the domain may be coming back up. The check then stops
+for that endpoint and restarts at the next ``wait idle`` once no WRAP is in flight and the model
+knows the pulse count again.
+
 The reference model keeps each wrapper's registers and its core, runs the operations of every WRAP
 packet in stream order and predicts the WRAP_DATA words. Captured output cells are unknown while the
 core state is unknown, which happens after a network reset or domain loss with a WRAP packet still
@@ -262,12 +274,14 @@ Testbenches
        answered once, heartbeat timeout, a write taken just before a clock stop never lands, network
        reset, WRAP packets through a testbench wrapper (queue entries and WRAP_DATA chunks, empty and
        cut-short packets, WRAP between shift packets), WRAP to a down domain, core reset and clock
-       stop in mid-packet (domain-down answer numbered after the chunks sent) and WRAP in the first
-       cycle after the core reset
+       stop in mid-packet (domain-down answer numbered after the chunks sent), WRAP in the first
+       cycle after the core reset, one word per network cycle into a 16-chain group with compare,
+       and unload pulse spacing at a divider of 3 with the core clock as fast as the network clock
    * - ``tb_ep_core``
      - unit
-     - chains of length 1 to 3, dividers 1, 2 and 5, stalls, the first-pulse hold, aborts and chain-
-       valid, launch, common registers, status and unload answers, flush and core reset, every
+     - chains of length 1 to 3, dividers 1, 2 and 5, stalls, the first-pulse hold (also across a
+       150-cycle pause in the feed at a divider of 4), aborts and chain-valid, launch, common
+       registers, status and unload answers, flush and core reset, every
        wrapper operation against a testbench wrapper at dividers 1 to 6 (WRCK spacing, controls and
        WSI still at WRCK edges, WRSTN timing, chunks of 0 to 11 words), late data words, a stopped
        response path, WRAP inside an open pattern without a stall, flush and core reset in
@@ -291,7 +305,8 @@ Testbenches
        length 1, 2 and 3, groups of lengths 7 and 8, compare off, capture with 1, 2 and 3 pulses,
        patterns over two and three packets, compare against kyupy with four capture faults, status
        of every endpoint (fail, fail count, first failing pattern, cycle and channel, unchecked
-       loads), unload data of tiles and cores, scan pulse and capture counts
+       loads), unload data of tiles and cores and one unload over two chunks, scan pulse and capture
+       counts
    * - ``tb_top_bcast``
      - 2 x 3
      - five domains written with 'h26e one at a time and with 'h34d in one broadcast, both times
@@ -308,9 +323,14 @@ Testbenches
    * - ``tb_top_resets``
      - 2 x 3
      - tester clock paused mid-packet, tester reset, TRST and TAM disable during shift, network
-       reset by pin and by NET_SRST during shift, core reset mid-pattern, a tile clock stopped with
-       its queue full while the others finish, regrouping between and during patterns, and an
-       access right after each reset ends
+       reset by pin and by NET_SRST during shift, core reset mid-pattern, a status query while a core
+       reset is held, a tile clock stopped with its queue full while the others finish, regrouping
+       between and during patterns, and an access right after each reset ends
+   * - ``tb_top_held_reset``
+     - 2 x 3
+     - the simulator of ``tb_top_resets`` on ``held_reset.tam``: a status query to core 5 while its
+       reset is held, answered domain-down with nothing counted as dropped, then a pattern after the
+       release
    * - ``tb_top_lifo``
      - 2 x 3, wrapped
      - the LIFO example of "Design of an IEEE 1500 wrapper for NoC resource nodes" (section 3.4):
@@ -328,6 +348,11 @@ Testbenches
        cores' own group, WRAP to a stopped domain and to a domain in reset, a RESET operation,
        core reset and network reset in the middle of an 1800-bit shift, each followed by a WRAP in
        the first cycle after the reset ends
+   * - ``tb_top_wrap_order``
+     - 2 x 3, wrapped
+     - ``tb_top_wrap`` with ``wrap_order.tam``: a WRAP right behind the last SHIFT packet of a
+       pattern on the tiles at 200 MHz, with dividers 1 and 4, and on the wrapped cores in a pattern
+       of both groups, each followed by its LAUNCH, with the order monitor checking the pins
    * - ``tb_top_targets``
      - 8 x 17
      - the targets at full size. Payload efficiency and stalls over a mixed pattern set with 128
@@ -427,7 +452,9 @@ final status of every endpoint and must all be zero.
 Cover points
 ------------
 
-The environment counts these events as it runs and prints the count of each at the end of a test.
+The environment counts these events as it runs and prints the count of each at the end of a test
+(``cover NAME: N``). ``dv/coverage/cover_points.txt`` lists every event of the table below with the
+testbenches that must hit it, and ``make coverage`` fails when an event is never hit in them.
 
 .. list-table::
    :header-rows: 1
@@ -435,7 +462,7 @@ The environment counts these events as it runs and prints the count of each at t
    * - cover point
      - testbench
    * - every response type, and every ERROR code
-     - ``tb_top_smoke``, ``tb_top_errors``, ``tb_top_resets``
+     - ``tb_top_smoke``, ``tb_top_errors``, ``tb_top_resets``, and ``tb_top_shift`` for UNLOAD_DATA
    * - CFG_DONE complete and incomplete
      - ``tb_top_bcast``
    * - ``tp_stop_o`` high while the driver uses its skid allowance
@@ -460,6 +487,266 @@ The environment counts these events as it runs and prints the count of each at t
      - ``tb_top_wrap``
    * - WRAP to a down domain and its domain-down answer
      - ``tb_top_wrap``
+
+Coverage
+--------
+
+Every testbench is built with Verilator's line and user coverage (``--coverage-line`` and
+``--coverage-user``), so each test of ``make test`` leaves a ``coverage.dat`` in its output folder.
+``make coverage`` merges the data of the last ``make test`` and checks it against the target of
+90 % of the RTL's lines and 90 % of its branches. Branches are the arms of every ``if``, ``case``
+and conditional operator as Verilator counts them. Only ``rtl/`` is measured.
+
+The instance and parameter names are removed from the data before the merge, so a line or branch
+counts as covered when any instance of its module takes it. Without this step every endpoint point
+would count once per endpoint, and the full-size fabric of ``tb_top_targets`` would swamp the figure.
+
+``make coverage`` fails when a test has no data, or when its data is older than a file in ``rtl/``
+or ``dv/``. A testbench whose folder holds a ``no_coverage`` file is built without coverage and
+left out of the check, and the file gives the reason. Only ``tb_top_targets`` has one, because its
+full-size harness takes over half an hour to compile with coverage, and the smaller top-level tests
+run every RTL line that it runs. You must run ``make test`` again after any change, as in this example.
+
+.. code-block:: sh
+
+   make test
+   make coverage
+
+The results are placed in ``build/coverage``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``summary.txt``
+     - lines and branches of every RTL file, worst first, and the totals
+   * - ``rtl.info``
+     - the merged lcov data of ``rtl/``, which ``genhtml`` can render
+   * - ``properties.txt``
+     - the count of every ``CTM_COVER`` property of the RTL, for information
+   * - ``cover_points.txt``
+     - the count of every cover point of the test plan
+
+Exclusions are listed in the Verilator control file ``dv/coverage/exclusions.vlt``, each with its
+reason. It also turns coverage off for the testbench and the generated tile netlists. Lines are
+never excluded only because no test reaches them, and no RTL line is excluded today. Because the
+control file is read at build time, a change to it takes effect at the next ``make test``.
+
+The counters add about 15 % to the generated C++ of a top-level testbench (20.5 MB against
+17.8 MB for ``tb_top_bcast``), and each simulation takes one or two seconds of CPU time either way.
+Since the build dominates ``make test``, the tests are always built with coverage. Set
+``CTM_COVERAGE=0`` to build them without counters. The mutant runs do this, because their results
+do not depend on coverage.
+
+``make coverage`` needs ``lcov`` (Debian package ``lcov``) besides Verilator.
+
+On 2026-12-20 every testbench was built with coverage and run with seed 1 on the committed design,
+and ``make coverage`` read the data at 20:38 UTC. The build of ``tb_top_targets`` was stopped by
+the out-of-memory killer on the shared machine, so its data is missing and the run failed on that
+test. Every other test left data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - result
+   * - RTL lines
+     - 99.4 % (2735 of 2751)
+   * - RTL branches
+     - 98.6 % (1044 of 1059)
+   * - cover points of the test plan
+     - 43 of 43 hit
+   * - lowest line figure
+     - ``ctm_sequencer.sv``, 98.1 % of 321
+   * - lowest branch figures
+     - ``ctm_reset_sync.sv``, 75.0 % of 4, and ``ctm_ep_wrap.sv``, 94.7 % of 76
+
+Gate-level checks
+-----------------
+
+``make gate`` checks the synthesized netlist and runs outside CI. It synthesizes ``ctm_top_pin``
+with two branches of three hops, the size of ``tb_top_smoke``, through the flow's own synthesis
+step (``CTM_UNIT=gate`` in ``syn/config.mk``). The netlist is therefore the one that layout would
+start from, with every clock gate mapped to ``ICGx1_ASAP7_75t_R``. Two checks then run on it, and
+the target fails if synthesis, a build or a check fails.
+
+``gate_smoke`` runs ``tb_top_smoke`` in Verilator with the netlist in place of the RTL, from random
+initial state with assertions on. On the platform's Verilog cell models Verilator did not finish at
+this size (it was stopped after 34 minutes at 5 GB), so the preparation step has Yosys replace
+every cell by its Liberty function and flatten the netlist. Only the clock gate, which has no Liberty function, keeps its Verilog model. A
+shell module named ``ctm_top_pin`` gives the netlist the parameters that the harness sets, and stops
+at elaboration on any other size.
+
+``gate_reset`` is a plain Verilog testbench that runs in Icarus on the netlist with the platform's
+Verilog cell models, so every flop starts at X. It holds every reset for 8 TCK cycles with every
+clock running, releases them together and, 16 TCK cycles later, checks that every bit of every
+output port is 0 or 1. It prints each port as it checks it.
+
+Both folders lie outside the ``dv/tb_*`` list, so ``make test`` leaves them out. You can run
+``gate_smoke`` alone with ``scripts/run_test.sh gate_smoke`` once ``CTM_GATE_NETLIST`` names a
+netlist. Without one, its preparation step fails.
+
+The netlist has 195,155 cells, among them 8,722 flops with asynchronous reset, 26,796 flops without
+reset and 12 clock gates. Synthesis was run once from a clean build folder, and ``make gate`` then
+ran both checks on that netlist with seed 1, on a shared machine under load. Its first run failed
+because the machine ran out of memory and stopped the Verilator build. The second closed with
+``2 passed, 0 failed``. No output port was left unknown after reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - closing line
+     - wall time
+   * - synthesis (``1_2_yosys.v``)
+     -
+     - 7 min
+   * - ``gate_smoke``, conversion, build and run
+     - 229 passed, 0 failed
+     - 12 min, of which the run takes 1 s
+   * - ``gate_reset``, build and run
+     - 19 passed, 0 failed
+     - 1 min
+
+Formal
+------
+
+SymbiYosys proves ordering, exactly-once delivery, queue limits and bounded waits in four units at
+small sizes. Each unit has a harness in ``dv/formal/<unit>`` that instantiates the unit with free
+inputs and holds the properties, and a ``.sby`` file with one task per proof. ``make formal`` runs
+every task side by side and then builds each harness in Verilator with a short random testbench
+(``tb_fv_<unit>.sv``), so that every proved property also runs as concurrent SVA on wider data and
+larger sizes. The target fails when a task fails, cannot start, or reaches its limit of 900 s
+(``FORMAL_TIME_LIMIT``).
+
+Yosys takes only a clocked assertion of one expression, so each property is written as
+``assert property (@(posedge clk) disable iff (!rst_n) expr)``, with any history held in harness
+registers, and Verilator compiles the same statement. The RTL is read with ``SYNTHESIS`` defined,
+which removes its own ``CTM_ASSERT`` checks from the proofs.
+
+Order and exactly-once delivery are proved by following one word that the solver picks. The harness
+records the word and its index among the words sent since the last reset, and asserts that the
+read or take with that index returns it. Counts of words in and out must never show a read of an
+empty queue or a word past the queue's depth. Because the solver can pick any word, this holds for
+every word. The async FIFO's two clocks and both resets are free inputs under the multiclock model,
+so each side can run, stall or reset at any solver step. The hop's storage rows are clocked
+through ``ctm_clock_gate``, so its proofs use the multiclock model too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - unit
+     - size
+     - engine
+     - depth or result
+   * - the word written with a chosen index is read with that index, once and in order, no read
+       when empty, no write accepted when full, ``wr_free_o`` and ``rd_fill_o`` never above the
+       true free and filled space, no transfer while either reset pin is low or the side is not up
+     - ``ctm_async_fifo``
+     - DEPTH 4, WIDTH 2
+     - abc pdr
+     - proved unbounded
+   * - one input per output beat with its word unchanged, no beat without an input, no other input
+       while a packet is open, a waiting input passed over by at most INPUTS - 1 packets
+     - ``ctm_fab_merge``
+     - INPUTS 2 and 3
+     - abc pdr
+     - proved unbounded
+   * - completion only for the issued write and once, only after every branch reported done, with
+       the sum of the branch missed counts and the lowest first missed id, within 3 cycles of the
+       last branch report
+     - ``ctm_bcast_root``
+     - 3 branches, fields of 3 bits
+     - abc pdr
+     - proved unbounded
+   * - the same
+     - ``ctm_bcast_root``
+     - 8 branches, fields of 3 bits
+     - abc bmc3
+     - bounded, 12 cycles
+   * - every word reaches the endpoint and the next hop once and in order, credits to the sender
+       never above DEPTH, never more than DEPTH words sent to the next hop, nothing forwarded by the
+       last hop
+     - ``ctm_fab_hop``
+     - DEPTH 2, at the end of a branch
+     - abc pdr
+     - proved unbounded
+   * - the same
+     - ``ctm_fab_hop``
+     - DEPTH 4, inside and at the end of a branch
+     - abc bmc3
+     - bounded, 20 solver steps (at least 10 clock cycles)
+
+Every ``.sby`` file also has a cover task, which shows that the marked word reaches each observer,
+that the queues fill, and that the bounds of the waiting properties are reached, so none of the
+proofs holds vacuously.
+
+``make formal`` passed all 12 tasks and the four testbenches (``16 passed, 0 failed``) in 394 s, on
+a shared machine with a load of about 65 on 8 cores. The async FIFO proof is the longest, at 247 s.
+The proofs were also run once on a one-line fault in each unit, and each of them failed: a merge
+that never locks to its owner, a lane match without ``done`` in the broadcast root, a free count one
+too high and a flush on the write reset alone in the async FIFO, and in the hop a word released
+before its endpoint takes it and a buffer that ignores the word passed straight through.
+
+The proofs rest on these assumptions about the inputs. Every harness starts in reset. The broadcast
+root sees one write at a time, at most 17 missed endpoints per branch, and a branch that has reported
+the write done keeps that value until the next write. The hop's sender spends a credit only when it
+has one, and the next hop returns a credit only for a word that it holds. Other inputs are free.
+
+Some sizes are reduced so that the proofs end in minutes. The broadcast root's tag, missed count
+and endpoint id fields are masked to 3 bits in the proof. The hop proof compares bit 0 of each word
+only, because every bit has its own identical path through the hop, and Yosys then drops the other
+storage bits. The Verilator runs use 8-bit data in the async FIFO and whole words elsewhere, with
+DEPTH 4 and 16 for the async FIFO, 3 and 8 inputs for the merge, 3 and 8 branches for the broadcast
+root, and DEPTH 4 for the hop.
+
+A clock is a free input under the multiclock model, so one clock cycle takes at least two solver
+steps. The hop inside a branch is proved only to the stated depth, because abc pdr did not close it
+within 15 minutes at DEPTH 2 or 4, and k-induction fails on the relation between the harness counts
+and the hop's pointers. The broadcast root at 8 branches is bounded for the same reason, and its
+unbounded proof at 3 branches covers the padding of unused lanes. The lockstep fork at the fabric
+root, the acknowledgment chain over several hops and the hop's return path with its credits are not
+proved. Note that the async FIFO accepts a write while its read
+side is still leaving reset (``rd_up_o`` low), which the specification allows because both reset
+pins are high by then.
+
+Surviving mutants
+-----------------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy and runs its catching test.
+A mutant that survives is listed in ``dv/mutants/survivors.tsv`` as waived, open or proved. For a
+proved row the script then runs ``scripts/prove_mutants.sh``, which writes the mutant as a second
+module beside the original and runs the SymbiYosys miter ``dv/mutants/proofs/<id>.sby`` on the two.
+Both copies get the same inputs and start in reset. You can run one proof alone, for example
+``scripts/prove_mutants.sh M027``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - miter
+     - engine
+     - compared
+   * - M014
+     - ``ctm_tp_egress`` with both clocks free
+     - ``abc pdr``
+     - ``in_ready_o``, ``lost_count_o`` and every FIFO write
+   * - M027, M028
+     - ``ctm_ep_slicer``
+     - k-induction of depth 3 with a written invariant
+     - every output, and ``queue_cmd_o`` while ``queue_valid_o`` is high
+
+The M014 proof stops at the FIFO write port, because the tester side of both copies is the same
+logic fed by the same writes. The slicer proofs assume that the flops without a reset power up the
+same in both copies, and that a request carries only LAUNCH, CFG, STATUS, UNLOAD, WRAP, WDATA or
+ABORT, which is all the network side sends. Without the second assumption a SHIFT request differs
+in its chain mask. Their invariant states that the copies differ only in the mutated register and
+the pipeline flops that copy it, and only while no shift can read them. It also keeps the read
+position inside the accumulator, because an unreachable position would read undefined bits. Each
+miter was also run once on a fault that changes behavior (the M014 load enable inverted, the chain
+count not loaded at a pattern start), and both runs failed.
 
 What was run
 ------------

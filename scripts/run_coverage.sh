@@ -18,6 +18,13 @@ cd "$root" || exit 1
 echo "[coverage] reading the data of $# tests from $build/test"
 inputs=()
 for test in "$@"; do
+  # Skip a test whose simulator is built without coverage, giving its reason
+  simulator=$test
+  [ -f "dv/$test/build" ] && simulator=$(<"dv/$test/build")
+  if [ -f "dv/$simulator/no_coverage" ]; then
+    echo "[coverage] $test: built without coverage, $(tr '\n' ' ' <"dv/$simulator/no_coverage")"
+    continue
+  fi
   data=$build/test/$test/coverage.dat
   if [ ! -s "$data" ]; then
     echo "[coverage] $test: no coverage data, run make test first"

@@ -26,7 +26,7 @@ stamp=$build_out/built.${CTM_RUN_ID:-single}
 # Count RTL lines, branches and cover properties unless CTM_COVERAGE=0. The control file comes
 # first because Verilator applies it only to the files read after it.
 coverage_args=()
-if [ "${CTM_COVERAGE:-1}" != 0 ]; then
+if [ "${CTM_COVERAGE:-1}" != 0 ] && [ ! -f "$build_dir/no_coverage" ]; then
   coverage_args=(--coverage-line --coverage-user dv/coverage/exclusions.vlt)
 fi
 
