@@ -682,11 +682,13 @@ or more, two cycles of a group of five to eight chains and four cycles of a grou
 chains, so the queue holds 32, 64 or 128 shift cycles. The endpoint holds the first pulse of each
 pattern until its queue holds the rest of the pattern (``ceil(EP_LENGTH / c)`` entries, with c the
 cycles per entry) or the hold level, until a command other than shift data is at the head of its
-queue, or until its queue has not grown for 64 core cycles. The hold level is 31 entries for one
-cycle per entry and 16 entries otherwise. The hold keeps a faster tile from draining its queue ahead
-of slower tiles on the same broadcast lane. A narrow group holds for half the queue only, so that
-the data delivered ahead of another group's launch gap finds room and its full queue does not pace
-the lane. Stalls are counted only after the first pulse of a pattern.
+queue, or until its queue has not grown for 64 pulse slots (64 times the divider in core cycles).
+This limit ends the hold when a command behind the data waits on the pattern, such as a CFG that
+holds the stream. The hold level is 31 entries for one cycle per entry and 16 entries otherwise. The
+hold keeps a faster tile from draining its queue ahead of slower tiles on the same broadcast lane. A
+narrow group holds for half the queue only, so that the data delivered ahead of another group's
+launch gap finds room and its full queue does not pace the lane. Stalls are counted only after the
+first pulse of a pattern.
 
 Compare
 ~~~~~~~
@@ -788,8 +790,9 @@ WRAP_DATA (code 3, no data words). When the domain goes down while a WRAP packet
 network side sends the domain-down answer as its final chunk, numbered after the chunks already
 sent, so every WRAP packet gets exactly one final chunk. A flush or core reset in the middle of an
 operation ends it at once, with no partial WRCK pulse, every wrapper control output low and
-``wrstn_o`` low. A network reset loses the outstanding WRAP answers with the rest of the network
-state.
+``wrstn_o`` low. WRCK is the gated core clock, so when the core clock stops high in the middle of a
+WRCK pulse, WRCK stays high with it until the clock falls. A network reset loses the outstanding
+WRAP answers with the rest of the network state.
 
 While the domain is down, every word of a WRAP packet after the endpoint id counts as one dropped
 command. When the domain comes back up in the middle of a WRAP packet whose domain-down answer has
@@ -822,8 +825,9 @@ A core domain is down while its reset is asserted, when its core side has not sh
 default covers core clocks down to 10 MHz), and after a network reset until it has shown life. While
 its domain is down an endpoint drops the commands addressed to it and counts them in the dropped
 count, aborts its open pattern, reports broadcast writes as missed and answers status queries with
-the domain-down code. Queries that were outstanding when the domain went down are answered with the
-domain-down code, so every query gets exactly one answer. Shift data addressed to a down endpoint
+the domain-down code. A status query is answered, so it is never counted as dropped. Queries that
+were outstanding when the domain went down are answered with the domain-down code, so every query
+gets exactly one answer. Shift data addressed to a down endpoint
 never stalls the other endpoints. The domain comes back up when its reset has been released and its
 clock runs again, and the endpoint then waits for its group's next pattern start.
 

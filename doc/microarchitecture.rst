@@ -12,7 +12,9 @@ Each domain has one ``ctm_reset_sync`` in ``ctm_top_pin`` or ``ctm_core``, and e
 the synchronized reset of each domain that it contains. The network reset is the AND of
 ``net_rst_ni`` and the inverted network soft reset of TAM_CTRL. Every queue between two domains is a
 ``ctm_async_fifo``, which holds both of its sides in reset while either side's reset is asserted and
-reports ``wr_up_o`` and ``rd_up_o``.
+reports ``wr_up_o`` and ``rd_up_o``. The storage of the FIFO, like that of the fabric hop buffers and
+the framer's beat queue, is a ``ctm_regfile`` whose rows are each clocked through their own
+``ctm_clock_gate`` and written without a per-bit enable mux.
 
 Framer stream
 -------------
@@ -172,10 +174,25 @@ divider of 1.
      - 1
      - 32
 
-The core side answers through an 8-entry ``ctm_async_fifo`` of ``rsp_t``. Each answer begins with a
+The slicer's accumulator is 80 bits, a ring of five 16-bit lanes. It holds the widest entry (48
+bits) and one incoming word. Each word is written into the next two lanes, and an entry is read as a
+window of four lanes from the lane that holds its first bit. The window is read on the cycle that
+the entry issues, and a word that arrives on that cycle may take the space the entry frees. The
+slicer therefore takes one word of its group per network cycle at every group width, as long as its
+command queue has room.
+
+The core side answers through a 4-entry ``ctm_async_fifo`` of ``rsp_t``. Each answer begins with a
 ``core_rsp_hdr_t`` word and ends with ``last``. A status answer carries status words 0 to 3, and the
 network side adds the down and missed flags to word 0 and appends word 4. Unload and wrapper data
 come in chunks of at most five words, and the network side numbers the chunks.
+
+``ctm_ep_rsp`` copies every answer into its assembly buffer before it offers the response. The
+queue's read side is reset with its write side when the core domain goes down, and a response that
+had only partly left would block the merges of the return path. The buffer holds the five data
+words. The header and source words are rebuilt as they leave, from the stored packet type, sequence
+number and code, with the length taken from the index of the last word. The queue only has to cover
+the pointer round trip while the core side writes a chunk. Four entries keep up with an unload of 16
+chains at one pulse per three core cycles when the core clock is as fast as the network clock.
 
 Wrapper controller
 ------------------

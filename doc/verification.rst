@@ -752,7 +752,8 @@ What was run
 ------------
 
 Every testbench below was built and run by ``make test`` on the design as committed, with seed 1
-and random initial state. The two rate runs fail and are listed in the known issues.
+and random initial state, in the last ``.ci/run``. The two rate runs fail and are listed in the
+known issues.
 
 .. list-table::
    :header-rows: 1
@@ -762,15 +763,15 @@ and random initial state. The two rate runs fail and are listed in the known iss
    * - ``tb_apb_regs``
      - 49 passed, 0 failed
    * - ``tb_async_fifo``
-     - 66 passed, 0 failed
+     - 90 passed, 0 failed
    * - ``tb_axi_host``
      - 12 passed, 0 failed
    * - ``tb_axi_rate``
      - 0 passed, 2 failed
    * - ``tb_endpoint``
-     - 15725 passed, 0 failed
+     - 15105 passed, 0 failed
    * - ``tb_ep_core``
-     - 47 passed, 0 failed
+     - 48 passed, 0 failed
    * - ``tb_fabric``
      - 120 passed, 0 failed
    * - ``tb_fabric_ep``
@@ -778,15 +779,17 @@ and random initial state. The two rate runs fail and are listed in the known iss
    * - ``tb_framer``
      - 18 passed, 0 failed
    * - ``tb_mem_bcast``
-     - 785 passed, 0 failed
+     - 787 passed, 0 failed
    * - ``tb_mem_errors``
-     - 1637 passed, 0 failed
+     - 1655 passed, 0 failed
    * - ``tb_mem_host``
-     - 1510 passed, 0 failed
+     - 1514 passed, 0 failed
    * - ``tb_mem_rate``
      - 2206 passed, 1 failed
    * - ``tb_mem_shift``
-     - 429 passed, 0 failed
+     - 441 passed, 0 failed
+   * - ``tb_mem_wrap``
+     - 1794 passed, 0 failed
    * - ``tb_sequencer``
      - 270195 passed, 0 failed
    * - ``tb_tap``
@@ -795,18 +798,22 @@ and random initial state. The two rate runs fail and are listed in the known iss
      - 304 passed, 0 failed
    * - ``tb_top_errors``
      - 276 passed, 0 failed
+   * - ``tb_top_held_reset``
+     - 129 passed, 0 failed
    * - ``tb_top_lifo``
      - 142 passed, 0 failed
    * - ``tb_top_resets``
      - 414 passed, 0 failed
    * - ``tb_top_shift``
-     - 235 passed, 0 failed
+     - 240 passed, 0 failed
    * - ``tb_top_smoke``
      - 229 passed, 0 failed
    * - ``tb_top_targets``
      - 1545 passed, 0 failed
    * - ``tb_top_wrap``
      - 576 passed, 0 failed
+   * - ``tb_top_wrap_order``
+     - 252 passed, 0 failed
    * - ``tb_tp_port``
      - 36 passed, 0 failed
    * - ``tb_wrapper``
@@ -816,7 +823,8 @@ The default ``tb_top_targets`` run measured a payload efficiency of 97.27 % (556
 no shift stall at any endpoint, and at most 75.0 network cycles (86.0 at the ports) for the
 broadcast write to 136 domains, against 94 %, 0 and 76.1 cycles.
 
-The run with ``+full`` (``make targets-full``, seed 1) closed with ``2363 passed, 0 failed``. It
+The run with ``+full`` (``make targets-full``, seed 1), made before the storage rows, the slicer
+accumulator and the response storage changed and not repeated since, closed with ``2363 passed, 0 failed``. It
 counted no shift stall at any endpoint, a payload efficiency of 97.51 % (27450 of 28152 words), at
 most 75.0 network cycles (86.0 at the ports) for the broadcast write, and 8595.1 network cycles for
 the same writes sent one domain at a time. Other seeds were not run at full size.

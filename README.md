@@ -63,9 +63,8 @@ What you see at their ports is specified in
 
 ## Not built yet
 
-The `coverage` and `formal` targets are not built, and `make pnr` has not been run.
-`doc/known_issues.rst` lists every feature not yet built, every missed target and every failing
-test.
+`make pnr` has not passed on every unit, and `doc/known_issues.rst` says which units failed and why.
+It lists every feature not yet built, every missed target and every failing test.
 
 ## Using the repository
 
@@ -74,22 +73,36 @@ test.
 | `make lint` | Verilator `-Wall` and slang on both builds, with the waivers and reasons in `rtl/lint_waivers.vlt` and the Makefile |
 | `make test` | every testbench in `dv/tb_*`, closing with `N passed, N failed` |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets (the memory-fed build with two hops per branch) |
-| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy, with the equivalence proofs of `dv/mutants/proofs` for the survivors marked proved |
 | `make model` | the Murphi models of `model/` (installs the Debian package rumur) |
 | `make synth` | full-size synthesis of the pin-fed build on ASAP7 in three parts, timed at the slow and fast corners (`build/synth/cells.txt`, `build/synth/timing.txt`) |
 | `make timing` | synthesis of the layout configuration (`make synth-layout`) and its timing at both corners |
-| `make pnr` | the OpenROAD flow on ASAP7 for the layout configuration of `syn/config.mk` |
+| `make coverage` | line, branch and cover-point coverage of `rtl/` from the data of the last `make test` (`build/coverage/summary.txt`) |
+| `make formal` | the SymbiYosys proofs of `dv/formal`, and the same properties in Verilator |
+| `make pnr` | the OpenROAD flow on ASAP7 for each unit of the layout configuration, routed and timed at both corners (`build/pnr/summary.txt`) |
+| `make gate` | `tb_top_smoke` on the synthesized netlist in Verilator, and a reset check of the netlist from unknown state in Icarus |
 
-The test command is `make test`. `.ci/run` installs what the tests use, including ccache, and runs
-`make lint`, `make elab`, `make mutants-ci` and `make test` side by side, with a log of each in
-`build/ci/`. It fails when any of them fails. Testbenches are built with Verilator's split C++ output
-through ccache, so a mutant's copy recompiles only the files that its changed line reaches.
+The test command is `make test`. `.ci/run` installs what the tests use, including ccache and lcov,
+and runs `make lint`, `make elab`, `make formal`, `make mutants-ci` and `make test` side by side,
+then `make coverage` on the data of the tests, with a log of each in `build/ci/`. It fails when any
+of them fails. Testbenches are built with Verilator's split C++ output through ccache, so a mutant's
+copy recompiles only the files that its changed line reaches. Every testbench but the full-size
+`tb_top_targets` is built with coverage unless `CTM_COVERAGE=0` is set.
 
 The tests need Verilator 5, slang, Yosys with `read_slang`, zlib and Python 3 with kyupy. The
 requirements name kyupy 0.0.6, which the package index does not serve, so the nearest served
 version, 0.0.5, is used (`dv/requirements.txt`).
 
-`make pnr` runs eight endpoints on one branch (`NUM_BRANCHES = 1`, `HOPS = 8`), not the full block.
+`make pnr` lays out the layout configuration, eight endpoints on one branch (`NUM_BRANCHES = 1`,
+`HOPS = 8`), not the full block. At about 200,000 cells that configuration is past what the flow
+routes here, so each of its units is placed, routed and timed alone from the same `syn/config.mk`
+(`CTM_SIZE = layout`, with the unit in `CTM_UNIT`) and `syn/constraint.sdc`. The units are the
+endpoint, the sequencer, the fabric root, an ordinary and a last fabric hop, the tester port
+ingress and egress, the framer, the egress, the broadcast root and the TAP. Every port has a
+maximum delay of 20 % of its own clock's period and a hold window of 83 ps. Timing is taken after
+routing, with extracted parasitics and propagated clocks, at the slow (WC) and fast (BC) corners.
+The glue of `ctm_top_pin` between the units (the reset synchronizers and the reset gate) is not laid
+out, and the paths between units are checked only against the port budgets.
 
 One Yosys run cannot hold the full-size block, so `make synth` synthesizes three parts apart from
 the same `syn/config.mk` (selected by `CTM_UNIT`) and `syn/constraint.sdc`: the endpoint
@@ -110,28 +123,36 @@ with ideal clocks and unbuffered resets. The full-size timing is in its own tabl
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| worst setup slack, network clock, slow corner, layout configuration | 0 ps or more at 600 MHz | +381 ps | `make timing` |
-| worst setup slack, core clocks, slow corner, layout configuration | 0 ps or more at 600 MHz | +395 ps | `make timing` |
-| worst setup slack, tester clock, slow corner, layout configuration | 0 ps or more at 300 MHz | +2414 ps | `make timing` |
+| worst setup slack, network clock, slow corner, layout configuration | 0 ps or more at 600 MHz | +384 ps | `make timing` |
+| worst setup slack, core clocks, slow corner, layout configuration | 0 ps or more at 600 MHz | +460 ps | `make timing` |
+| worst setup slack, tester clock, slow corner, layout configuration | 0 ps or more at 300 MHz | +2370 ps | `make timing` |
 | worst setup slack, TCK, slow corner, layout configuration | 0 ps or more at 50 MHz | +5911 ps | `make timing` |
 | worst hold slack between flops, both corners, layout configuration | 0 ps or more | +31 ps | `make timing` |
-| clock crossings with a maximum delay, layout configuration | every crossing | 3423 endpoints, worst +770 ps | `make timing` |
-| cells of the layout configuration | | 254,669 | `make timing` |
-| CI run: lint, elab, mutants and tests side by side on 8 cores, from a clean clone with an empty HOME | ten minutes | 581 s, and 9 min 43 s with the package installation | `.ci/run` |
-| cells of the full-size block (136 endpoints, the fabric and the root) | | 3,974,954 | `make synth` |
+| clock crossings with a maximum delay, layout configuration | every crossing | 3071 endpoints, worst +690 ps | `make timing` |
+| cells of the layout configuration | | 199,501 (254,669 before the storage changes) | `make timing` |
+| CI run: lint, elab, formal, mutants and tests side by side on 8 cores, then coverage, from a clean clone with an empty HOME | half an hour | 1245 s, and 20 min 47 s with the package installation, beside a layout run | `.ci/run` |
+| RTL lines and branches run by the tests | 90 % each | 99.4 % of 2,768 lines, 98.6 % of 1,069 branches, 43 of 43 cover points | `make coverage` |
+| formal proofs | every proof passes | 12 SymbiYosys tasks and 4 Verilator runs pass, two of the proofs bounded | `make formal` |
+| cells of the full-size block (136 endpoints, the fabric and the root) | | 3,974,954 (before the storage changes) | `make synth` |
 | broadcast write model | no violation, under 5 minutes | 3.1 million states, 54 s | `make model` |
 | fabric credit model | no violation, under 5 minutes | 186,000 states, 53 s | `make model` |
-| payload efficiency, 128 tiles in broadcast and four cores | at least 94 % | 97.51 % | `make targets-full` |
-| shift stalls, 128 tiles at 200 MHz and four cores at 100 MHz, tester at full rate | 0 | 0 | `make targets-full` |
+| payload efficiency, 128 tiles in broadcast and four cores | at least 94 % | 97.51 % (before the storage changes) | `make targets-full` |
+| shift stalls, 128 tiles at 200 MHz and four cores at 100 MHz, tester at full rate | 0 | 0 (before the storage changes), and 0 in the CI-sized run | `make targets-full`, `make test` (`tb_top_targets`) |
 | words per network cycle into the framer of the memory-fed build, 500 cycles of read latency | 1 | 0.990 (missed), 0.9906 on the reader alone | `make test` (`tb_mem_rate`, `tb_axi_rate`) |
 | broadcast write to all 136 domains | 64 network cycles plus 4 cycles of the slowest core, 76.1 cycles here | at most 75.0 network cycles (86.0 at the ports) | `make test` (`tb_top_targets`) |
-| the same writes sent one domain at a time | | 8595 network cycles | `make targets-full` |
+| the same writes sent one domain at a time | | 8595 network cycles (before the storage changes) | `make targets-full` |
 
 The broadcast figure is the time at the ports less the smallest possible ingress and egress
 crossings, so it is an upper bound. Hold slack on ports is negative before layout. The misses are
 listed in `doc/known_issues.rst`.
 
 ### Full-size synthesis
+
+The figures of this section were measured by `make synth` before the storage rows, the slicer
+accumulator and the response storage changed, and the full-size run was not repeated after that.
+Only the endpoint rows of the cell table below are from the current design, from its part of
+`make synth` (the `synth-run-endpoint-parts` and `synth-run-endpoint` steps), which gives 21,518
+cells for the flat endpoint.
 
 `make synth` gives the worst slack per clock over the three parts below, in picoseconds and over
 every path, ports included. Between flops the worst hold slack is +67 ps at the slow corner and
@@ -158,16 +179,17 @@ and root.
 
 | unit | cells |
 |---|---|
-| endpoint | 27,659 |
-| endpoint slicer | 4,808 |
-| endpoint network side | 1,493 |
-| endpoint response | 1,959 |
-| endpoint command queue (32 entries of 52 bits) | 9,679 |
-| endpoint response queue | 1,630 |
-| endpoint core side, with shift, compare and cfg | 8,064 |
-| endpoint shift control | 1,256 |
-| endpoint response compare | 1,310 |
+| endpoint | 20,936 (27,659 before) |
+| endpoint slicer | 4,686 (4,808 before) |
+| endpoint network side | 1,479 |
+| endpoint response | 1,474 (1,959 before) |
+| endpoint command queue (32 entries of 52 bits) | 4,529 (9,679 before) |
+| endpoint response queue | 583 (1,630 before) |
+| endpoint core side, with shift, compare, cfg and wrapper control | 8,159 |
+| endpoint shift control | 1,345 |
+| endpoint response compare | 1,253 |
 | endpoint common registers (cfg) | 288 |
+| endpoint wrapper control | 2,266 |
 | fabric | 290,261 |
 | hop | 2,081 |
 | last hop of a branch | 1,982 |
@@ -180,6 +202,6 @@ and root.
 | broadcast root | 1,077 |
 | egress | 846 |
 | tester port egress | 3,493 |
-| endpoint, flat | 27,027 |
+| endpoint, flat | 21,518 (27,027 before) |
 | fabric, flat | 274,870 |
 | root, flat | 24,412 |
