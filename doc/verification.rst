@@ -574,8 +574,8 @@ the target fails if synthesis, a build or a check fails.
 ``gate_smoke`` runs ``tb_top_smoke`` in Verilator with the netlist in place of the RTL, from random
 initial state with assertions on. On the platform's Verilog cell models Verilator did not finish at
 this size (it was stopped after 34 minutes at 5 GB), so the preparation step has Yosys replace
-every cell by its Liberty function and flatten the netlist. Only the clock gate, which has no Liberty function, keeps its Verilog model. A
-shell module named ``ctm_top_pin`` gives the netlist the parameters that the harness sets, and stops
+every cell by its Liberty function and flatten the netlist. Only the clock gate, which has no Liberty function, keeps its Verilog
+model. A shell module named ``ctm_top_pin`` gives the netlist the parameters that the harness sets, and stops
 at elaboration on any other size.
 
 ``gate_reset`` is a plain Verilog testbench that runs in Icarus on the netlist with the platform's
@@ -587,11 +587,10 @@ Both folders lie outside the ``dv/tb_*`` list, so ``make test`` leaves them out.
 ``gate_smoke`` alone with ``scripts/run_test.sh gate_smoke`` once ``CTM_GATE_NETLIST`` names a
 netlist. Without one, its preparation step fails.
 
-The netlist has 195,155 cells, among them 8,722 flops with asynchronous reset, 26,796 flops without
-reset and 12 clock gates. Synthesis was run once from a clean build folder, and ``make gate`` then
-ran both checks on that netlist with seed 1, on a shared machine under load. Its first run failed
-because the machine ran out of memory and stopped the Verilator build. The second closed with
-``2 passed, 0 failed``. No output port was left unknown after reset.
+On the design as committed the netlist has 154,136 cells, among them 8,722 flops with asynchronous
+reset, 25,416 flops without reset and 304 clock gates, most of them on the storage rows of
+``ctm_regfile``. ``make gate`` ran both checks on it with seed 1, on a shared machine under load, and
+closed with ``2 passed, 0 failed``. No output port was left unknown after reset.
 
 .. list-table::
    :header-rows: 1
@@ -604,7 +603,7 @@ because the machine ran out of memory and stopped the Verilator build. The secon
      - 7 min
    * - ``gate_smoke``, conversion, build and run
      - 229 passed, 0 failed
-     - 12 min, of which the run takes 1 s
+     - 6 min
    * - ``gate_reset``, build and run
      - 19 passed, 0 failed
      - 1 min

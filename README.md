@@ -133,6 +133,7 @@ with ideal clocks and unbuffered resets. The full-size timing is in its own tabl
 | CI run: lint, elab, formal, mutants and tests side by side on 8 cores, then coverage, from a clean clone with an empty HOME | half an hour | 1245 s, and 20 min 47 s with the package installation, beside a layout run | `.ci/run` |
 | RTL lines and branches run by the tests | 90 % each | 99.4 % of 2,768 lines, 98.6 % of 1,069 branches, 43 of 43 cover points | `make coverage` |
 | formal proofs | every proof passes | 12 SymbiYosys tasks and 4 Verilator runs pass, two of the proofs bounded | `make formal` |
+| synthesized netlist of the `tb_top_smoke` size: smoke test, and every output known after reset from X | both pass | 154,136 cells, `2 passed, 0 failed` | `make gate` |
 | cells of the full-size block (136 endpoints, the fabric and the root) | | 3,974,954 (before the storage changes) | `make synth` |
 | broadcast write model | no violation, under 5 minutes | 3.1 million states, 54 s | `make model` |
 | fabric credit model | no violation, under 5 minutes | 186,000 states, 53 s | `make model` |
