@@ -61,7 +61,7 @@ What you see at their ports is specified in
   reader issues 256-byte bursts, up to eight outstanding, into a 4 KB buffer, and the writer puts
   every response into a ring in memory. The register map is in `sw/ctm_regs.h`.
 
-## Not built yet
+## Open items
 
 `make pnr` has not passed on every unit, and `doc/known_issues.rst` says which units failed and why.
 It lists every feature not yet built, every missed target and every failing test.
