@@ -39,6 +39,7 @@ module tb_async_fifo_harness #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH)
   ) dut (
+      .test_mode_i(1'b0),
       .wr_clk_i  (wr_clk),
       .wr_rst_ni (wr_rst_n),
       .wr_valid_i(wr_valid),

@@ -75,6 +75,7 @@ module tb_fab_env
       .NUM_BRANCHES(NB),
       .HOPS        (HOPS)
   ) u_fabric (
+      .test_mode_i(1'b0),
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .in_valid_i      (in_valid),

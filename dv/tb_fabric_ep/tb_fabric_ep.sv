@@ -71,6 +71,7 @@ module tb_fabric_ep;
       .NUM_BRANCHES(NB),
       .HOPS        (HOP_COUNT)
   ) u_fabric (
+      .test_mode_i(1'b0),
       .clk_i           (net_clk),
       .rst_ni          (net_rst_n),
       .in_valid_i      (in_valid),

@@ -27,6 +27,7 @@ module tb_framer;
   logic  [31:0] words;
 
   ctm_framer dut (
+      .test_mode_i(1'b0),
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .in_valid_i     (in_valid),

@@ -45,6 +45,7 @@ module tb_tp_port;
   logic [15:0] overflow_count;
 
   ctm_tp_ingress u_ingress (
+      .test_mode_i(1'b0),
       .tp_clk_i        (tp_clk),
       .tp_rst_ni       (tp_rst_n),
       .tp_valid_i      (tp_valid),
@@ -70,6 +71,7 @@ module tb_tp_port;
   logic [15:0] lost_count;
 
   ctm_tp_egress u_egress (
+      .test_mode_i(1'b0),
       .net_clk_i     (net_clk),
       .net_rst_ni    (net_rst_n),
       .in_valid_i    (eg_valid),

@@ -13,6 +13,7 @@ module ctm_tp_egress
     output logic            in_ready_o,
     input  logic            tp_clk_i,
     input  logic            tp_rst_ni,
+    input  logic            test_mode_i,
     output logic            tp_out_valid_o,
     output tp_word_t        tp_out_data_o,
     output logic     [15:0] lost_count_o
@@ -127,6 +128,7 @@ module ctm_tp_egress
       .WIDTH($bits(entry_t)),
       .DEPTH(FIFO_DEPTH)
   ) u_fifo (
+      .test_mode_i(test_mode_i),
       .wr_clk_i  (net_clk_i),
       .wr_rst_ni (net_rst_ni),
       .wr_valid_i(write_valid),
@@ -148,7 +150,7 @@ module ctm_tp_egress
   ctm_reset_sync u_tp_net_reset_sync (
       .clk_i      (tp_clk_i),
       .rst_ni     (net_rst_ni),
-      .test_mode_i(1'b0),
+      .test_mode_i(test_mode_i),
       .rst_no     (tp_net_rst_n)
   );
 

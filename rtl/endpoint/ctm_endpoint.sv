@@ -258,6 +258,7 @@ module ctm_endpoint
       .WIDTH(CMD_W),
       .DEPTH(CMD_DEPTH)
   ) u_cmd_fifo (
+      .test_mode_i(test_mode_i),
       .wr_clk_i  (net_clk_i),
       .wr_rst_ni (net_rst_ni),
       .wr_valid_i(queue_valid),
@@ -279,6 +280,7 @@ module ctm_endpoint
       .WIDTH(RSP_W),
       .DEPTH(RSP_DEPTH)
   ) u_rsp_fifo (
+      .test_mode_i(test_mode_i),
       .wr_clk_i  (core_clk_i),
       .wr_rst_ni (core_queue_rst_n),
       .wr_valid_i(core_rsp_valid),

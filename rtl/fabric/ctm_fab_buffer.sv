@@ -10,6 +10,7 @@ module ctm_fab_buffer #(
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
+    input  logic             test_mode_i,
     input  logic             push_i,
     input  logic [WIDTH-1:0] push_data_i,
     output logic             head_valid_o,
@@ -56,7 +57,7 @@ module ctm_fab_buffer #(
   ) u_entries (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .test_enable_i(1'b0),
+      .test_enable_i(test_mode_i),
       .write_i      (store),
       .write_addr_i (write_ptr_q),
       .write_data_i (push_data_i),

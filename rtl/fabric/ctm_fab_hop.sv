@@ -10,6 +10,7 @@ module ctm_fab_hop
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic test_mode_i,
 
     // Forward lane from the root side
     input  logic fwd_valid_i,
@@ -83,6 +84,7 @@ module ctm_fab_hop
   ) u_fwd_buffer (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .test_mode_i (test_mode_i),
       .push_i      (fwd_valid_i),
       .push_data_i (fwd_i),
       .head_valid_o(head_valid),
@@ -138,6 +140,7 @@ module ctm_fab_hop
   ) u_rsp_buffer (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .test_mode_i (test_mode_i),
       .push_i      (far_rsp_valid_i),
       .push_data_i (far_rsp_i),
       .head_valid_o(far_head_valid),

@@ -11,6 +11,7 @@ module ctm_fab_root
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic test_mode_i,
 
     // Forward lane from the sequencer
     input  logic                              in_valid_i,
@@ -97,6 +98,7 @@ module ctm_fab_root
     ) u_buffer (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
+        .test_mode_i (test_mode_i),
         .push_i      (branch_rsp_valid_i[b]),
         .push_data_i (branch_rsp_i[b]),
         .head_valid_o(head_valid[b]),

@@ -11,6 +11,7 @@ module ctm_fabric
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic test_mode_i,
 
     // Forward lane from the sequencer
     input  logic                              in_valid_i,
@@ -65,6 +66,7 @@ module ctm_fabric
   ) u_root (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
+      .test_mode_i        (test_mode_i),
       .in_valid_i         (in_valid_i),
       .in_i               (in_i),
       .in_ready_o         (in_ready_o),
@@ -111,6 +113,7 @@ module ctm_fabric
       ) u_hop (
           .clk_i            (clk_i),
           .rst_ni           (rst_ni),
+          .test_mode_i      (test_mode_i),
           .fwd_valid_i      (fwd_valid[b][h]),
           .fwd_i            (fwd[b][h]),
           .fwd_credit_o     (fwd_credit[b][h]),

@@ -7,6 +7,7 @@ module ctm_framer
 (
     input  logic         clk_i,
     input  logic         rst_ni,
+    input  logic         test_mode_i,
     input  logic         in_valid_i,
     input  word_t        in_data_i,
     output logic         in_ready_o,
@@ -252,7 +253,7 @@ module ctm_framer
   ) u_out_mem (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .test_enable_i(1'b0),
+      .test_enable_i(test_mode_i),
       .write_i      (push),
       .write_addr_i (wr_ptr_q),
       .write_data_i (push_beat),

@@ -12,6 +12,7 @@ module ctm_tp_ingress
     output logic            tp_stop_o,
     input  logic            net_clk_i,
     input  logic            net_rst_ni,
+    input  logic            test_mode_i,
     input  logic            tam_en_i,
     output logic            out_valid_o,
     output word_t           out_data_o,
@@ -103,6 +104,7 @@ module ctm_tp_ingress
       .WIDTH($bits(tp_word_t)),
       .DEPTH(FIFO_DEPTH)
   ) u_fifo (
+      .test_mode_i(test_mode_i),
       .wr_clk_i  (tp_clk_i),
       .wr_rst_ni (tp_rst_ni),
       .wr_valid_i(write_valid),

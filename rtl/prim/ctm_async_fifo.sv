@@ -3,31 +3,33 @@
 `include "ctm_assert.svh"
 
 module ctm_async_fifo #(
-  parameter int unsigned WIDTH = 32,
-  parameter int unsigned DEPTH = 16,
-  localparam int unsigned ADDR_W = $clog2(DEPTH),
-  localparam int unsigned PTR_W = ADDR_W + 1
+    parameter  int unsigned WIDTH  = 32,
+    parameter  int unsigned DEPTH  = 16,
+    localparam int unsigned ADDR_W = $clog2(DEPTH),
+    localparam int unsigned PTR_W  = ADDR_W + 1
 ) (
-  input  logic             wr_clk_i,
-  input  logic             wr_rst_ni,
-  input  logic             wr_valid_i,
-  input  logic [WIDTH-1:0] wr_data_i,
-  output logic             wr_ready_o,
-  output logic [PTR_W-1:0] wr_free_o,
-  output logic             wr_up_o,
+    input logic test_mode_i,
 
-  input  logic             rd_clk_i,
-  input  logic             rd_rst_ni,
-  output logic             rd_valid_o,
-  output logic [WIDTH-1:0] rd_data_o,
-  input  logic             rd_ready_i,
-  output logic [PTR_W-1:0] rd_fill_o,
-  output logic             rd_up_o
+    input  logic             wr_clk_i,
+    input  logic             wr_rst_ni,
+    input  logic             wr_valid_i,
+    input  logic [WIDTH-1:0] wr_data_i,
+    output logic             wr_ready_o,
+    output logic [PTR_W-1:0] wr_free_o,
+    output logic             wr_up_o,
+
+    input  logic             rd_clk_i,
+    input  logic             rd_rst_ni,
+    output logic             rd_valid_o,
+    output logic [WIDTH-1:0] rd_data_o,
+    input  logic             rd_ready_i,
+    output logic [PTR_W-1:0] rd_fill_o,
+    output logic             rd_up_o
 );
 
-  logic wr_side_rst_n;
-  logic rd_side_rst_n;
-  logic both_rst_n;
+  logic             wr_side_rst_n;
+  logic             rd_side_rst_n;
+  logic             both_rst_n;
 
   logic [PTR_W-1:0] wr_bin_q;
   logic [PTR_W-1:0] wr_gray_q;
@@ -58,24 +60,24 @@ module ctm_async_fifo #(
   assign both_rst_n = wr_rst_ni && rd_rst_ni;
 
   ctm_reset_sync u_wr_reset_sync (
-    .clk_i      (wr_clk_i),
-    .rst_ni     (both_rst_n),
-    .test_mode_i(1'b0),
-    .rst_no     (wr_side_rst_n)
+      .clk_i      (wr_clk_i),
+      .rst_ni     (both_rst_n),
+      .test_mode_i(test_mode_i),
+      .rst_no     (wr_side_rst_n)
   );
 
   ctm_reset_sync u_rd_reset_sync (
-    .clk_i      (rd_clk_i),
-    .rst_ni     (both_rst_n),
-    .test_mode_i(1'b0),
-    .rst_no     (rd_side_rst_n)
+      .clk_i      (rd_clk_i),
+      .rst_ni     (both_rst_n),
+      .test_mode_i(test_mode_i),
+      .rst_no     (rd_side_rst_n)
   );
 
-  assign wr_up_o = wr_side_rst_n;
-  assign rd_up_o = rd_side_rst_n;
+  assign wr_up_o  = wr_side_rst_n;
+  assign rd_up_o  = rd_side_rst_n;
 
   // Write side
-  assign wr_push = wr_valid_i && wr_ready_o;
+  assign wr_push  = wr_valid_i && wr_ready_o;
   assign wr_bin_d = wr_bin_q + PTR_W'(wr_push);
 
   always_ff @(posedge wr_clk_i or negedge wr_side_rst_n) begin
@@ -88,29 +90,28 @@ module ctm_async_fifo #(
     end
   end
 
-  // Storage rows, written on the write clock and read by the read pointer. The row clock gates
-  // have no test enable, like the reset synchronizers above.
+  // Storage rows, written on the write clock and read by the read pointer
   ctm_regfile #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
   ) u_fifo_mem (
-    .clk_i        (wr_clk_i),
-    .rst_ni       (wr_side_rst_n),
-    .test_enable_i(1'b0),
-    .write_i      (wr_push),
-    .write_addr_i (wr_bin_q[ADDR_W-1:0]),
-    .write_data_i (wr_data_i),
-    .read_addr_i  (rd_bin_q[ADDR_W-1:0]),
-    .read_data_o  (rd_data_o)
+      .clk_i        (wr_clk_i),
+      .rst_ni       (wr_side_rst_n),
+      .test_enable_i(test_mode_i),
+      .write_i      (wr_push),
+      .write_addr_i (wr_bin_q[ADDR_W-1:0]),
+      .write_data_i (wr_data_i),
+      .read_addr_i  (rd_bin_q[ADDR_W-1:0]),
+      .read_data_o  (rd_data_o)
   );
 
   ctm_sync #(
-    .WIDTH(PTR_W)
+      .WIDTH(PTR_W)
   ) u_rd_ptr_sync (
-    .clk_i (wr_clk_i),
-    .rst_ni(wr_side_rst_n),
-    .d_i   (rd_gray_q),
-    .q_o   (rd_gray_in_wr)
+      .clk_i (wr_clk_i),
+      .rst_ni(wr_side_rst_n),
+      .d_i   (rd_gray_q),
+      .q_o   (rd_gray_in_wr)
   );
 
   assign rd_bin_in_wr = gray_to_bin(rd_gray_in_wr);
@@ -132,12 +133,12 @@ module ctm_async_fifo #(
   end
 
   ctm_sync #(
-    .WIDTH(PTR_W)
+      .WIDTH(PTR_W)
   ) u_wr_ptr_sync (
-    .clk_i (rd_clk_i),
-    .rst_ni(rd_side_rst_n),
-    .d_i   (wr_gray_q),
-    .q_o   (wr_gray_in_rd)
+      .clk_i (rd_clk_i),
+      .rst_ni(rd_side_rst_n),
+      .d_i   (wr_gray_q),
+      .q_o   (wr_gray_in_rd)
   );
 
   assign wr_bin_in_rd = gray_to_bin(wr_gray_in_rd);

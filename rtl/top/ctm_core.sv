@@ -99,6 +99,7 @@ module ctm_core
   ack_t  [      NUM_EP-1:0]           ep_ack;
 
   ctm_framer u_framer (
+      .test_mode_i    (test_mode_i),
       .clk_i          (net_clk_i),
       .rst_ni         (net_rst_ni),
       .in_valid_i     (in_valid_i),
@@ -159,6 +160,7 @@ module ctm_core
       .NUM_BRANCHES(NUM_BRANCHES),
       .HOPS        (HOPS)
   ) u_fabric (
+      .test_mode_i     (test_mode_i),
       .clk_i           (net_clk_i),
       .rst_ni          (net_rst_ni),
       .in_valid_i      (fwd_valid),

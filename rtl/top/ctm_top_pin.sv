@@ -115,6 +115,7 @@ module ctm_top_pin
   );
 
   ctm_tp_ingress u_tp_ingress (
+      .test_mode_i     (test_mode_i),
       .tp_clk_i        (tp_clk_i),
       .tp_rst_ni       (tp_rst_n),
       .tp_valid_i      (tp_valid_i),
@@ -170,6 +171,7 @@ module ctm_top_pin
   );
 
   ctm_tp_egress u_tp_egress (
+      .test_mode_i   (test_mode_i),
       .net_clk_i     (net_clk_i),
       .net_rst_ni    (net_rst_n),
       .in_valid_i    (out_valid),

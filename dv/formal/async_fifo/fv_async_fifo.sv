@@ -44,6 +44,7 @@ module fv_async_fifo #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH)
   ) u_dut (
+      .test_mode_i(1'b0),
       .wr_clk_i  (wr_clk_i),
       .wr_rst_ni (wr_rst_ni),
       .wr_valid_i(wr_valid_i),

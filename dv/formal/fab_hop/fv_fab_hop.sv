@@ -67,6 +67,7 @@ module fv_fab_hop
       .DEPTH(DEPTH),
       .LAST (LAST)
   ) u_dut (
+      .test_mode_i(1'b0),
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .fwd_valid_i      (fwd_valid_i),

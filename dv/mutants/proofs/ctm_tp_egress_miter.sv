@@ -23,6 +23,7 @@ module ctm_tp_egress_miter
   logic            started_q = 1'b0;
 
   ctm_tp_egress u_original (
+      .test_mode_i(1'b0),
       .net_clk_i     (net_clk_i),
       .net_rst_ni    (net_rst_ni),
       .in_valid_i    (in_valid_i),
@@ -37,6 +38,7 @@ module ctm_tp_egress_miter
   );
 
   ctm_tp_egress_mutant u_mutant (
+      .test_mode_i(1'b0),
       .net_clk_i     (net_clk_i),
       .net_rst_ni    (net_rst_ni),
       .in_valid_i    (in_valid_i),
