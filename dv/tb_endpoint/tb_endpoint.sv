@@ -782,19 +782,15 @@ module tb_endpoint;
     bubble_pct = 30;
   endtask
 
-  // Unload at the highest shift rate with the core clock as fast as the network clock. The core
-  // side holds back one pulse while it starts each chunk, and the response queue must cost no more.
-  task automatic phase_unload_rate();
+  // Run one unload of 16 chains with the return path free and count the pulses off the grid
+  task automatic unload_at(int divider, output int late);
     ep_shape_t shape_value;
-    $display("[%0d] unload at one pulse per three core cycles", cycle);
-    core_half = 5.0;
-    ready_pct = 100;
     shape_value = '0;
     shape_value.chains = 5'd16;
-    shape_value.divider = 8'd3;
+    shape_value.divider = 8'(divider);
     cfg(REG_EP_SHAPE, word_t'(shape_value), 1, "unload shape");
     wait_quiet("unload setup");
-    pulse_spacing = 3;
+    pulse_spacing = divider;
     pulses_tracked = 0;
     late_pulses = 0;
     track_pulses = 1;
@@ -802,10 +798,31 @@ module tb_endpoint;
     wait_quiet("unload rate");
     wait_responses("unload rate");
     track_pulses = 0;
-    $display("[%0d] %0d unload pulses over %0d core cycles, %0d late", cycle, pulses_tracked,
-             last_pulse_cycle - first_pulse_cycle, late_pulses);
-    check(pulses_tracked == 200 && late_pulses <= 20, $sformatf(
-          "200 unload pulses in 20 chunks, %0d pulses and %0d late", pulses_tracked, late_pulses));
+    late = late_pulses;
+    $display("[%0d] divider %0d: %0d unload pulses over %0d core cycles, %0d late", cycle, divider,
+             pulses_tracked, last_pulse_cycle - first_pulse_cycle, late_pulses);
+    check(pulses_tracked == 200, $sformatf("divider %0d: %0d unload pulses", divider,
+                                           pulses_tracked));
+  endtask
+
+  // Unload at a 200 MHz core clock beside the 600 MHz network clock, where every slot must pulse,
+  // and at divider 3 with the core clock as fast as the network clock
+  task automatic phase_unload_rate();
+    ep_shape_t shape_value;
+    int late;
+    $display("[%0d] unload rate at a third of the network clock", cycle);
+    ready_pct = 100;
+    core_half = 15.0;
+    for (int divider = 1; divider <= 4; divider++) begin
+      unload_at(divider, late);
+      check(late == 0, $sformatf("divider %0d at a third of the network clock: %0d late pulses",
+                                 divider, late));
+    end
+
+    $display("[%0d] unload rate at the network clock", cycle);
+    core_half = 5.0;
+    unload_at(3, late);
+    check(late == 0, $sformatf("divider 3 at the network clock: %0d late pulses", late));
 
     // Leave the shape of the one-chain throughput phase for the phases that follow
     shape_value = '0;

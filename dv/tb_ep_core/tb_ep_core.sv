@@ -94,6 +94,8 @@ module tb_ep_core;
   logic                                     ack_prev = 1'b0;
   logic                                     heartbeat_prev = 1'b0;
   int                                       heartbeat_edge = -1;
+  int                                       pulse_edges             [int];
+  int                                       wrck_edges              [int];
 
   // Wrapper behind the endpoint
   logic      [           3:0]               wrapper_wir;
@@ -255,7 +257,12 @@ module tb_ep_core;
       error("pulse without a shift entry");
       return;
     end
+    pulse_edges[pulses_seen-1] = edge_now;
     expected = model.pulses.pop_front();
+    if (wrcks_seen < expected.wrcks_before) error("scan pulse ahead of an earlier WRCK pulse");
+    else if ((expected.wrcks_before > 0) && (wrck_edges[expected.wrcks_before-1] >= edge_now)) begin
+      error("scan pulse on the edge of an earlier WRCK pulse");
+    end
     if (scan_in !== expected.stim) begin
       error($sformatf("scan-in %h, expected %h", scan_in, expected.stim));
     end
@@ -370,6 +377,7 @@ module tb_ep_core;
     int gap;
     wrcks_seen++;
     wrck_rose = 1;
+    wrck_edges[wrcks_seen-1] = now();
     if (pulse_forbidden) error("WRCK pulse after the synchronized flush");
     if (!rst_n) error("WRCK pulse in reset");
     if (!wrstn) error("WRCK pulse with WRSTN low");
@@ -381,6 +389,10 @@ module tb_ep_core;
       return;
     end
     expected = model.wrcks.pop_front();
+    if (pulses_seen < expected.pulses_before) error("WRCK pulse ahead of an earlier scan pulse");
+    else if ((expected.pulses_before > 0) && (pulse_edges[expected.pulses_before-1] >= now())) begin
+      error("WRCK pulse on the edge of an earlier scan pulse");
+    end
     if (pins_now() !== expected.pins) begin
       error($sformatf("WRCK pulse with controls %b, expected %b", pins_now(), expected.pins));
     end
@@ -479,16 +491,24 @@ module tb_ep_core;
     end
   end
 
-  // Heartbeat, reset and wrapper outputs
+  // Heartbeat, reset and wrapper outputs. From random initial state the wrapper's reset comes from
+  // a synchronizer flop, which may start low and then resets the controller only at its first edge,
+  // so the first edge of the power-up reset is not checked.
+  int reset_edges = 0;
+  bit powered_up = 0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       heartbeat_prev = 1'b0;
       heartbeat_edge = -1;
-      if (cmd_ready || rsp_valid || scan_en || cc_req || (common != '0) || ack_toggle || heartbeat ||
-          wrstn || wrck || (pins_now() != '0)) begin
+      reset_edges++;
+      if ((powered_up || (reset_edges > 1)) &&
+          (cmd_ready || rsp_valid || scan_en || cc_req || (common != '0) || ack_toggle ||
+           heartbeat || wrstn || wrck || (pins_now() != '0))) begin
         error("outputs not idle in reset");
       end
     end else begin
+      powered_up = 1;
       if (heartbeat !== heartbeat_prev) begin
         if ((heartbeat_edge >= 0) && (now() - heartbeat_edge != 4)) begin
           error($sformatf("heartbeat toggled after %0d cycles", now() - heartbeat_edge));
@@ -592,6 +612,7 @@ module tb_ep_core;
     model.built_pulses = pulses_seen;
     model.built_cfgs = acks_seen;
     model.built_launches = launches_done;
+    model.built_wrcks = wrcks_seen;
   endfunction
 
   task automatic test_lengths_and_dividers();
@@ -1143,6 +1164,50 @@ module tb_ep_core;
     end_test();
   endtask
 
+  // A WRAP right behind the last shift entry of a pattern, behind its END, and behind an unload, all
+  // at divider 1 with 16 chains. The pin checks fail a WRCK pulse on or before the core edge of any
+  // scan pulse ahead of it.
+  task automatic test_wrap_behind_shift();
+    string ahead[3] = '{"shift entry", "END", "unload"};
+    begin_test("wrap_behind_last_shift");
+    set_chain_length(3);
+    foreach (ahead[variant]) begin
+      int pulses_ahead;
+      int wrcks_ahead;
+
+      // Queue the scan pulses and the operation behind them
+      build_load(8, 1, 1, 16);
+      model.launch(1);
+      if (variant == 2) begin
+        model.unload(24, 16, 1);
+      end else begin
+        model.start(24, pattern_id++, 1, 1, 16);
+        for (int i = 0; i < 24; i++) model.shift();
+        if (variant == 1) model.end_packet(1);
+      end
+      pulses_ahead = model.built_pulses;
+      wrcks_ahead  = model.built_wrcks;
+      model.wrap_op(WOP_WIR, 4, 0, 1);
+      model.wrap_op(WOP_UPDATE, 0, 1, 1);
+      model.wrap_op(WOP_WDR, 40, 0, 1);
+      model.wrap_send();
+      if (variant == 0) model.end_packet(1);
+      if (variant != 2) model.launch(2);
+      build_status();
+      run_until_drained();
+
+      // Report the distance on the pins
+      if (!pulse_edges.exists(pulses_ahead - 1) || !wrck_edges.exists(wrcks_ahead)) begin
+        error($sformatf("no scan or WRCK pulse seen behind the %s", ahead[variant]));
+      end else begin
+        $display("[%0d] %s: first WRCK pulse %0d core cycles after the last scan pulse, behind the %s",
+                 now(), test_name, wrck_edges[wrcks_ahead] - pulse_edges[pulses_ahead-1],
+                 ahead[variant]);
+      end
+    end
+    end_test();
+  endtask
+
   // Flush and core reset in the middle of an operation, then an operation at once
   task automatic test_wrapper_resets();
     int seen;
@@ -1261,6 +1326,11 @@ module tb_ep_core;
     rst_n = 1'b1;
     repeat (4) @(posedge clk);
 
+    if (errors != 0) begin
+      tests_failed++;
+      $display("[%0d] setup: FAIL with %0d errors", now(), errors);
+    end
+
     test_lengths_and_dividers();
     test_stalls();
     test_first_pulse_hold();
@@ -1274,6 +1344,7 @@ module tb_ep_core;
     test_core_reset();
     test_wrapper_operations();
     test_wrapper_with_shift();
+    test_wrap_behind_shift();
     test_wrapper_resets();
     test_random_mix();
 

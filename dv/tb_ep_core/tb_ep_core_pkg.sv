@@ -36,6 +36,7 @@ package tb_ep_core_pkg;
     int               hold_level;
     int               start_entry;
     bit               wrap_gap;
+    int               wrcks_before;
   } pulse_t;
 
   // One expected WRCK pulse: the controls and WSI that it must see, and its spacing
@@ -51,6 +52,7 @@ package tb_ep_core_pkg;
   typedef struct {
     wrap_pins_t pins;
     int         spacing;
+    int         pulses_before;
   } wrck_exp_t;
 
   // One expected response word, with the bits that are known
@@ -165,6 +167,7 @@ package tb_ep_core_pkg;
     cfg_exp_t    cfgs            [    $];
     launch_exp_t launches        [    $];
     int          built_pulses;
+    int          built_wrcks;
     int          built_cfgs;
     int          built_launches;
     int          load;
@@ -410,6 +413,7 @@ package tb_ep_core_pkg;
       pulse.hold_level = first_pulse ? hold_entries(length, chains) : -1;
       pulse.start_entry = start_entry;
       pulse.wrap_gap = after_wrap && (delay == 0);
+      pulse.wrcks_before = built_wrcks;
       after_wrap = 0;
       pulses.push_back(pulse);
       built_pulses++;
@@ -550,6 +554,7 @@ package tb_ep_core_pkg;
         pulse.entry = serial - 1;
         pulse.cfgs_before = built_cfgs;
         pulse.hold_level = -1;
+        pulse.wrcks_before = built_wrcks;
         pulses.push_back(pulse);
         built_pulses++;
         shift_chains('0);
@@ -642,7 +647,8 @@ package tb_ep_core_pkg;
             pins.select_wir = op == WOP_WIR;
             pins.shift_wr = 1;
             pins.wsi = in_bit;
-            wrcks.push_back('{pins: pins, spacing: spacing});
+            wrcks.push_back('{pins: pins, spacing: spacing, pulses_before: built_pulses});
+            built_wrcks++;
           end
         end
         WOP_UPDATE, WOP_CAPTURE, WOP_TRANSFER: begin
@@ -651,7 +657,8 @@ package tb_ep_core_pkg;
           pins.update_wr = op == WOP_UPDATE;
           pins.capture_wr = op == WOP_CAPTURE;
           pins.transfer_dr = op == WOP_TRANSFER;
-          wrcks.push_back('{pins: pins, spacing: spacing});
+          wrcks.push_back('{pins: pins, spacing: spacing, pulses_before: built_pulses});
+          built_wrcks++;
           if (op == WOP_CAPTURE) begin
             if (wir_select) begin
               wir = WIR_CAPTURE;

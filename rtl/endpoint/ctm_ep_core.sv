@@ -65,6 +65,8 @@ module ctm_ep_core
   localparam int unsigned WORD_COUNT_W = WORD_PTR_W + 1;
   localparam int unsigned PACK_LOW_W = CHANS + 7;
   localparam int unsigned PACK_W = PACK_LOW_W + 24;
+  localparam int unsigned SIZE_W = 20;
+  localparam int unsigned CHUNK_BITS = CHUNK_WORDS * 32;
 
   typedef enum logic [1:0] {
     CHUNK_IDLE,
@@ -104,6 +106,7 @@ module ctm_ep_core
   logic                             wrap_valid;
   logic                             wrap_ready;
   logic                             wrap_busy;
+  logic                             wrck_enable;
   cmd_cfg_t                         cfg_arg;
   cmd_unload_t                      unload_arg;
 
@@ -161,6 +164,13 @@ module ctm_ep_core
   logic          [             4:0] unload_chains_d;
   logic          [       CHANS-1:0] unload_mask_q;
   logic          [       CHANS-1:0] unload_mask_d;
+  logic          [            15:0] unload_cycles_q;
+  logic                             operands_valid_q;
+  logic                             partial_valid_q;
+  logic          [      SIZE_W-1:0] partial_low_q;
+  logic          [      SIZE_W-1:0] partial_high_q;
+  logic                             sized_q;
+  logic          [      SIZE_W-1:0] bits_left_q;
   logic                             unload_room;
   logic          [    WORD_PTR_W:0] inflight_q;
   logic          [             4:0] pack_pos_q;
@@ -187,6 +197,10 @@ module ctm_ep_core
   chunk_state_e                     chunk_state_q;
   logic                             chunk_final_q;
   logic          [             2:0] chunk_left_q;
+  logic                             chunk_final;
+  logic          [             7:0] final_bits;
+  logic          [             2:0] final_words;
+  logic                             chunk_sent;
   core_rsp_hdr_t                    chunk_header;
   logic                             chunk_valid;
   rsp_t                             chunk_rsp;
@@ -302,10 +316,12 @@ module ctm_ep_core
   assign consume = (shift_valid && shift_ready) || cfg_take || drop || status_done ||
                    (wrap_valid && wrap_ready);
 
-  // The wrapper controller takes its own data words while an operation runs
+  // The wrapper controller takes its own data words while an operation runs. Like CFG and STATUS,
+  // a WRAP waits for the shift pipeline to drain, so its first WRCK pulse follows the last scan
+  // pulse of the commands ahead of it.
   assign wrap_head = (head.cmd == CMD_WRAP) || (head.cmd == CMD_WDATA);
-  assign wrap_valid = head_valid && wrap_head && !flush && !shift_busy && !status_active_q &&
-                      !unload_active_q && !cfg_write_q;
+  assign wrap_valid = head_valid && wrap_head && !flush && !shift_busy && !pipe_busy &&
+                      !status_active_q && !unload_active_q && !cfg_write_q;
   assign cfg_arg = cmd_cfg_t'(head.arg);
   assign unload_arg = cmd_unload_t'(head.arg);
 
@@ -487,9 +503,51 @@ module ctm_ep_core
       unload_active_q <= 1'b1;
       unload_chains_q <= unload_chains_d;
       unload_mask_q   <= unload_mask_d;
-    end else if ((chunk_state_q != CHUNK_IDLE) && chunk_final_q && rsp_ready_i &&
-                 (chunk_state_q == CHUNK_HEADER ? chunk_left_q == '0 : chunk_left_q == 3'd1)) begin
+    end else if (chunk_sent && chunk_final_q) begin
       unload_active_q <= 1'b0;
+    end
+  end
+
+  // Keep the cycle count for sizing
+  always_ff @(posedge core_clk_i) begin
+    if (unload_take) begin
+      unload_cycles_q <= unload_arg.cycles;
+    end
+  end
+
+  // Size the unload in bits, cycles times chains, in two steps of one add each
+  always_ff @(posedge core_clk_i) begin
+    partial_low_q <= (unload_chains_q[0] ? SIZE_W'(unload_cycles_q) : '0) +
+                     (unload_chains_q[1] ? SIZE_W'(unload_cycles_q) << 1 : '0);
+    if (unload_chains_q[4]) begin
+      partial_high_q <= SIZE_W'(unload_cycles_q) << 4;
+    end else begin
+      partial_high_q <= (unload_chains_q[2] ? SIZE_W'(unload_cycles_q) << 2 : '0) +
+                        (unload_chains_q[3] ? SIZE_W'(unload_cycles_q) << 3 : '0);
+    end
+  end
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      operands_valid_q <= 1'b0;
+      partial_valid_q  <= 1'b0;
+      sized_q          <= 1'b0;
+      bits_left_q      <= '0;
+    end else if (flush) begin
+      operands_valid_q <= 1'b0;
+      partial_valid_q  <= 1'b0;
+      sized_q          <= 1'b0;
+    end else begin
+      operands_valid_q <= unload_take;
+      partial_valid_q  <= operands_valid_q;
+      if (unload_take) begin
+        sized_q <= 1'b0;
+      end else if (partial_valid_q) begin
+        sized_q     <= 1'b1;
+        bits_left_q <= partial_low_q + partial_high_q;
+      end else if ((chunk_state_q == CHUNK_HEADER) && rsp_ready_i && !chunk_final_q) begin
+        bits_left_q <= bits_left_q - SIZE_W'(CHUNK_BITS);
+      end
     end
   end
 
@@ -598,7 +656,12 @@ module ctm_ep_core
     end
   end
 
-  // Send a chunk once six words wait, so that a later one is known to follow, or at the end
+  // Open each chunk as soon as the unload is sized and pass its words on as they are packed. The
+  // network side holds a chunk until it is whole, so only the final flag needs the size.
+  assign chunk_final = bits_left_q <= SIZE_W'(CHUNK_BITS);
+  assign final_bits  = bits_left_q[7:0] + 8'd31;
+  assign final_words = final_bits[7:5];
+
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
       chunk_state_q <= CHUNK_IDLE;
@@ -609,11 +672,10 @@ module ctm_ep_core
     end else begin
       case (chunk_state_q)
         CHUNK_IDLE: begin
-          if (unload_active_q && (word_count_q > WORD_COUNT_W'(CHUNK_WORDS) || packed_done_q)) begin
+          if (unload_active_q && sized_q) begin
             chunk_state_q <= CHUNK_HEADER;
-            chunk_final_q <= packed_done_q && (word_count_q <= WORD_COUNT_W'(CHUNK_WORDS));
-            chunk_left_q  <= (packed_done_q && (word_count_q <= WORD_COUNT_W'(CHUNK_WORDS))) ?
-                             3'(word_count_q) : 3'(CHUNK_WORDS);
+            chunk_final_q <= chunk_final;
+            chunk_left_q  <= chunk_final ? final_words : 3'(CHUNK_WORDS);
           end
         end
         CHUNK_HEADER: begin
@@ -622,7 +684,7 @@ module ctm_ep_core
           end
         end
         CHUNK_DATA: begin
-          if (rsp_ready_i) begin
+          if (word_read) begin
             chunk_left_q <= chunk_left_q - 3'd1;
             if (chunk_left_q == 3'd1) begin
               chunk_state_q <= CHUNK_IDLE;
@@ -634,13 +696,15 @@ module ctm_ep_core
     end
   end
 
-  assign word_read = (chunk_state_q == CHUNK_DATA) && rsp_ready_i && !flush;
+  assign word_read = (chunk_state_q == CHUNK_DATA) && (word_count_q != '0) && rsp_ready_i && !flush;
+  assign chunk_sent = chunk_valid && rsp_ready_i && chunk_rsp.last;
 
   always_comb begin
-    chunk_header             = '0;
-    chunk_header.ptype       = PKT_UNLOAD_DATA;
+    chunk_header = '0;
+    chunk_header.ptype = PKT_UNLOAD_DATA;
     chunk_header.final_chunk = chunk_final_q;
-    chunk_valid              = chunk_state_q != CHUNK_IDLE;
+    chunk_valid              = (chunk_state_q == CHUNK_HEADER) ||
+                               ((chunk_state_q == CHUNK_DATA) && (word_count_q != '0));
     if (chunk_state_q == CHUNK_HEADER) begin
       chunk_rsp = rsp_t'{last: chunk_left_q == '0, data: word_t'(chunk_header)};
     end else begin
@@ -662,6 +726,7 @@ module ctm_ep_core
       .rsp_valid_o  (wrap_rsp_valid),
       .rsp_o        (wrap_rsp),
       .rsp_ready_i  (rsp_ready_i),
+      .wrck_enable_o(wrck_enable),
       .wrck_o       (wrck_o),
       .wrstn_o      (wrstn_o),
       .select_wir_o (select_wir_o),
@@ -679,7 +744,7 @@ module ctm_ep_core
   assign rsp_o = status_active_q ? status_rsp : (chunk_valid ? chunk_rsp : wrap_rsp);
 
   assign unused_inputs = ^{cfg_arg.reserved, cfg_arg.tag, unload_arg.reserved, unload_arg.divider,
-                           unload_arg.reserved_mode};
+                           unload_arg.reserved_mode, final_bits[4:0]};
 
   // Checks
   `CTM_ASSERT_INIT(queue_depth_fits_fill, (QUEUE_DEPTH >= 2) && (QUEUE_DEPTH <= 64))
@@ -689,14 +754,23 @@ module ctm_ep_core
                                                                       wrap_rsp_valid}))
   `CTM_ASSERT(wrap_alone, core_clk_i, core_rst_ni,
               wrap_busy |-> !status_active_q && !unload_active_q && !cfg_write_q)
+  `CTM_ASSERT(no_wrck_with_scan_pulse, core_clk_i, core_rst_ni, wrck_enable |-> !shift_pipe_busy)
+  `CTM_ASSERT(wrap_after_shift_pipe, core_clk_i, core_rst_ni,
+              wrap_valid && wrap_ready |-> !shift_pipe_busy && !shift_busy)
   `CTM_ASSERT(response_held, core_clk_i, core_rst_ni,
               rsp_valid_o && !rsp_ready_i && !flush |=> rsp_valid_o && $stable(rsp_o))
   `CTM_ASSERT(no_response_before_up, core_clk_i, core_rst_ni, !up_q |-> !rsp_valid_o)
   `CTM_ASSERT(words_in_range, core_clk_i, core_rst_ni, word_count_q <= WORD_COUNT_W'(WORD_DEPTH))
   `CTM_ASSERT(word_fifo_no_overflow, core_clk_i, core_rst_ni,
               word_write && !word_read |-> word_count_q < WORD_COUNT_W'(WORD_DEPTH))
-  `CTM_ASSERT(chunk_word_present, core_clk_i, core_rst_ni,
-              chunk_state_q == CHUNK_DATA |-> word_count_q != '0)
+  `CTM_ASSERT(chunk_waits_for_size, core_clk_i, core_rst_ni,
+              chunk_state_q != CHUNK_IDLE |-> sized_q && unload_active_q)
+  `CTM_ASSERT(chunk_not_final_early, core_clk_i, core_rst_ni,
+              chunk_state_q == CHUNK_HEADER && !chunk_final_q |-> !chunk_final)
+  `CTM_ASSERT(last_word_ends_packing, core_clk_i, core_rst_ni,
+              word_read && chunk_final_q && chunk_rsp.last |-> packed_done_q && word_count_q == 1)
+  `CTM_ASSERT(no_wait_after_packing, core_clk_i, core_rst_ni,
+              chunk_state_q == CHUNK_DATA |-> !packed_done_q || word_count_q != '0)
   `CTM_ASSERT(flush_and_last_apart, core_clk_i, core_rst_ni, !(pack_flush_q && pack_valid_q))
   `CTM_ASSERT(heartbeat_period, core_clk_i, core_rst_ni, heartbeat_q != $past(heartbeat_q)
                                                          |-> $past(heartbeat_count_q) == 2'd3)

@@ -22,6 +22,7 @@ module ctm_ep_wrap
     input  logic rsp_ready_i,
 
     // Wrapper serial control
+    output logic wrck_enable_o,
     output logic wrck_o,
     output logic wrstn_o,
     output logic select_wir_o,
@@ -323,6 +324,7 @@ module ctm_ep_wrap
       .clk_o        (wrck_o)
   );
 
+  assign wrck_enable_o = gate_enable;
   assign wrstn_o       = wrstn_q;
   assign select_wir_o  = control_q.select_wir;
   assign shift_wr_o    = control_q.shift_wr;
