@@ -20,11 +20,20 @@ opt_clean
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr %u %u A:src=*ctm_clock_gate.sv* %d
 check -assert
 
-# Elaboration checks of the core wrapper, which has no latch at all
+# Elaboration checks of the core wrapper with plain cells, which has no latch at all
 design -reset
 read_slang -D SYNTHESIS --keep-hierarchy -f rtl/ctm_wrapper.f --top ctm_wrapper
 hierarchy -check -top ctm_wrapper
 proc
 opt_clean
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr
+check -assert
+
+# Elaboration checks of the core wrapper with a clock pin, whose only latch is in its clock gate
+design -reset
+read_slang -D SYNTHESIS --keep-hierarchy -f rtl/ctm_wrapper.f --top ctm_wrapper -G CLOCK_CELL2=1
+hierarchy -check -top ctm_wrapper
+proc
+opt_clean
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr %u %u A:src=*ctm_clock_gate.sv* %d
 check -assert

@@ -18,6 +18,10 @@ module tb_wrapper;
   localparam int unsigned MAX_BITS = 512;
   localparam int unsigned PATH_PROBE = 48;
   localparam int unsigned REPORT_LIMIT = 10;
+  localparam int unsigned STOP_PULSES = 16;
+  localparam int unsigned CLOCK_ROUNDS = 240;
+  localparam int unsigned MIN_HALF_PS = 2000;
+  localparam int unsigned MAX_HALF_PS = 10000;
 
   // General wrapper, with two two-bit cells and safe values that differ from reset
   localparam int unsigned NUM_IN = 8;
@@ -30,7 +34,7 @@ module tb_wrapper;
 
   // LIFO core wrapper
   // Inputs are push, pop and eight data bits. Outputs are eight data bits, full and empty. The
-  // clock pin has the two-bit cell.
+  // clock pin has the two-bit cell in its clock pin form.
   localparam int unsigned LIFO_IN = 10;
   localparam int unsigned LIFO_OUT = 10;
   localparam int unsigned LIFO_CELL2 = 1;
@@ -106,6 +110,19 @@ module tb_wrapper;
   int unsigned hold_errors = 0;
   int unsigned shift_edges[16];
 
+  // Functional clock on the LIFO clock pin and its monitor
+  bit func_clock_run = 1'b0;
+  bit func_clock_park = 1'b0;
+  bit func_clock_parked = 1'b1;
+  longint func_edge_ps = -1;
+  event func_clock_kick;
+  int unsigned func_half_ps = MAX_HALF_PS;
+  bit pin_monitor_on = 1'b0;
+  longint pin_last_ps = -1;
+  longint pin_shortest_ps = 0;
+  int unsigned pin_phases = 0;
+  int unsigned pin_errors = 0;
+
   ctm_wrapper #(
       .NUM_IN    (NUM_IN),
       .NUM_OUT   (NUM_OUT),
@@ -132,12 +149,14 @@ module tb_wrapper;
   );
 
   ctm_wrapper #(
-      .NUM_IN    (LIFO_IN),
-      .NUM_OUT   (LIFO_OUT),
-      .NUM_CELL2 (LIFO_CELL2),
-      .SAFE_IN   ('0),
-      .SAFE_OUT  (LIFO_SAFE_OUT),
-      .SAFE_CELL2('0)
+      .NUM_IN     (LIFO_IN),
+      .NUM_OUT    (LIFO_OUT),
+      .NUM_CELL2  (LIFO_CELL2),
+      .SAFE_IN    ('0),
+      .SAFE_OUT   (LIFO_SAFE_OUT),
+      .SAFE_CELL2 ('0),
+      .CLOCK_CELL2(1'b1),
+      .STOP_PULSES(STOP_PULSES)
   ) dut_b (
       .wrck_i       (wrck),
       .wrstn_i      (wrstn),
@@ -177,6 +196,48 @@ module tb_wrapper;
   end
 
   always #(WRCK_HALF) wrck = ~wrck;
+
+  // Run the functional clock, and park it at the requested level when stopped
+  always begin
+    if (func_clock_run || func_cell2_b[0] != func_clock_park) begin
+      func_clock_parked = 1'b0;
+      #(real'(func_half_ps) / 1000.0);
+      func_cell2_b[0] = ~func_cell2_b[0];
+      func_edge_ps = longint'($realtime * 1000.0);
+    end else begin
+      func_clock_parked = 1'b1;
+      @(func_clock_kick);
+    end
+  end
+
+  // Count functional clock edges for the model of the clock pin
+  always @(posedge func_cell2_b[0]) begin
+    if (wrstn) model_b.func_rise();
+  end
+
+  // Clock pin monitor
+  // Every high and low phase on the LIFO clock pin must last at least half a functional clock
+  // period.
+  always @(core_cell2_b[0]) begin
+    longint now_ps;
+    longint width_ps;
+    now_ps = longint'($realtime * 1000.0);
+    if (pin_monitor_on) begin
+      if (pin_last_ps >= 0) begin
+        width_ps = now_ps - pin_last_ps;
+        pin_phases++;
+        if (pin_shortest_ps == 0 || width_ps < pin_shortest_ps) pin_shortest_ps = width_ps;
+        if (width_ps < longint'(func_half_ps)) begin
+          pin_errors++;
+          if (pin_errors <= REPORT_LIMIT) begin
+            $display("[wrapper] %s: clock pin phase of %0d ps before %0d ps, half period %0d ps",
+                     test_name, width_ps, now_ps, func_half_ps);
+          end
+        end
+      end
+      pin_last_ps = now_ps;
+    end
+  end
 
   // Watchdog
   initial begin
@@ -313,6 +374,7 @@ module tb_wrapper;
     pins_t out_b;
     pins_t cell2_b;
     bit active;
+    bit clock_edge_now;
     pins_t seen_a[3];
     pins_t seen_b[3];
 
@@ -330,11 +392,17 @@ module tb_wrapper;
     compare("general wso", MAX_PINS'(wso_a), pins_t'(model_a.wso(select_wir)));
     compare("general core_in_o", MAX_PINS'(core_in_a), model_a.core_in(in_a));
     compare("general func_out_o", MAX_PINS'(func_out_a), model_a.func_out(out_a));
-    compare("general core_cell2_o", MAX_PINS'(core_cell2_a), model_a.core_cell2(cell2_a));
+    if (!model_a.cell2_matches(pins_t'(core_cell2_a), cell2_a)) begin
+      compare("general core_cell2_o", MAX_PINS'(core_cell2_a), model_a.core_cell2(cell2_a));
+    end
     compare("LIFO wso", MAX_PINS'(wso_b), pins_t'(model_b.wso(select_wir)));
     compare("LIFO core_in_o", MAX_PINS'(core_in_b), model_b.core_in(in_b));
     compare("LIFO func_out_o", MAX_PINS'(func_out_b), model_b.func_out(out_b));
-    compare("LIFO core_cell2_o", MAX_PINS'(core_cell2_b), model_b.core_cell2(cell2_b));
+    // A functional clock edge in the same step as the sample can be seen before or after the pin
+    clock_edge_now = func_edge_ps == longint'($realtime * 1000.0);
+    if (!model_b.cell2_matches(pins_t'(core_cell2_b), cell2_b) && !clock_edge_now) begin
+      compare("LIFO core_cell2_o", MAX_PINS'(core_cell2_b), model_b.core_cell2(cell2_b));
+    end
 
     // Hold check of the directed shift tests
     if (hold_enable) begin
@@ -1016,8 +1084,118 @@ module tb_wrapper;
     finish_test(errors_before);
   endtask
 
+  // Stop the functional clock at a level and wait until it rests there
+  task automatic park_clock(input bit level);
+    func_clock_park = level;
+    func_clock_run  = 1'b0;
+    ->func_clock_kick;
+    wait (func_clock_parked && func_cell2_b[0] == level);
+  endtask
+
+  // Start the functional clock with a new half period
+  task automatic run_clock(input int unsigned half_ps);
+    park_clock(func_cell2_b[0]);
+    #(SAMPLE_DELAY);
+    func_half_ps   = half_ps;
+    func_clock_run = 1'b1;
+    ->func_clock_kick;
+  endtask
+
+  // Clock pin switches in both directions, with the functional clock running or stopped
+  task automatic test_clock_pin();
+    int unsigned errors_before = model_errors;
+    int unsigned closes[2] = '{0, 0};
+    int unsigned opens[2] = '{0, 0};
+    int unsigned stopped_high = 0;
+    bit [3:0] wbr_codes[4] = '{CODE_EXTEST, CODE_INTEST, CODE_SAFE, CODE_CLAMP};
+    bit [3:0] bypass_codes[2] = '{CODE_BYPASS, 4'h9};
+    bit [3:0] current;
+    bit [3:0] code;
+    bit running;
+    bits_t data;
+    bits_t out_a;
+    bits_t out_b;
+    string what;
+    start_test("clock_pin");
+    park_clock(1'b0);
+    pulse_reset();
+    current = CODE_BYPASS;
+    run_clock(MIN_HALF_PS + rand32() % (MAX_HALF_PS - MIN_HALF_PS + 1));
+    repeat (4) @(negedge wrck);
+    pin_last_ps = -1;
+    pin_shortest_ps = 0;
+    pin_phases = 0;
+    pin_errors = 0;
+    pin_monitor_on = 1'b1;
+
+    for (int unsigned round = 0; round < CLOCK_ROUNDS; round++) begin
+      // Stop the clock high or low in one round of five, otherwise run it at a new period
+      running = rand32() % 5 != 0;
+      if (running) begin
+        run_clock(MIN_HALF_PS + rand32() % (MAX_HALF_PS - MIN_HALF_PS + 1));
+      end else begin
+        park_clock(rand32() % 2 == 1);
+        if (func_cell2_b[0]) stopped_high++;
+      end
+
+      // Move the pin off or onto the functional clock in most rounds
+      if (current == CODE_BYPASS) begin
+        code = rand32() % 5 == 0 ? bypass_codes[rand32()%2] : wbr_codes[rand32()%4];
+      end else begin
+        code = rand32() % 5 == 0 ? wbr_codes[rand32()%4] : bypass_codes[rand32()%2];
+      end
+      load_instr(code);
+      if (current == CODE_BYPASS && decode(code) != CODE_BYPASS) closes[running]++;
+      if (current != CODE_BYPASS && decode(code) == CODE_BYPASS) opens[running]++;
+      current = decode(code);
+
+      // Give the switch its pulses, then drive update values onto the pin
+      if (selects_wbr(current)) begin
+        repeat (1 + rand32() % 3) begin
+          data = rand_bits();
+          data[IN_PUSH] = 1'b0;
+          data[IN_POP] = 1'b0;
+          load(data);
+          update(1'b0);
+          if (rand32() % 2 == 0) begin
+            transfer();
+            update(1'b0);
+          end
+        end
+      end else begin
+        shift(1'b0, rand_bits(), STOP_PULSES + rand32() % 8, out_a, out_b);
+      end
+      repeat (rand32() % 4) @(negedge wrck);
+      if (round % 60 == 59) begin
+        $display("[wrapper] clock_pin: %0d rounds, %0d pin phases, shortest %0d ps", round + 1,
+                 pin_phases, pin_shortest_ps);
+      end
+    end
+    pin_monitor_on = 1'b0;
+    park_clock(1'b0);
+
+    what = $sformatf(
+        "no clock pin phase under half a functional period (%0d phases, shortest %0d ps)",
+        pin_phases,
+        pin_shortest_ps
+    );
+    check(pin_errors == 0 && pin_phases > CLOCK_ROUNDS, what);
+    what =
+        $sformatf("switches with the clock running: %0d off and %0d onto it", closes[1], opens[1]);
+    check(closes[1] >= CLOCK_ROUNDS / 8 && opens[1] >= CLOCK_ROUNDS / 8, what);
+    what = $sformatf(
+        "switches with the clock stopped: %0d off and %0d onto it, %0d rounds high",
+        closes[0],
+        opens[0],
+        stopped_high
+    );
+    check(closes[0] > 0 && opens[0] > 0 && stopped_high > 0, what);
+    finish_test(errors_before);
+  endtask
+
   initial begin
     $display("[wrapper] general wrapper WBR %0d bits, LIFO wrapper WBR %0d bits", WBR_A, WBR_B);
+    model_b.set_clock_pins(pins_t'(1), STOP_PULSES);
     #(RELEASE_DELAY);
     wrstn = 1'b0;
     lifo_rst_n = 1'b0;
@@ -1036,6 +1214,7 @@ module tb_wrapper;
     test_reset_in_shift();
     test_lifo();
     test_random();
+    test_clock_pin();
 
     check(model_edges > RANDOM_CYCLES, $sformatf("the models followed %0d edges", model_edges));
     $display("%0d passed, %0d failed", passed, failed);

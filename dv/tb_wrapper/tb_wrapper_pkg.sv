@@ -32,6 +32,9 @@ package tb_wrapper_pkg;
     return code == CODE_EXTEST || code == CODE_INTEST;
   endfunction
 
+  // Functional clock edges that a clock pin may take to reach the functional path
+  localparam int unsigned OPEN_RISES = 5;
+
   // Wrapper behaviour as the interface specification gives it
   class wrapper_model;
     int unsigned num_in;
@@ -42,6 +45,14 @@ package tb_wrapper_pkg;
     pins_t safe_in;
     pins_t safe_out;
     pins_t safe_cell2;
+    pins_t clock_cell2;
+    int unsigned stop_pulses;
+
+    // Clock pin switch in progress
+    bit closing;
+    int unsigned closing_pulses;
+    bit opening;
+    int unsigned opening_rises;
 
     bit [3:0] wir_shift;
     bit [3:0] instr;
@@ -62,15 +73,36 @@ package tb_wrapper_pkg;
       num_cells = num_in + num_out + num_cell2;
       wbr = new[wbr_len];
       update = new[num_cells];
+      clock_cell2 = '0;
+      stop_pulses = 0;
       reset();
     endfunction
 
+    // Mark two-bit cells that sit on clock pins
+    function void set_clock_pins(input pins_t pins, input int unsigned stop);
+      clock_cell2 = pins;
+      stop_pulses = stop;
+    endfunction
+
+    // A clock pin may stay low until the functional clock's first rising edge after a reset
     function void reset();
       wir_shift = CODE_BYPASS;
       instr = CODE_BYPASS;
       bypass = 1'b0;
       foreach (wbr[i]) wbr[i] = 1'b0;
       foreach (update[i]) update[i] = 1'b0;
+      closing = 1'b0;
+      closing_pulses = 0;
+      opening = 1'b1;
+      opening_rises = OPEN_RISES - 1;
+    endfunction
+
+    // Count a rising edge of the functional clock on the clock pins
+    function void func_rise();
+      if (opening) begin
+        opening_rises++;
+        if (opening_rises >= OPEN_RISES) opening = 1'b0;
+      end
     endfunction
 
     function int unsigned primary(input int unsigned k);
@@ -127,6 +159,20 @@ package tb_wrapper_pkg;
         else if (c.capture) bypass_next = 1'b0;
       end
 
+      // Follow the clock pin switch
+      if (instr == CODE_BYPASS && instr_next != CODE_BYPASS) begin
+        closing = 1'b1;
+        closing_pulses = 0;
+        opening = 1'b0;
+      end else if (instr != CODE_BYPASS && instr_next == CODE_BYPASS) begin
+        closing = 1'b0;
+        opening = 1'b1;
+        opening_rises = 0;
+      end else if (closing && !c.select_wir && !c.update) begin
+        closing_pulses++;
+        if (closing_pulses >= stop_pulses) closing = 1'b0;
+      end
+
       wir_shift = wir_next;
       instr = instr_next;
       bypass = bypass_next;
@@ -160,6 +206,20 @@ package tb_wrapper_pkg;
         value[k] = cell_out(num_in + num_out + k, func_cell2[k], safe_cell2[k]);
       end
       return value;
+    endfunction
+
+    // Two-bit cell outputs, allowing each clock pin the values it may show while it switches
+    function bit cell2_matches(input pins_t seen, input pins_t func_cell2);
+      pins_t expected = core_cell2(func_cell2);
+      for (int unsigned k = 0; k < num_cell2; k++) begin
+        if (seen[k] == expected[k]) continue;
+        if (!clock_cell2[k]) return 1'b0;
+        if (instr == CODE_BYPASS && !(opening && seen[k] == 1'b0)) return 1'b0;
+        if (instr != CODE_BYPASS && !(closing && (seen[k] == 1'b0 || seen[k] == func_cell2[k]))) begin
+          return 1'b0;
+        end
+      end
+      return 1'b1;
     endfunction
   endclass
 

@@ -3,11 +3,14 @@
 `include "ctm_assert.svh"
 
 module ctm_wbr_cell2 #(
-    parameter logic SAFE_VALUE = 1'b0
+    parameter logic        SAFE_VALUE  = 1'b0,
+    parameter bit          CLOCK_PIN   = 1'b0,
+    parameter int unsigned STOP_PULSES = 16
 ) (
     input logic wrck_i,
     input logic wrstn_i,
 
+    input logic select_wir_i,
     input logic shift_i,
     input logic capture_i,
     input logic update_i,
@@ -51,9 +54,99 @@ module ctm_wbr_cell2 #(
     end
   end
 
-  // Select the cell output
-  assign cell_o = func_sel_i ? cell_i : (safe_sel_i ? SAFE_VALUE : update_q);
   assign scan_o = primary_q;
+
+  // Select the cell output
+  if (CLOCK_PIN) begin : g_clock
+    localparam int unsigned WAIT_W = $clog2(STOP_PULSES + 1);
+
+    logic              level;
+    logic              select_sync;
+    logic              gate_en_q;
+    logic              level_on_q;
+    logic              func_gated;
+    logic [WAIT_W-1:0] wait_q;
+    logic              stopped_q;
+    logic              clk_enable;
+    logic              level_enable;
+
+    `CTM_ASSERT_INIT(stop_pulses_valid, STOP_PULSES >= 4)
+
+    // Reduce the held value to one gate
+    // SAFE_VALUE is a constant, so the selection becomes a single AND or OR of two flops, which
+    // never change at the same WRCK edge.
+    assign level = SAFE_VALUE ? (safe_sel_i || update_q) : (!safe_sel_i && update_q);
+
+    // Bring the source select onto the functional clock
+    // Every flop on this clock resets to the value that its input has after reset, so the release
+    // of wrstn_i needs no synchronizer here.
+    ctm_sync #(
+        .WIDTH      (1),
+        .RESET_VALUE(1'b1)
+    ) u_select_sync (
+        .clk_i (cell_i),
+        .rst_ni(wrstn_i),
+        .d_i   (func_sel_i),
+        .q_o   (select_sync)
+    );
+
+    // Close the functional path, and open the level path one edge later
+    always_ff @(posedge cell_i or negedge wrstn_i) begin
+      if (!wrstn_i) begin
+        gate_en_q  <= 1'b1;
+        level_on_q <= 1'b0;
+      end else begin
+        gate_en_q  <= select_sync;
+        level_on_q <= !gate_en_q && !select_sync;
+      end
+    end
+
+    ctm_clock_gate u_func_gate (
+        .clk_i        (cell_i),
+        .enable_i     (gate_en_q),
+        .test_enable_i(1'b0),
+        .clk_o        (func_gated)
+    );
+
+    // Count WRCK pulses from the move off the functional clock
+    // A running functional clock has closed its path long before the count ends, and stopped_q
+    // then changes nothing. Pulses with SelectWIR or UpdateWR high are not counted, so stopped_q
+    // never changes at an edge that also moves the select or the held value.
+    always_ff @(posedge wrck_i or negedge wrstn_i) begin
+      if (!wrstn_i) begin
+        wait_q    <= '0;
+        stopped_q <= 1'b0;
+      end else if (func_sel_i) begin
+        wait_q    <= '0;
+        stopped_q <= 1'b0;
+      end else if (!stopped_q && !select_wir_i && !update_i) begin
+        wait_q    <= wait_q + WAIT_W'(1);
+        stopped_q <= wait_q == WAIT_W'(STOP_PULSES - 1);
+      end
+    end
+
+    // Merge the two paths
+    // func_sel_i drops the level path at once when the WIR returns to WS_BYPASS. The functional
+    // path opens only after the select has crossed over, several functional edges later.
+    assign clk_enable   = func_sel_i || !stopped_q;
+    assign level_enable = !func_sel_i && (level_on_q || stopped_q);
+
+    ctm_clock_merge u_merge (
+        .clk_i         (func_gated),
+        .clk_enable_i  (clk_enable),
+        .level_i       (level),
+        .level_enable_i(level_enable),
+        .clk_o         (cell_o)
+    );
+
+    `CTM_ASSERT(level_after_close, cell_i, wrstn_i, !(level_on_q && gate_en_q))
+    `CTM_ASSERT(one_path_on_wrck, wrck_i, wrstn_i, !(level_enable && clk_enable && func_gated))
+  end else begin : g_plain
+    logic unused_select;
+
+    assign unused_select = select_wir_i;
+    assign cell_o = func_sel_i ? cell_i : (safe_sel_i ? SAFE_VALUE : update_q);
+  end
 
 `ifndef SYNTHESIS
   // Track resets between two WRCK edges

@@ -10,7 +10,9 @@ module ctm_wrapper
     parameter int unsigned NUM_CELL2 = 1,
     parameter logic [NUM_IN-1:0] SAFE_IN = '0,
     parameter logic [NUM_OUT-1:0] SAFE_OUT = '0,
-    parameter logic [NUM_CELL2-1:0] SAFE_CELL2 = '0
+    parameter logic [NUM_CELL2-1:0] SAFE_CELL2 = '0,
+    parameter logic [NUM_CELL2-1:0] CLOCK_CELL2 = '0,
+    parameter int unsigned STOP_PULSES = 16
 ) (
     input logic wrck_i,
     input logic wrstn_i,
@@ -132,20 +134,23 @@ module ctm_wrapper
 
   for (genvar i = 0; i < NUM_CELL2; i++) begin : g_cell2
     ctm_wbr_cell2 #(
-        .SAFE_VALUE(SAFE_CELL2[i])
+        .SAFE_VALUE (SAFE_CELL2[i]),
+        .CLOCK_PIN  (CLOCK_CELL2[i]),
+        .STOP_PULSES(STOP_PULSES)
     ) u_cell (
-        .wrck_i    (wrck_i),
-        .wrstn_i   (wrstn_i),
-        .shift_i   (wbr_shift),
-        .capture_i (wbr_capture),
-        .update_i  (wbr_update),
-        .transfer_i(wbr_transfer),
-        .func_sel_i(func_sel),
-        .safe_sel_i(safe_sel),
-        .scan_i    (wbr_link[FIRST_CELL2+i+1]),
-        .scan_o    (wbr_link[FIRST_CELL2+i]),
-        .cell_i    (func_cell2_i[i]),
-        .cell_o    (core_cell2_o[i])
+        .wrck_i      (wrck_i),
+        .wrstn_i     (wrstn_i),
+        .select_wir_i(select_wir_i),
+        .shift_i     (wbr_shift),
+        .capture_i   (wbr_capture),
+        .update_i    (wbr_update),
+        .transfer_i  (wbr_transfer),
+        .func_sel_i  (func_sel),
+        .safe_sel_i  (safe_sel),
+        .scan_i      (wbr_link[FIRST_CELL2+i+1]),
+        .scan_o      (wbr_link[FIRST_CELL2+i]),
+        .cell_i      (func_cell2_i[i]),
+        .cell_o      (core_cell2_o[i])
     );
   end
 
@@ -160,6 +165,7 @@ module ctm_wrapper
   logic reset_seen_q;
   logic [NUM_CELLS-1:0] wrapped;
   logic [NUM_CELLS-1:0] wrapped_safe;
+  logic [NUM_CELLS-1:0] steady;
 
   always_ff @(posedge wrck_i or negedge wrstn_i) begin
     if (!wrstn_i) begin
@@ -171,16 +177,19 @@ module ctm_wrapper
 
   assign wrapped = {core_cell2_o, func_out_o, core_in_o};
   assign wrapped_safe = {SAFE_CELL2, SAFE_OUT, SAFE_IN};
+
+  // Leave clock pins to their own cells, which switch over several functional clock edges
+  assign steady = {~CLOCK_CELL2, {NUM_OUT{1'b1}}, {NUM_IN{1'b1}}};
 `endif
 
   `CTM_ASSERT(safe_held_in_shift, wrck_i, wrstn_i,
-              shift_wr_i && instr == WS_SAFE |-> wrapped == wrapped_safe)
+              shift_wr_i && instr == WS_SAFE |-> (wrapped & steady) == (wrapped_safe & steady))
   `CTM_ASSERT(clamp_held_in_shift, wrck_i, wrstn_i,
-              shift_wr_i && instr == WS_CLAMP |=> reset_seen_q || $stable(wrapped))
+              shift_wr_i && instr == WS_CLAMP |=> reset_seen_q || $stable(wrapped & steady))
   `CTM_ASSERT(outputs_held_in_shift, wrck_i, wrstn_i,
-              shift_wr_i && !func_sel |=> reset_seen_q || $stable(wrapped))
+              shift_wr_i && !func_sel |=> reset_seen_q || $stable(wrapped & steady))
   `CTM_ASSERT(bypass_transparent, wrck_i, wrstn_i,
-              func_sel |-> wrapped == {func_cell2_i, core_out_i, func_in_i})
+              func_sel |-> (wrapped & steady) == ({func_cell2_i, core_out_i, func_in_i} & steady))
   `CTM_ASSERT(one_register_shifts, wrck_i, wrstn_i, !(wby_shift && wbr_shift))
 
   `CTM_COVER(safe_shift, wrck_i, wrstn_i, shift_wr_i && instr == WS_SAFE)
