@@ -34,12 +34,13 @@ module tb_async_fifo_harness #(
   logic               rd_ready;
   logic [LEVEL_W-1:0] rd_fill;
   logic               rd_up;
+  logic               test_mode = 1'b0;
 
   ctm_async_fifo #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH)
   ) dut (
-      .test_mode_i(1'b0),
+      .test_mode_i(test_mode),
       .wr_clk_i  (wr_clk),
       .wr_rst_ni (wr_rst_n),
       .wr_valid_i(wr_valid),
@@ -184,6 +185,17 @@ module tb_async_fifo_harness #(
     end
   end
 
+  // Note whether a word is taken at the first write edge after each release
+  bit watch_release = 1'b0;
+  int release_push = -1;
+
+  always @(posedge wr_clk) begin
+    if (watch_release && wr_up) begin
+      release_push  = int'(wr_valid && wr_ready);
+      watch_release = 1'b0;
+    end
+  end
+
   // Flush the model when either reset asserts
   always @(negedge wr_rst_n or negedge rd_rst_n) begin
     flushed += model.size();
@@ -229,12 +241,110 @@ module tb_async_fifo_harness #(
   task automatic first_push_after_reset(input string what);
     int unsigned latency = 0;
     int unsigned start_count = pushes;
+    release_push  = -1;
+    watch_release = !wr_up;
     while (pushes == start_count && latency < 20) begin
       @(posedge wr_clk);
       latency++;
     end
+    #0.01;
     check(pushes > start_count && latency <= UP_LATENCY_MAX + 1, $sformatf(
           "%s: first push accepted %0d cycles after release", what, latency));
+    check(release_push == 1, $sformatf(
+          "%s: word taken at the first edge with the write side up (%0d)", what, release_push));
+    watch_release = 1'b0;
+  endtask
+
+  // Check every storage row against one value
+  function automatic bit rows_hold(input logic [WIDTH-1:0] value);
+    for (int row = 0; row < DEPTH; row++) begin
+      if (dut.u_fifo_mem.row_data[row] !== value) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Pulse one pin reset with the clocks running and report whether both sides followed the pin
+  // without a clock edge
+  task automatic reset_follows_pin(input bit write_pin, output bit fell, output bit rose);
+    #($urandom_range(900, 100) * 0.001 * (write_pin ? write_half : read_half));
+    if (write_pin) wr_rst_n = 1'b0;
+    else rd_rst_n = 1'b0;
+    #0.01;
+    fell = !wr_up && !rd_up;
+    write_cycles_wait(3);
+    #($urandom_range(900, 100) * 0.001 * write_half);
+    if (write_pin) wr_rst_n = 1'b1;
+    else rd_rst_n = 1'b1;
+    #0.01;
+    rose = wr_up && rd_up;
+  endtask
+
+  // Check scan test, with resets straight from the pins and every row clocked, then functional
+  // mode again
+  task automatic test_mode_phase();
+    logic [WIDTH-1:0] value;
+    bit fell;
+    bit rose;
+    int unsigned bad_rows = 0;
+    int unsigned before_mismatch = mismatches;
+
+    $display("[%s] test mode", NAME);
+    producing = 1'b0;
+    drain(4 * DEPTH + 20);
+    hold_read = 1'b1;
+    @(negedge wr_clk);
+    test_mode = 1'b1;
+    #0.01;
+    check(wr_up && rd_up, "test mode entered with both sides up");
+
+    // Follow each pin without a clock edge
+    for (int pin = 0; pin < 2; pin++) begin
+      reset_follows_pin(pin == 0, fell, rose);
+      check(fell && rose, $sformatf(
+            "test mode: both sides follow the %s reset pin at once", pin == 0 ? "write" : "read"));
+    end
+
+    // Clock every row at every write edge, with no push
+    for (int round = 0; round < 4; round++) begin
+      @(negedge wr_clk);
+      value   = WIDTH'($urandom());
+      wr_data = value;
+      @(posedge wr_clk);
+      #0.01;
+      if (!rows_hold(value) || rd_data !== value) bad_rows++;
+    end
+    check(bad_rows == 0 && pushes == pops + flushed, $sformatf(
+          "test mode: every row takes the write data at each edge (%0d rounds failed)", bad_rows));
+
+    // Back in functional mode, rows hold and the resets release after two edges
+    @(negedge wr_clk);
+    test_mode = 1'b0;
+    wr_data   = ~value;
+    write_cycles_wait(3);
+    #0.01;
+    check(rows_hold(value), "functional mode: rows hold without a push");
+    reset_follows_pin(1'b1, fell, rose);
+    check(fell && !rose, "functional mode: write side still in reset just after the pin rises");
+    write_cycles_wait(UP_LATENCY_MAX);
+    read_cycles_wait(UP_LATENCY_MAX);
+    check(wr_up && rd_up, "functional mode: both sides up after the synchronizers");
+
+    // Run traffic with a reset of each side, as before test mode
+    hold_read   = 1'b0;
+    random_data = 1'b1;
+    run_stream(STREAM_WORDS / 2, 90, 70);
+    producing  = 1'b1;
+    write_rate = 100;
+    write_cycles_wait(10 + $urandom_range(20));
+    pulse_write_reset(2);
+    first_push_after_reset("after test mode, write reset");
+    write_cycles_wait(10 + $urandom_range(20));
+    pulse_read_reset(2);
+    first_push_after_reset("after test mode, read reset");
+    producing = 1'b0;
+    drain(20000);
+    check(mismatches == before_mismatch && spurious == 0 && model.size() == 0,
+          "after test mode: words in order, only flushed words missing");
   endtask
 
   // Restart both clocks in phase with new half periods
@@ -364,7 +474,8 @@ module tb_async_fifo_harness #(
     read_cycles_wait(4);
     run_stream(STREAM_WORDS, 100, 100);
     run_stream(STREAM_WORDS / 2, 50, 50);
-    producing = 1'b1;
+    producing  = 1'b1;
+    write_rate = 100;
     fork
       pulse_write_reset(3);
       pulse_read_reset(2);
@@ -410,6 +521,9 @@ module tb_async_fifo_harness #(
             {label, ": random words through every row in order"});
     end
     check(blocked_errors == 0 && level_errors == 0, "levels and reset blocking with gated rows");
+
+    test_mode_phase();
+    check(blocked_errors == 0 && level_errors == 0, "levels and reset blocking after test mode");
     check(pushes == pops + flushed, "every accepted word read or flushed at the end");
 
     done_o = 1'b1;

@@ -154,4 +154,9 @@ module ctm_async_fifo #(
   `CTM_ASSERT(read_data_stable, rd_clk_i, rd_side_rst_n,
               rd_valid_o && !rd_ready_i |=> rd_valid_o && $stable(rd_data_o))
 
+  // Refuse every transfer while a side is in reset. Check against the synchronized resets, because
+  // a pin reset that starts low in a simulation from random state never clears the synchronizers.
+  `CTM_ASSERT_ASYNC(no_push_in_reset, wr_clk_i, !wr_side_rst_n |-> !wr_ready_o && !wr_up_o)
+  `CTM_ASSERT_ASYNC(no_pop_in_reset, rd_clk_i, !rd_side_rst_n |-> !rd_valid_o && !rd_up_o)
+
 endmodule

@@ -53,6 +53,8 @@ module ctm_regfile #(
                 row_write[row] |=> row_data[row] == $past(write_data_i))
     `CTM_ASSERT(row_holds, clk_i, rst_ni,
                 !row_write[row] && !test_enable_i |=> $stable(row_data[row]))
+    `CTM_ASSERT(row_clocked_in_test, clk_i, rst_ni,
+                test_enable_i |=> row_data[row] == $past(write_data_i))
   end
 
   // Read by address

@@ -1,10 +1,12 @@
 // Reset synchronizer
 
+`include "ctm_assert.svh"
+
 module ctm_reset_sync (
-  input  logic clk_i,
-  input  logic rst_ni,
-  input  logic test_mode_i,
-  output logic rst_no
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic test_mode_i,
+    output logic rst_no
 );
 
   logic meta_q;
@@ -23,5 +25,8 @@ module ctm_reset_sync (
 
   // Hand reset control to the pin in scan test
   assign rst_no = test_mode_i ? rst_ni : sync_q;
+
+  // Checks
+  `CTM_ASSERT_ASYNC(test_mode_follows_pin, clk_i, test_mode_i |-> rst_no == rst_ni)
 
 endmodule
