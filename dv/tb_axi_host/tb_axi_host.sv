@@ -14,6 +14,18 @@ module tb_axi_host;
   localparam int unsigned RATE_BYTES = 64 * 1024;
   localparam int unsigned REQUIRED_LATENCY = 500;
   localparam int unsigned RESET_CYCLES = 3;
+  localparam int unsigned RATE_RING_BASE = 32'h0040_0000;
+  localparam int unsigned RATE_RING_BYTES = 64 * 1024;
+  localparam int unsigned RATE_PACKETS = 4000;
+  localparam int unsigned UNLOAD_LENGTH = RSP_MAX - 2;
+  localparam int unsigned CLOSE_IDLE = 16;
+
+  typedef struct {
+    longint unsigned offered;
+    longint unsigned taken;
+    int unsigned     addr;
+    int unsigned     beats;
+  } burst_record_t;
 
   logic clk;
   logic rst_n;
@@ -186,6 +198,7 @@ module tb_axi_host;
   longint unsigned scenario_start;
   int unsigned     protocol_base;
   longint unsigned seed_offset;
+  int unsigned     write_latency;
 
   // Reader side
   read_job_t       job;
@@ -212,9 +225,21 @@ module tb_axi_host;
   int unsigned     write_errors;
   int unsigned     full_cycles;
   int unsigned     egress_gap;
+  int unsigned     packet_gap;
   bit              drop_next_push;
   int unsigned     old_ring_base;
   int unsigned     old_ring_size;
+  int unsigned     words_in;
+  int unsigned     held_cycles;
+  longint unsigned first_in_cycle;
+  longint unsigned last_in_cycle;
+  longint unsigned last_word_taken;
+  longint unsigned pause_word;
+  int unsigned     ring_fill;
+  int unsigned     response_ends      [$];
+  burst_record_t   bursts             [$];
+  longint unsigned aw_offered;
+  bit              aw_seen;
 
   function automatic void error(string message);
     errors++;
@@ -320,6 +345,47 @@ module tb_axi_host;
     end
     if ((!rst_n || !axi_rst_n) && in_ready) error("writer takes words in reset");
     if (!axi_rst_n && desc_ready) error("reader takes a descriptor in interconnect reset");
+  end
+
+  // Count the words that the writer takes, and log and place every burst that it offers
+  function automatic longint unsigned now();
+    return longint'($time / 10);
+  endfunction
+
+  function automatic bit inside_ring(int unsigned addr, int unsigned bytes, int unsigned base,
+                                     int unsigned size);
+    return (addr >= base) && (longint'(addr) + bytes <= longint'(base) + size);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && axi_rst_n && in_valid && in_ready) begin
+      if (words_in == 0) first_in_cycle = now();
+      last_in_cycle = now();
+      words_in++;
+      if (in_last) last_word_taken = now();
+    end
+    if (rst_n && axi_rst_n && in_valid && !in_ready) held_cycles++;
+    if (!axi_rst_n) begin
+      aw_seen = 1'b0;
+    end else begin
+      if (awvalid && !aw_seen) aw_offered = now();
+      aw_seen = awvalid && !awready;
+      if (awvalid && awready) begin
+        burst_record_t record;
+        record.offered = aw_offered;
+        record.taken = now();
+        record.addr = awaddr;
+        record.beats = int'(awlen) + 1;
+        bursts.push_back(record);
+        if (!inside_ring(
+                awaddr, record.beats * BEAT_BYTES, ring_base, ring_size
+            ) && !inside_ring(
+                awaddr, record.beats * BEAT_BYTES, old_ring_base, old_ring_size
+            )) begin
+          error($sformatf("burst of %0d beats at %08h leaves the ring", record.beats, awaddr));
+        end
+      end
+    end
   end
 
   // Read packets from the ring as software would
@@ -431,10 +497,12 @@ module tb_axi_host;
   endtask
 
   // Send packets to the writer, each recorded once its last word is taken
-  task automatic drive_egress(int unsigned count, int unsigned length = 0);
+  task automatic drive_egress(int unsigned count, int unsigned length = 0,
+                              pkt_type_e kind = PKT_STATUS_RSP, int pause_after = -1,
+                              int unsigned pause = 0);
     for (int unsigned p = 0; p < count; p++) begin
       packet item;
-      item = new(rng, length);
+      item = new(rng, length, kind);
       for (int w = 0; w < item.words.size(); w++) begin
         bit taken;
         if ((egress_gap != 0) && rng.chance(egress_gap)) repeat (rng.range(1, 6)) @(negedge clk);
@@ -451,10 +519,17 @@ module tb_axi_host;
           @(negedge clk);
         end
         in_valid = 1'b0;
+        if (w == pause_after) begin
+          pause_word = last_in_cycle;
+          repeat (pause) @(negedge clk);
+        end
       end
       item.may_drop  = drop_next_push;
       drop_next_push = 1'b0;
       sent.push_back(item);
+      ring_fill += (item.words.size() + WORDS_PER_BEAT - 1) / WORDS_PER_BEAT;
+      response_ends.push_back(ring_fill);
+      repeat (packet_gap) @(negedge clk);
     end
   endtask
 
@@ -503,6 +578,8 @@ module tb_axi_host;
     for (int unsigned b = 0; b < size / BEAT_BYTES; b++) begin
       u_memory.poke(base / BEAT_BYTES + b, {WORDS_PER_BEAT{POISON}});
     end
+    ring_fill = 0;
+    response_ends.delete();
     ring_init = 1'b1;
     @(negedge clk);
     ring_init = 1'b0;
@@ -539,6 +616,7 @@ module tb_axi_host;
     software_delay_max = 0;
     software_wait = 0;
     egress_gap = 0;
+    packet_gap = 0;
     drop_next_push = 1'b0;
     sent.delete();
     reset_all();
@@ -553,6 +631,10 @@ module tb_axi_host;
     packets_published = 0;
     write_errors = 0;
     full_cycles = 0;
+    words_in = 0;
+    held_cycles = 0;
+    bursts.delete();
+    u_memory.read_latency_to_last = 1'b0;
     configure_ring(RING_BASE, 1024);
   endtask
 
@@ -597,16 +679,23 @@ module tb_axi_host;
     end_scenario();
   endtask
 
-  // Framer-side rate with a fixed read latency, counted from the AR handshake to the first beat
-  task automatic run_reader_rate(int unsigned latency);
-    real rate;
-    begin_scenario($sformatf("reader rate at %0d cycles", latency), 2);
+  // Framer-side rate with a fixed read latency, counted from the AR handshake to the first beat,
+  // or to the last beat of the burst
+  task automatic run_reader_rate(int unsigned latency, bit to_last = 1'b0);
+    real   rate;
+    string point;
+    point = to_last ? "RLAST" : "the first beat";
+    begin_scenario($sformatf("reader rate at %0d cycles to %s", latency, point), 2);
     set_memory(latency, latency, 1, 1, 0);
+    u_memory.read_latency_to_last = to_last;
     send_descriptor(READ_BASE, RATE_BYTES);
     wait_job();
     rate = real'(words_out) / real'(last_word_cycle - first_word_cycle + 1);
     $display("[%0d] %s: %0d words in %0d cycles from the first word, %.4f words per cycle", cycle,
              scenario, words_out, last_word_cycle - first_word_cycle + 1, rate);
+    $display("[%0d] %s: %0d to %0d cycles from AR to RLAST, %0d of %0d bursts at %0d", cycle,
+             scenario, u_memory.read_total_min, u_memory.read_total_max,
+             u_memory.read_total_at_set, u_memory.read_bursts, latency);
     if (words_out != last_word_cycle - first_word_cycle + 1) begin
       error($sformatf("rate %.4f is below one word per cycle", rate));
     end
@@ -692,7 +781,10 @@ module tb_axi_host;
     wait_ring_drained();
     $display("[%0d] %s: %0d packets read, %0d published, ring full for %0d cycles", cycle,
              scenario, packets_read, packets_published, full_cycles);
-    if ((packets_read != 300) || (packets_published != 300)) error("packets lost");
+    if (packets_read != 300) error("packets lost");
+    if ((packets_published == 0) || (packets_published > 300)) begin
+      error($sformatf("%0d publish pulses for 300 packets", packets_published));
+    end
     if (write_errors != 0) error("unexpected write error pulse");
     end_scenario();
   endtask
@@ -714,17 +806,206 @@ module tb_axi_host;
     end_scenario();
   endtask
 
-  // Write error responses on two ring beats
+  // Expect the ring to stop at the end of the last response before the first failed burst, let
+  // the later bursts complete, then restart the ring and take the rest
+  task automatic check_ring_stop(int unsigned min_later);
+    int unsigned failed_beat;
+    int unsigned want_beats;
+    int unsigned want_packets;
+    int unsigned published;
+    int unsigned later;
+    wait (u_memory.error_burst_addr.size() != 0);
+    failed_beat = (u_memory.error_burst_addr[0] - ring_base) / BEAT_BYTES;
+    wait (u_memory.later_at_error.size() != 0);
+    later = u_memory.later_at_error[0];
+    wait (u_memory.writes_outstanding == 0);
+    repeat (300) @(negedge clk);
+    want_beats   = 0;
+    want_packets = 0;
+    foreach (response_ends[i]) begin
+      if (response_ends[i] <= failed_beat) begin
+        want_beats = response_ends[i];
+        want_packets++;
+      end
+    end
+    $display("[%0d] %s: burst at beat %0d failed with %0d later bursts outstanding, pointer at %0h",
+             cycle, scenario, failed_beat, later, ring_wptr);
+    if (ring_wptr != want_beats * BEAT_BYTES) begin
+      error($sformatf(
+            "write pointer %0h after the error, expected %0h", ring_wptr, want_beats * BEAT_BYTES));
+    end
+    if (packets_read != want_packets) begin
+      error($sformatf("%0d packets read before the stop, expected %0d", packets_read, want_packets
+            ));
+    end
+    if (later < min_later) error($sformatf("only %0d later bursts outstanding", later));
+    if (!in_valid || in_ready) error("stopped ring does not hold the egress");
+    if (write_errors != u_memory.write_errors_sent) begin
+      error($sformatf(
+            "%0d error pulses for %0d failed bursts", write_errors, u_memory.write_errors_sent));
+    end
+
+    // Restart the ring, dropping what was taken but not published
+    published = packets_published;
+    repeat (200) @(negedge clk);
+    if (packets_published != published) error("publish after the stop");
+    u_memory.write_error.delete();
+    foreach (sent[i]) sent[i].may_drop = 1'b1;
+    drop_next_push = 1'b1;
+    software_on = 1'b0;
+    configure_ring(ring_base, ring_size);
+    software_on = 1'b1;
+  endtask
+
+  // Write error responses on two ring beats stop the ring at the first
   task automatic run_writer_error();
     begin_scenario("writer error responses", 8);
     set_memory(1, 1, 1, 200, 10);
+    configure_ring(RING_BASE, 4096);
+    egress_gap = 30;
     u_memory.write_error[RING_BASE/BEAT_BYTES+5] = RESP_SLVERR;
     u_memory.write_error[RING_BASE/BEAT_BYTES+9] = RESP_DECERR;
     software_on = 1'b1;
-    drive_egress(60);
+    fork
+      drive_egress(60);
+    join_none
+    check_ring_stop(0);
+    wait fork;
     wait_ring_drained();
-    if (write_errors != 2) error($sformatf("%0d write error pulses, expected 2", write_errors));
-    if (packets_read != 60) error("packets lost");
+    $display("[%0d] %s: %0d error pulses, %0d packets read, %0d lost", cycle, scenario,
+             write_errors, packets_read, packets_dropped);
+    if (sent.size() != 0) error("packets after the restart missing");
+    end_scenario();
+  endtask
+
+  // A write error on one burst while later bursts are outstanding
+  task automatic run_writer_error_outstanding();
+    begin_scenario("writer error with bursts outstanding", 12);
+    set_memory(1, 1, 300, 300, 0);
+    configure_ring(RING_BASE, 16384);
+    u_memory.write_error[RING_BASE/BEAT_BYTES+3*BURST_BEATS+5] = RESP_SLVERR;
+    software_on = 1'b1;
+    fork
+      drive_egress(400, UNLOAD_LENGTH, PKT_UNLOAD_DATA);
+    join_none
+    check_ring_stop(4);
+    wait fork;
+    wait_ring_drained();
+    $display("[%0d] %s: %0d packets read, %0d lost", cycle, scenario, packets_read,
+             packets_dropped);
+    if (sent.size() != 0) error("packets after the restart missing");
+    end_scenario();
+  endtask
+
+  // A lone response, a response end followed by a gap, and a response that pauses mid-beat
+  task automatic run_writer_early_close();
+    int unsigned   count;
+    burst_record_t record;
+    begin_scenario("writer early close", 15);
+    software_on = 1'b1;
+
+    // A response with nothing behind it is closed in the next cycle and offered two cycles later
+    drive_egress(1, 1);
+    repeat (30) @(negedge clk);
+    if (bursts.size() != 1) error($sformatf("%0d bursts for a lone response", bursts.size()));
+    else if (bursts[0].offered != last_word_taken + 3) begin
+      error($sformatf(
+            "lone response offered %0d cycles after its last word",
+            bursts[0].offered - last_word_taken
+            ));
+    end
+
+    // Responses separated by one idle cycle go out as bursts of their own
+    bursts.delete();
+    egress_gap = 100;
+    drive_egress(3, 2);
+    egress_gap = 0;
+    repeat (30) @(negedge clk);
+    if (bursts.size() != 3)
+      error($sformatf("%0d bursts for three separated responses", bursts.size()));
+
+    // A response that pauses after six words has its first beat written during the pause, two
+    // cycles after the sixteenth idle cycle
+    bursts.delete();
+    drive_egress(1, UNLOAD_LENGTH, PKT_UNLOAD_DATA, 5, 40);
+    count = 0;
+    foreach (bursts[i]) if (bursts[i].offered < last_word_taken) count++;
+    if ((count != 1) || (bursts[0].beats != 1)) begin
+      error($sformatf("%0d bursts during the pause", count));
+    end else if (bursts[0].offered != pause_word + CLOSE_IDLE + 2) begin
+      record = bursts[0];
+      error($sformatf(
+            "first beat offered %0d cycles after the last word before the pause",
+            record.offered - pause_word
+            ));
+    end
+    wait_ring_drained();
+    $display("[%0d] %s: %0d packets read, %0d publish pulses", cycle, scenario, packets_read,
+             packets_published);
+    if (packets_read != 5) error("packets lost");
+    end_scenario();
+  endtask
+
+  // A ring that crosses a 4 KB boundary and whose size is not a multiple of a burst
+  task automatic run_writer_splits();
+    int unsigned page_splits;
+    int unsigned end_splits;
+    begin_scenario("writer 4 KB and ring end splits", 16);
+    set_memory(1, 1, 20, 80, 0);
+    configure_ring(RING_BASE + 'hA0, 45 * BEAT_BYTES);
+    software_on = 1'b1;
+    drive_egress(300, UNLOAD_LENGTH, PKT_UNLOAD_DATA);
+    wait_ring_drained();
+    page_splits = 0;
+    end_splits  = 0;
+    foreach (bursts[i]) begin
+      int unsigned last_byte;
+      last_byte = bursts[i].addr + bursts[i].beats * BEAT_BYTES;
+      if ((bursts[i].beats < BURST_BEATS) && (last_byte % 4096 == 0)) page_splits++;
+      if ((bursts[i].beats < BURST_BEATS) && (last_byte == ring_base + ring_size)) end_splits++;
+    end
+    $display("[%0d] %s: %0d bursts, %0d cut at 4 KB, %0d cut at the ring end, %0d packets read",
+             cycle, scenario, bursts.size(), page_splits, end_splits, packets_read);
+    if ((page_splits == 0) || (end_splits == 0)) error("a split was never exercised");
+    if (packets_read != 300) error("packets lost");
+    end_scenario();
+  endtask
+
+  // Ring rate with the egress streaming unload data and a fixed write latency
+  task automatic run_writer_rate(int unsigned latency, int unsigned gap = 0);
+    real rate;
+    real expected;
+    begin_scenario(
+        $sformatf("writer rate at %0d cycles with %0d idle cycles after each response", latency, gap
+        ), 14);
+    set_memory(1, 1, latency, latency, 0);
+    packet_gap = gap;
+    configure_ring(RATE_RING_BASE, RATE_RING_BYTES);
+    software_on = 1'b1;
+    drive_egress(RATE_PACKETS, UNLOAD_LENGTH, PKT_UNLOAD_DATA);
+    rate = real'(words_in) / real'(last_in_cycle - first_in_cycle + 1);
+    expected = (latency + 3 <= 512) ? 1.0 : 512.0 / real'(latency + 3);
+    expected = expected * (UNLOAD_LENGTH + 2) / (UNLOAD_LENGTH + 2 + gap);
+    wait_ring_drained();
+    $display("[%0d] %s: %0d words in %0d cycles, %.4f words per cycle, egress held for %0d cycles",
+             cycle, scenario, words_in, last_in_cycle - first_in_cycle + 1, rate, held_cycles);
+    $display(
+        "[%0d] %s: %0d bursts, %0d of 16 beats, at most %0d outstanding, %0d to %0d cycles from AW to B",
+        cycle, scenario, u_memory.write_bursts, u_memory.full_bursts,
+        u_memory.max_writes_outstanding, u_memory.write_total_min, u_memory.write_total_max);
+    if (packets_read != RATE_PACKETS) error("packets lost");
+    if (u_memory.max_writes_outstanding != MAX_READS)
+      error("never reached eight bursts outstanding");
+    if ((u_memory.write_total_min != latency) || (u_memory.write_total_max != latency)) begin
+      error("write latency not as set");
+    end
+    if ((gap == 0) && (rate < expected))
+      error($sformatf("rate %.4f is below %.4f", rate, expected));
+
+    // Allow 1 % for the start of the run when the gaps leave the egress below one word per cycle
+    if ((gap != 0) && (rate < 0.99 * expected)) begin
+      error($sformatf("rate %.4f is below 0.99 of %.4f", rate, expected));
+    end
     end_scenario();
   endtask
 
@@ -758,7 +1039,38 @@ module tb_axi_host;
     wait_ring_drained();
     $display("[%0d] %s: %0d reads and %0d writes in flight, %0d packets read, %0d lost", cycle,
              scenario, reads_in_flight, writes_in_flight, packets_read, packets_dropped);
+    $display("[%0d] %s: %0d beats sent with no strobe", cycle, scenario, u_memory.empty_beats);
     if (read_dones != 1) error("descriptor after the reset did not complete");
+    if (sent.size() != 0) error("packets after the reset missing");
+    end_scenario();
+  endtask
+
+  // Network reset alone in the middle of a W burst, then responses in the first cycle after
+  task automatic run_writer_network_reset();
+    int unsigned writes_in_flight;
+    begin_scenario("writer network reset mid-burst", 17);
+    set_memory(1, 1, 100, 200, 0);
+    software_on  = 1'b1;
+    strobe_check = 1'b0;
+    fork
+      drive_egress(200, UNLOAD_LENGTH, PKT_UNLOAD_DATA);
+    join_none
+    wait (packets_read > 20);
+    u_memory.w_stall = 90;
+    wait (wvalid && !wlast && (u_memory.write_beats.size() != 0));
+    @(negedge clk);
+    writes_in_flight = u_memory.writes_outstanding;
+    disable fork;
+    in_valid = 1'b0;
+    network_reset();
+    if (ring_wptr != 0) error("write pointer kept through the network reset");
+    drive_egress(50);
+    u_memory.w_stall = 10;
+    wait_ring_drained();
+    $display(
+        "[%0d] %s: %0d writes in flight, %0d beats sent with no strobe, %0d packets read, %0d lost",
+        cycle, scenario, writes_in_flight, u_memory.empty_beats, packets_read, packets_dropped);
+    if (u_memory.empty_beats == 0) error("no beat of the open burst sent without strobes");
     if (sent.size() != 0) error("packets after the reset missing");
     end_scenario();
   endtask
@@ -819,8 +1131,9 @@ module tb_axi_host;
     software_on = 1'b1;
     drive_egress(60);
     wait_ring_drained();
-    $display("[%0d] %s: %0d writes in flight, %0d packets read, %0d lost", cycle, scenario,
-             writes_in_flight, packets_read, packets_dropped);
+    $display(
+        "[%0d] %s: %0d writes in flight, %0d packets read, %0d lost, %0d beats with no strobe",
+        cycle, scenario, writes_in_flight, packets_read, packets_dropped, u_memory.empty_beats);
     if (writes_in_flight == 0) error("no write in flight at the restart");
     if (sent.size() != 0) error("packets after the restart missing");
     end_scenario();
@@ -851,7 +1164,13 @@ module tb_axi_host;
     @(negedge clk);
 
     // Measure the rate at the required latency alone, or run every other scenario
-    if ($test$plusargs("rate")) begin
+    if (!$value$plusargs("write_latency=%d", write_latency)) write_latency = REQUIRED_LATENCY;
+    if ($test$plusargs("write_rate")) begin
+      run_writer_rate(write_latency);
+      run_writer_rate(write_latency, 1);
+    end else if ($test$plusargs("rate_burst")) begin
+      run_reader_rate(REQUIRED_LATENCY, 1'b1);
+    end else if ($test$plusargs("rate")) begin
       run_reader_rate(REQUIRED_LATENCY);
     end else begin
       run_reader_random();
@@ -866,6 +1185,12 @@ module tb_axi_host;
       run_writer_axi_reset();
       run_writer_ring_restart();
       run_network_reset_both();
+      run_writer_error_outstanding();
+      run_writer_early_close();
+      run_writer_splits();
+      run_writer_network_reset();
+      run_writer_rate(write_latency);
+      run_writer_rate(write_latency, 1);
     end
 
     $display("%0d passed, %0d failed", passed, failed + int'(passed == 0));

@@ -77,9 +77,9 @@ package tb_axi_host_pkg;
     bit    may_drop;
 
     // Draw a header with the length field, then its words and a CRC slot
-    function new(random_source rng, int unsigned length = 0);
+    function new(random_source rng, int unsigned length = 0, pkt_type_e kind = PKT_STATUS_RSP);
       if (length == 0) length = rng.range(1, RSP_MAX - 1);
-      words.push_back(make_hdr(PKT_STATUS_RSP, 4'h0, 16'(length)));
+      words.push_back(make_hdr(kind, 4'h0, 16'(length)));
       repeat (length + 1) words.push_back(rng.next());
       may_drop = 1'b0;
     endfunction

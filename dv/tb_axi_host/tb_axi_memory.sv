@@ -49,12 +49,14 @@ module tb_axi_memory
     int unsigned     sent;
     logic [3:0]      id;
     longint unsigned due;
+    longint unsigned start;
   } read_request_t;
 
   typedef struct {
-    int unsigned addr;
-    int unsigned beats;
-    logic [3:0]  id;
+    int unsigned     addr;
+    int unsigned     beats;
+    logic [3:0]      id;
+    longint unsigned start;
   } write_request_t;
 
   typedef struct {
@@ -67,11 +69,13 @@ module tb_axi_memory
     logic [1:0]      resp;
     logic [3:0]      id;
     longint unsigned due;
+    longint unsigned start;
   } write_response_t;
 
   // Knobs, set by the testbench between scenarios
   int unsigned                      read_latency_min = 1;
   int unsigned                      read_latency_max = 1;
+  bit                               read_latency_to_last = 1'b0;
   int unsigned                      write_latency_min = 1;
   int unsigned                      write_latency_max = 1;
   int unsigned                      ar_stall = 0;
@@ -79,16 +83,28 @@ module tb_axi_memory
   int unsigned                      aw_stall = 0;
   int unsigned                      w_stall = 0;
   int unsigned                      b_stall = 0;
-  logic            [           1:0] read_error            [int unsigned];
-  logic            [           1:0] write_error           [int unsigned];
+  logic            [           1:0] read_error                  [int unsigned];
+  logic            [           1:0] write_error                 [int unsigned];
 
   // State and statistics
-  logic            [AXI_DATA_W-1:0] mem                   [int unsigned];
-  read_request_t                    reads                 [$];
-  write_request_t                   write_requests        [$];
-  write_beat_t                      write_beats           [$];
-  write_response_t                  responses             [$];
-  int unsigned                      write_log             [$];
+  logic            [AXI_DATA_W-1:0] mem                         [int unsigned];
+  read_request_t                    reads                       [$];
+  write_request_t                   write_requests              [$];
+  write_beat_t                      write_beats                 [$];
+  write_response_t                  responses                   [$];
+  int unsigned                      write_log                   [$];
+  int unsigned                      error_burst_addr            [$];
+  int unsigned                      later_at_error              [$];
+  int unsigned                      write_bursts;
+  int unsigned                      empty_beats;
+  int unsigned                      full_bursts;
+  int unsigned                      max_writes_outstanding;
+  int unsigned                      read_bursts;
+  int unsigned                      read_total_at_set;
+  longint unsigned                  read_total_min;
+  longint unsigned                  read_total_max;
+  longint unsigned                  write_total_min;
+  longint unsigned                  write_total_max;
   int unsigned                      reads_outstanding;
   int unsigned                      writes_outstanding;
   int unsigned                      max_reads_outstanding;
@@ -116,9 +132,21 @@ module tb_axi_memory
 
   function automatic void clear_statistics();
     max_reads_outstanding = reads_outstanding;
+    max_writes_outstanding = writes_outstanding;
     read_errors_sent = 0;
     write_errors_sent = 0;
     write_log.delete();
+    error_burst_addr.delete();
+    later_at_error.delete();
+    write_bursts = 0;
+    empty_beats = 0;
+    full_bursts = 0;
+    read_bursts = 0;
+    read_total_at_set = 0;
+    read_total_min = '1;
+    read_total_max = 0;
+    write_total_min = '1;
+    write_total_max = 0;
   endfunction
 
   function automatic int unsigned draw(int unsigned low, int unsigned high);
@@ -145,13 +173,21 @@ module tb_axi_memory
           if (beat.strobe[i]) line[i*8+:8] = beat.data[i*8+:8];
         end
         mem[index] = line;
-        write_log.push_back(index);
+        if (beat.strobe != '0) write_log.push_back(index);
+        else empty_beats++;
         if (write_error.exists(index)) begin
           response.resp = write_error[index];
           write_error.delete(index);
         end
       end
-      response.due = cycle + draw(write_latency_min, write_latency_max);
+      if (response.resp != RESP_OKAY) error_burst_addr.push_back(request.addr);
+      write_bursts++;
+      if (request.beats == BURST_BEATS) full_bursts++;
+
+      // Count the latency from the address handshake, but never answer before the last beat
+      response.start = request.start;
+      response.due   = request.start - 1 + draw(write_latency_min, write_latency_max);
+      if (response.due < cycle) response.due = cycle;
       responses.push_back(response);
     end
   endfunction
@@ -200,6 +236,10 @@ module tb_axi_memory
         request.sent = 0;
         request.id = arid_i;
         request.due = cycle - 1 + draw(read_latency_min, read_latency_max);
+        request.start = cycle;
+
+        // Place the last beat, rather than the first, at the drawn latency
+        if (read_latency_to_last) request.due -= request.beats - 1;
         reads.push_back(request);
         reads_outstanding++;
         if (reads_outstanding > max_reads_outstanding) max_reads_outstanding = reads_outstanding;
@@ -212,6 +252,10 @@ module tb_axi_memory
         if (rresp_o != RESP_OKAY) read_errors_sent++;
         reads[0].sent++;
         if (rlast_o) begin
+          if (cycle - reads[0].start < read_total_min) read_total_min = cycle - reads[0].start;
+          if (cycle - reads[0].start > read_total_max) read_total_max = cycle - reads[0].start;
+          if (cycle - reads[0].start == read_latency_max) read_total_at_set++;
+          read_bursts++;
           void'(reads.pop_front());
           reads_outstanding--;
         end
@@ -224,8 +268,12 @@ module tb_axi_memory
         request.addr = awaddr_i;
         request.beats = int'(awlen_i) + 1;
         request.id = awid_i;
+        request.start = cycle;
         write_requests.push_back(request);
         writes_outstanding++;
+        if (writes_outstanding > max_writes_outstanding)
+          max_writes_outstanding = writes_outstanding;
+        if (writes_outstanding > MAX_READS) protocol_error("more than eight writes outstanding");
       end
       if (wvalid_i && wready_o) begin
         write_beat_t beat;
@@ -238,7 +286,14 @@ module tb_axi_memory
 
       // Return write responses in order
       if (bvalid_o && bready_i) begin
-        if (bresp_o != RESP_OKAY) write_errors_sent++;
+        if (bresp_o != RESP_OKAY) begin
+          write_errors_sent++;
+          later_at_error.push_back(writes_outstanding - 1);
+        end
+        if (cycle - responses[0].start < write_total_min)
+          write_total_min = cycle - responses[0].start;
+        if (cycle - responses[0].start > write_total_max)
+          write_total_max = cycle - responses[0].start;
         void'(responses.pop_front());
         writes_outstanding--;
       end
