@@ -11,13 +11,29 @@ mkdir -p "$out"
 pass=0
 fail=0
 
+# Take the units named on the command line, or every unit
+units=("$@")
+if [ "${#units[@]}" -eq 0 ]; then
+  for dir in "$root"/dv/formal/*/; do
+    units+=("$(basename "$dir")")
+  done
+fi
+
 # List every task of every proof as unit, file and task
 tasks=()
-for sby in "$root"/dv/formal/*/*.sby; do
-  unit=$(basename "$(dirname "$sby")")
-  for task in $(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^$/d;p}' "$sby"); do
-    tasks+=("$unit $sby $task")
+for unit in "${units[@]}"; do
+  found=0
+  for sby in "$root"/dv/formal/"$unit"/*.sby; do
+    [ -f "$sby" ] || continue
+    for task in $(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^$/d;p}' "$sby"); do
+      tasks+=("$unit $sby $task")
+      found=$((found + 1))
+    done
   done
+  if [ "$found" -eq 0 ]; then
+    echo "[$unit] FAIL, no proof task found"
+    fail=$((fail + 1))
+  fi
 done
 
 # Run one task under the time limit and record its status and time
@@ -41,15 +57,23 @@ export out limit
 
 # Run the proofs side by side
 echo "[formal] running ${#tasks[@]} proof tasks, $jobs at a time"
-printf '%s\n' "${tasks[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_task "$@"' _ |
-  tee "$out/summary.log"
+: >"$out/summary.log"
+if [ "${#tasks[@]}" -gt 0 ]; then
+  printf '%s\n' "${tasks[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_task "$@"' _ |
+    tee "$out/summary.log"
+fi
 pass=$((pass + $(grep -c '] PASS in' "$out/summary.log")))
 fail=$((fail + ${#tasks[@]} - $(grep -c '] PASS in' "$out/summary.log")))
 
 # Run every harness in simulation with its own testbench
-for list in "$root"/dv/formal/*/tb.f; do
-  unit=$(basename "$(dirname "$list")")
+for unit in "${units[@]}"; do
+  list=$root/dv/formal/$unit/tb.f
   top=tb_fv_$unit
+  if [ ! -f "$list" ]; then
+    echo "[$unit] FAIL, no testbench file list"
+    fail=$((fail + 1))
+    continue
+  fi
   echo "[$unit] building $top"
   if ! (cd "$root" && verilator --binary --timing --assert -j 4 -O2 --x-assign unique \
     --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Wno-SYNCASYNCNET -f "$list" \

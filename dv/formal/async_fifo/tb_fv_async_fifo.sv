@@ -8,10 +8,10 @@ module tb_fv_async_fifo;
   localparam int unsigned ROUND_CYCLES = 2000;
   localparam int unsigned RESET_ROUNDS = 16;
 
-  logic wr_clk = 1'b0;
-  logic rd_clk = 1'b0;
-  real  wr_half = 1.7;
-  real  rd_half = 1.1;
+  logic             wr_clk = 1'b0;
+  logic             rd_clk = 1'b0;
+  real              wr_half = 1.7;
+  real              rd_half = 1.1;
 
   logic             wr_rst_n;
   logic             rd_rst_n;
@@ -21,8 +21,6 @@ module tb_fv_async_fifo;
   logic             mark;
   int               valid_percent;
   int               ready_percent;
-  int               passed;
-  int               failed;
 
   always #(wr_half) wr_clk = !wr_clk;
   always #(rd_half) rd_clk = !rd_clk;
@@ -83,17 +81,16 @@ module tb_fv_async_fifo;
     end
   end
 
-  task automatic finish_round(input string name);
-    int unsigned failures;
-    failures = u_depth4.failures + u_depth16.failures;
-    if (failures == 0) begin
-      passed++;
-    end else begin
-      failed++;
-    end
-    $display("[%0t] %s: %0d writes, %0d reads, %0d property failures", $time, name, pushes, pops,
-             failures);
-  endtask
+  // Report harness failures and traffic
+  function automatic int unsigned property_failures();
+    return u_depth4.failures + u_depth16.failures;
+  endfunction
+
+  function automatic string round_counts();
+    return $sformatf("%0d writes, %0d reads", pushes, pops);
+  endfunction
+
+  `include "fv_rounds.svh"
 
   task automatic run_cycles(input int unsigned cycles);
     repeat (cycles) @(posedge wr_clk);
@@ -106,8 +103,6 @@ module tb_fv_async_fifo;
     wr_data = '0;
     rd_ready = 1'b0;
     mark = 1'b0;
-    passed = 0;
-    failed = 0;
 
     // Release both sides and stream with the write clock slower
     valid_percent = 70;
@@ -146,8 +141,7 @@ module tb_fv_async_fifo;
     run_cycles(100);
     finish_round("resets in mid-traffic");
 
-    $display("%0d passed, %0d failed", passed, failed);
-    $finish;
+    finish_test();
   end
 
 endmodule

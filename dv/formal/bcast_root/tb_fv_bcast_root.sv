@@ -12,17 +12,15 @@ module tb_fv_bcast_root
   localparam int unsigned WRITES = 400;
   localparam int unsigned REPORT_DELAY_MAX = 40;
 
-  logic clk = 1'b0;
-  logic rst_n;
+  logic                       clk = 1'b0;
+  logic                       rst_n;
 
-  logic                issue_wide;
-  logic                issue_narrow;
-  logic [         7:0] tag;
-  ack_t [BRANCHES-1:0] branch_ack;
-  int                  passed;
-  int                  failed;
-  int unsigned         complete;
-  int unsigned         incomplete;
+  logic                       issue_wide;
+  logic                       issue_narrow;
+  logic        [         7:0] tag;
+  ack_t        [BRANCHES-1:0] branch_ack;
+  int unsigned                complete;
+  int unsigned                incomplete;
 
   always #1 clk = !clk;
 
@@ -64,7 +62,9 @@ module tb_fv_bcast_root
   // Report one branch done after a random delay, with up to one missed endpoint per hop
   task automatic report(input int branch, input logic [7:0] old_tag, input logic [7:0] new_tag);
     ack_t ack;
-    repeat ($urandom_range(REPORT_DELAY_MAX)) begin
+    repeat ($urandom_range(
+        REPORT_DELAY_MAX
+    )) begin
       @(negedge clk);
       branch_ack[branch] = busy_ack(old_tag, new_tag);
     end
@@ -77,6 +77,17 @@ module tb_fv_bcast_root
     branch_ack[branch] = ack;
   endtask
 
+  // Report harness failures and traffic
+  function automatic int unsigned property_failures();
+    return u_wide.failures + u_narrow.failures;
+  endfunction
+
+  function automatic string round_counts();
+    return $sformatf("%0d complete, %0d incomplete", complete, incomplete);
+  endfunction
+
+  `include "fv_rounds.svh"
+
   // Issue one write on both roots and report every branch
   task automatic write_once(input logic [7:0] new_tag);
     logic [7:0] old_tag;
@@ -86,7 +97,7 @@ module tb_fv_bcast_root
     issue_wide = 1'b1;
     issue_narrow = 1'b1;
     @(negedge clk);
-    issue_wide = 1'b0;
+    issue_wide   = 1'b0;
     issue_narrow = 1'b0;
     for (int b = 0; b < BRANCHES; b++) begin
       automatic int branch = b;
@@ -115,26 +126,12 @@ module tb_fv_bcast_root
     end
   endtask
 
-  task automatic finish_round(input string name);
-    int unsigned failures;
-    failures = u_wide.failures + u_narrow.failures;
-    if (failures == 0) begin
-      passed++;
-    end else begin
-      failed++;
-    end
-    $display("[%0t] %s: %0d complete, %0d incomplete, %0d property failures", $time, name,
-             complete, incomplete, failures);
-  endtask
-
   initial begin
     rst_n = 1'b0;
     issue_wide = 1'b0;
     issue_narrow = 1'b0;
     tag = '0;
     branch_ack = '0;
-    passed = 0;
-    failed = 0;
 
     // Run writes with random reports
     repeat (4) @(posedge clk);
@@ -151,7 +148,7 @@ module tb_fv_bcast_root
       issue_wide = 1'b1;
       issue_narrow = 1'b1;
       @(negedge clk);
-      issue_wide = 1'b0;
+      issue_wide   = 1'b0;
       issue_narrow = 1'b0;
       repeat ($urandom_range(5)) @(negedge clk);
       rst_n = 1'b0;
@@ -161,8 +158,7 @@ module tb_fv_bcast_root
     end
     finish_round("resets with a write outstanding");
 
-    $display("%0d passed, %0d failed", passed, failed);
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -10,20 +10,18 @@ module tb_fv_fab_hop
   localparam int unsigned ROUND_CYCLES = 4000;
   localparam int unsigned HOPS = 2;
 
-  logic clk = 1'b0;
-  logic rst_n;
+  logic                   clk = 1'b0;
+  logic                   rst_n;
 
-  logic [HOPS-1:0] fwd_valid;
-  fwd_t [HOPS-1:0] fwd;
-  logic [HOPS-1:0] ep_ready;
-  logic [HOPS-1:0] next_credit;
-  logic [HOPS-1:0] mark;
-  int              send_percent;
-  int              ready_percent;
-  int              credit_percent;
-  int              passed;
-  int              failed;
-  int unsigned     words;
+  logic        [HOPS-1:0] fwd_valid;
+  fwd_t        [HOPS-1:0] fwd;
+  logic        [HOPS-1:0] ep_ready;
+  logic        [HOPS-1:0] next_credit;
+  logic        [HOPS-1:0] mark;
+  int                     send_percent;
+  int                     ready_percent;
+  int                     credit_percent;
+  int unsigned            words;
 
   always #1 clk = !clk;
 
@@ -76,16 +74,16 @@ module tb_fv_fab_hop
     end
   end
 
-  task automatic finish_round(input string name);
-    int unsigned failures;
-    failures = u_middle.failures + u_end.failures;
-    if (failures == 0) begin
-      passed++;
-    end else begin
-      failed++;
-    end
-    $display("[%0t] %s: %0d words, %0d property failures", $time, name, words, failures);
-  endtask
+  // Report harness failures and traffic
+  function automatic int unsigned property_failures();
+    return u_middle.failures + u_end.failures;
+  endfunction
+
+  function automatic string round_counts();
+    return $sformatf("%0d words", words);
+  endfunction
+
+  `include "fv_rounds.svh"
 
   // Mark a new word after every few hundred cycles
   task automatic run_marked(input int unsigned cycles);
@@ -104,13 +102,11 @@ module tb_fv_fab_hop
     ep_ready = '0;
     next_credit = '0;
     mark = '0;
-    passed = 0;
-    failed = 0;
     repeat (4) @(negedge clk);
 
     // Run free flow, slow endpoints and a slow next hop
-    send_percent = 90;
-    ready_percent = 90;
+    send_percent   = 90;
+    ready_percent  = 90;
     credit_percent = 90;
     run_marked(ROUND_CYCLES);
     finish_round("free flow");
@@ -119,13 +115,12 @@ module tb_fv_fab_hop
     run_marked(ROUND_CYCLES);
     finish_round("slow endpoints");
 
-    ready_percent = 80;
+    ready_percent  = 80;
     credit_percent = 10;
     run_marked(ROUND_CYCLES);
     finish_round("slow next hop");
 
-    $display("%0d passed, %0d failed", passed, failed);
-    $finish;
+    finish_test();
   end
 
 endmodule

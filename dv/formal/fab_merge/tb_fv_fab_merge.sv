@@ -12,20 +12,18 @@ module tb_fv_fab_merge
   localparam int unsigned PACKET_MAX = RSP_MAX - 1;
   localparam int unsigned SOURCES = WIDE + NARROW;
 
-  logic clk = 1'b0;
-  logic rst_n;
+  logic                      clk = 1'b0;
+  logic                      rst_n;
 
-  logic [SOURCES-1:0] valid;
-  rsp_t [SOURCES-1:0] rsp;
-  logic [SOURCES-1:0] granted;
-  logic            ready;
-  int              start_percent;
-  int              gap_percent;
-  int              ready_percent;
-  int              passed;
-  int              failed;
-  int unsigned     words_left[SOURCES];
-  int unsigned     beats;
+  logic        [SOURCES-1:0] valid;
+  rsp_t        [SOURCES-1:0] rsp;
+  logic        [SOURCES-1:0] granted;
+  logic                      ready;
+  int                        start_percent;
+  int                        gap_percent;
+  int                        ready_percent;
+  int unsigned               words_left    [SOURCES];
+  int unsigned               beats;
 
   always #1 clk = !clk;
 
@@ -82,31 +80,29 @@ module tb_fv_fab_merge
     end
   end
 
-  task automatic finish_round(input string name);
-    int unsigned failures;
-    failures = u_wide.failures + u_narrow.failures;
-    if (failures == 0) begin
-      passed++;
-    end else begin
-      failed++;
-    end
-    $display("[%0t] %s: %0d beats, %0d property failures", $time, name, beats, failures);
-  endtask
+  // Report harness failures and traffic
+  function automatic int unsigned property_failures();
+    return u_wide.failures + u_narrow.failures;
+  endfunction
+
+  function automatic string round_counts();
+    return $sformatf("%0d beats", beats);
+  endfunction
+
+  `include "fv_rounds.svh"
 
   initial begin
     rst_n = 1'b0;
     valid = '0;
-    rsp = '0;
+    rsp   = '0;
     ready = 1'b0;
-    passed = 0;
-    failed = 0;
     for (int i = 0; i < SOURCES; i++) begin
       words_left[i] = 0;
     end
 
     // Run light, heavy and backpressured traffic
     start_percent = 10;
-    gap_percent = 20;
+    gap_percent   = 20;
     ready_percent = 90;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
@@ -114,12 +110,12 @@ module tb_fv_fab_merge
     finish_round("light traffic");
 
     start_percent = 90;
-    gap_percent = 5;
+    gap_percent   = 5;
     repeat (ROUND_CYCLES) @(posedge clk);
     finish_round("every input busy");
 
     ready_percent = 30;
-    gap_percent = 40;
+    gap_percent   = 40;
     repeat (ROUND_CYCLES) @(posedge clk);
     finish_round("backpressure and gaps");
 
@@ -137,8 +133,7 @@ module tb_fv_fab_merge
     repeat (200) @(posedge clk);
     finish_round("resets in mid-packet");
 
-    $display("%0d passed, %0d failed", passed, failed);
-    $finish;
+    finish_test();
   end
 
 endmodule
