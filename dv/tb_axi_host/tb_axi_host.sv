@@ -116,6 +116,7 @@ module tb_axi_host;
   );
 
   ctm_axi_writer u_writer (
+      .test_mode_i(1'b0),
       .net_clk_i  (clk),
       .rst_ni     (rst_n),
       .axi_rst_ni (axi_rst_n),

@@ -8,6 +8,7 @@ module ctm_axi_writer
     input logic net_clk_i,
     input logic rst_ni,
     input logic axi_rst_ni,
+    input logic test_mode_i,
 
     // Response words from the egress
     input  logic  in_valid_i,
@@ -299,14 +300,14 @@ module ctm_axi_writer
     end
   end
 
-  // The host has no scan-mode input, and the rows hold only data
+  // Hold the beats
   ctm_regfile #(
       .WIDTH(AXI_DATA_W),
       .DEPTH(BUFFER_BEATS)
   ) u_buffer (
       .clk_i        (net_clk_i),
       .rst_ni       (rst_ni),
-      .test_enable_i(1'b0),
+      .test_enable_i(test_mode_i),
       .write_i      (row_write_q),
       .write_addr_i (row_write_addr_q),
       .write_data_i (AXI_DATA_W'(pack_q)),

@@ -11,6 +11,7 @@ module ctm_host
     input logic reg_rst_ni,
     input logic net_rst_ni,
     input logic axi_rst_ni,
+    input logic test_mode_i,
 
     // APB4 subordinate
     input  logic                s_psel_i,
@@ -169,6 +170,7 @@ module ctm_host
   );
 
   ctm_axi_writer u_axi_writer (
+      .test_mode_i(test_mode_i),
       .net_clk_i  (net_clk_i),
       .rst_ni     (net_rst_ni),
       .axi_rst_ni (axi_rst_ni),

@@ -142,6 +142,7 @@ module ctm_top_mem
   ctm_host #(
       .PADDR_W(PADDR_W)
   ) u_host (
+      .test_mode_i (test_mode_i),
       .net_clk_i   (net_clk_i),
       .reg_rst_ni  (reg_rst_n),
       .net_rst_ni  (net_rst_n),
