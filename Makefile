@@ -12,8 +12,16 @@ TESTS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/tb_*/files.f dv/tb_
 KNOWN_FAIL := $(shell sed -n 's/^:\(tb_[a-z0-9_]*\): .*/\1/p' doc/known_issues.rst 2>/dev/null)
 
 LINT_WAIVERS := rtl/lint_waivers.vlt
+TB_WAIVERS := dv/lint_waivers.vlt
+LINT_BUILD := $(BUILD)/lint
 
-.PHONY: all lint test elab model mutants targets-full coverage clean $(addprefix test-,$(TESTS))
+# Testbench lint: both harness builds through one top-level testbench each, and every unit testbench
+TB_LINT_TOPS := tb_top_smoke tb_mem_host
+UNIT_TBS := $(sort $(notdir $(patsubst %/files.f,%,$(shell grep -L 'rtl/ctm_top_' dv/tb_*/files.f))))
+TB_LINT := verilator --lint-only -Wall --timing $(LINT_WAIVERS) $(TB_WAIVERS)
+
+.PHONY: all lint lint-pin lint-mem lint-wrapper lint-tb test elab model mutants targets-full coverage \
+  clean $(addprefix test-,$(TESTS))
 
 all: lint test elab
 
@@ -26,13 +34,38 @@ all: lint test elab
 SLANG_WAIVERS := -Wno-unused -Wno-sign-compare -Wno-sign-conversion -Wno-arith-op-mismatch \
   -Wno-bitwise-op-mismatch -Wno-comparison-mismatch -Wno-case-default
 
-lint:
+# The parts are independent, so make -j runs them side by side
+lint: lint-pin lint-mem lint-wrapper lint-tb
+
+lint-pin:
 	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(PIN_F) --top-module ctm_top_pin
 	slang -f $(PIN_F) --top ctm_top_pin -Weverything $(SLANG_WAIVERS)
+
+lint-mem:
 	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(MEM_F) --top-module ctm_top_mem
 	slang -f $(MEM_F) --top ctm_top_mem -Weverything $(SLANG_WAIVERS)
+
+lint-wrapper:
 	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(WRAPPER_F) --top-module ctm_wrapper
 	slang -f $(WRAPPER_F) --top ctm_wrapper -Weverything $(SLANG_WAIVERS)
+	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(WRAPPER_F) --top-module ctm_wrapper -GCLOCK_CELL2=1
+	slang -f $(WRAPPER_F) --top ctm_wrapper -Weverything $(SLANG_WAIVERS) -G CLOCK_CELL2=1
+
+# Lint every testbench before failing, so that one run lists all warnings
+lint-tb:
+	@mkdir -p $(LINT_BUILD)
+	@status=0; \
+	for tb in $(TB_LINT_TOPS); do \
+	  echo "lint $$tb"; \
+	  dv/$$tb/prepare $(LINT_BUILD)/test/$$tb/gen >$(LINT_BUILD)/$$tb.prepare.log 2>&1 || \
+	    { cat $(LINT_BUILD)/$$tb.prepare.log; status=1; continue; }; \
+	  CTM_BUILD=$(LINT_BUILD) $(TB_LINT) -f dv/$$tb/files.f --top-module $$tb || status=1; \
+	done; \
+	for tb in $(UNIT_TBS); do \
+	  echo "lint $$tb"; \
+	  $(TB_LINT) -f dv/$$tb/files.f --top-module $$tb || status=1; \
+	done; \
+	exit $$status
 
 elab:
 	mkdir -p $(BUILD)/elab
@@ -86,7 +119,7 @@ flow_var = $$($(MAKE) -s --no-print-directory $(FLOW_ARGS) $(2) print-$(1) | sed
 # units is placed and routed alone, from the same config and SDC, and timed after routing.
 PNR_WORK := $(BUILD)/pnr
 PNR_UNITS := endpoint sequencer fab_root tp_ingress tp_egress fab_hop fab_hop_last framer \
-  bcast_root egress tap
+  bcast_root egress tap host
 PNR_JOBS ?= 4
 PNR_CORES ?= 2
 PNR_CORES_endpoint ?= 4
@@ -111,7 +144,8 @@ pnr-%:
 	  NETLIST=$(call pnr_results,$*)/6_final.v SDC_FILE=$(CURDIR)/syn/constraint.sdc \
 	  DESIGN_NAME="$(call flow_var,DESIGN_NAME,CTM_UNIT=$* CTM_SIZE=layout)" \
 	  REPORT_DIR=$(PNR_WORK)/$* \
-	  WC_LIB_FILES="$(call flow_var,WC_LIB_FILES)" BC_LIB_FILES="$(call flow_var,BC_LIB_FILES)" \
+	  WC_LIB_FILES="$(call flow_var,WC_LIB_FILES,CTM_UNIT=$* CTM_SIZE=layout)" \
+	  BC_LIB_FILES="$(call flow_var,BC_LIB_FILES,CTM_UNIT=$* CTM_SIZE=layout)" \
 	  openroad -no_splash -exit syn/timing.tcl >$(PNR_WORK)/$*/timing.log 2>&1
 
 synth-layout:

@@ -7,22 +7,36 @@ table=${MUTANT_TABLE:-$root/dv/mutants/mutants.tsv}
 count=30
 seed=cretonne-tam
 
-while getopts "n:s:" option; do
+while getopts "n:s:r:" option; do
   case $option in
     n) count=$OPTARG ;;
     s) seed=$OPTARG ;;
+    r) export CHANGED_SINCE=$OPTARG ;;
     *) exit 2 ;;
   esac
 done
 shift $((OPTIND - 1))
 [ $# -gt 0 ] || {
-  echo "usage: $0 [-n COUNT] [-s SEED] FILE=TB_NAME ... (FILE relative to the repository root)" >&2
+  echo "usage: $0 [-n COUNT] [-s SEED] [-r REVISION] FILE=TB_NAME ..." >&2
+  echo "  FILE is relative to the repository root, and -r draws only lines changed since REVISION" >&2
   exit 2
 }
 
 # List candidate lines as file, line number, class, text
 read -r -d '' list_lines <<'PY' || true
-import re, sys
+import os, re, subprocess, sys
+
+
+def changed_lines(path):
+    # Take the new-side line ranges of every hunk since the given revision
+    diff = subprocess.run(['git', 'diff', '-U0', os.environ['CHANGED_SINCE'], '--', path],
+                          capture_output=True, text=True, check=True).stdout
+    lines = set()
+    for match in re.finditer(r'^@@ -\S+ \+(\d+)(?:,(\d+))? @@', diff, re.M):
+        start, length = int(match.group(1)), int(match.group(2) or 1)
+        lines.update(range(start, start + length))
+    return lines
+
 
 CONTROL = {'valid', 'ready', 'en', 'enable', 'state', 'count', 'cnt', 'credit', 'credits', 'ptr',
            'busy', 'full', 'empty', 'stall', 'req', 'ack', 'done', 'flag', 'up', 'down', 'open',
@@ -38,6 +52,7 @@ CONDITION = re.compile(r'^(end\s+)?(else\s+)?(if|case|unique\s+case|priority\s+c
 
 for arg in sys.argv[1:]:
     path, test = arg.split('=', 1)
+    wanted = changed_lines(path) if os.environ.get('CHANGED_SINCE') else None
     in_macro = 0
     in_header = False
     with open(path) as source:
@@ -58,6 +73,8 @@ for arg in sys.argv[1:]:
             if not text or '\t' in raw or DECL.match(text) or '$' in text:
                 continue
             if re.match(r'^if\s*\(\s*!\s*\w*rst_n\w*\s*\)', text):
+                continue
+            if wanted is not None and number not in wanted:
                 continue
             condition = bool(CONDITION.match(text))
             assignment = bool(ASSIGN.match(text)) and text.endswith(';')

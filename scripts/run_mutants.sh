@@ -9,8 +9,9 @@ out=$build/mutants
 # Each copy builds its tests in its own folder, sharing one compiler cache
 export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
 unset CTM_BUILD
-# Mutants run without coverage counters, which only slow them down
-export CTM_COVERAGE=0
+# Mutants run without coverage counters unless MUTANT_COVERAGE is set, which lets their builds
+# reuse the compiled files of a test run with coverage from the shared compiler cache
+export CTM_COVERAGE=${MUTANT_COVERAGE:-0}
 jobs=${MUTANT_JOBS:-4}
 limit=${MUTANT_TIME_LIMIT:-900}
 

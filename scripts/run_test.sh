@@ -48,6 +48,8 @@ build_simulator() {
     export OBJCACHE=ccache
     export CCACHE_DIR=${CCACHE_DIR:-$CTM_BUILD/ccache}
     export CCACHE_BASEDIR=$root
+    # Keep every testbench of a CI run in the cache, so that the mutants still find their objects
+    export CCACHE_MAXSIZE=${CCACHE_MAXSIZE:-20G}
     mkdir -p "$CCACHE_DIR/built"
     if [ ! -e "$CCACHE_DIR/built/$variant" ]; then
       exec {lock}>"$CCACHE_DIR/built/$variant.lock"
@@ -57,10 +59,13 @@ build_simulator() {
   fi
 
   # Build the simulator. Sources are named relative to the repository and the C++ output is
-  # split, so a copy of the repository with one changed line recompiles only what that line reaches.
+  # split. Verilator joins the split files into one compile unit per build job, so a copy of the
+  # repository with one changed line recompiles only the units that hold a changed file, provided
+  # it builds with the same number of jobs.
   local csrc
   csrc=$(cd "$root" && find "dv/$build" dv/common -maxdepth 1 -name '*.c' 2>/dev/null | sort)
   echo "[$name] building $build${coverage_args:+ with coverage}"
+  local start=$SECONDS
   (cd "$root" && CTM_ROOT=. verilator --binary --timing --assert -j "${BUILD_JOBS:-4}" -O2 \
     --output-split 5000 --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style -Wno-SYNCASYNCNET "${coverage_args[@]}" \
@@ -71,6 +76,7 @@ build_simulator() {
     echo "[$name] build failed"
     return 1
   }
+  echo "[$name] built $build in $((SECONDS - start)) s"
   if [ -n "$lock" ]; then
     [ -n "$first_build" ] && touch "$CCACHE_DIR/built/$variant"
     exec {lock}>&-

@@ -61,7 +61,7 @@ module ctm_clock_ctrl_model #(
       // Fire the capture pulses three cycles apart
       for (int p = 0; p < pulses; p++) begin
         capture_o <= 1'b1;
-        capture_last_o <= (p == pulses - 1);
+        capture_last_o <= (p == int'(pulses) - 1);
         hold_cycle(pulses);
         capture_o <= 1'b0;
         capture_last_o <= 1'b0;

@@ -12,8 +12,6 @@ module ctm_tb_harness #(
 );
   timeunit 1ps; timeprecision 1ps;
 
-  localparam int unsigned NetHalfPs = 833;
-  localparam int unsigned TckHalfPs = 10000;
   localparam int unsigned ResetEdges = 3;
 
   logic [NUM_EP-1:0]             scan_en;
@@ -54,16 +52,6 @@ module ctm_tb_harness #(
     $display("[%0t ns] design assertions on", $time / 1000);
   end
 
-  // Start every clock high and lower it at 1 ps. A clock gate latch that starts from a random
-  // value then becomes transparent once before the first rising edge, as it would in silicon.
-
-  // Network clock at 600 MHz
-  initial begin
-    tbif.net_clk = 1'b1;
-    #1 tbif.net_clk = 1'b0;
-    forever #(NetHalfPs) tbif.net_clk = ~tbif.net_clk;
-  end
-
   // Tester clock at 300 MHz, held low while paused
   initial begin
     tbif.tp_clk = 1'b1;
@@ -73,16 +61,6 @@ module ctm_tb_harness #(
       if (tbif.tp_clk || tbif.tp_clk_run) tbif.tp_clk = ~tbif.tp_clk;
       #1667;
       if (tbif.tp_clk || tbif.tp_clk_run) tbif.tp_clk = ~tbif.tp_clk;
-    end
-  end
-
-  // TCK at 50 MHz
-  initial begin
-    tbif.tck = 1'b1;
-    #1 tbif.tck = 1'b0;
-    forever begin
-      #(TckHalfPs);
-      if (tbif.tck || tbif.tck_run) tbif.tck = ~tbif.tck;
     end
   end
 
@@ -127,161 +105,31 @@ module ctm_tb_harness #(
       .wso_i         (wso)
   );
 
-  assign tbif.scan_en[NUM_EP-1:0] = scan_en;
-  assign tbif.common[NUM_EP-1:0] = common;
-  assign tbif.wrstn[NUM_EP-1:0] = wrstn;
-  assign tbif.wrap_any[NUM_EP-1:0] = wrck | select_wir | shift_wr | capture_wr | update_wr |
-      transfer_dr | wsi;
-
-  for (genvar e = 0; e < NUM_EP; e++) begin : g_ep
-    logic        capture;
-    logic        capture_last;
-    int unsigned tile_errors;
-    int unsigned cc_errors;
-
-    // Core clock with its own period and phase, stopped low on request. Edges may be placed on a
-    // coarser grid, which keeps the average period but lets full-size runs share time steps.
-    initial begin
-      real ideal;
-      longint unsigned target;
-      int unsigned grid;
-      tbif.core_clk[e] = 1'b1;
-      #1;
-      tbif.core_clk[e] = 1'b0;
-      ideal = 1.0 + ctm_env_pkg::core_phase_ps[e];
-      forever begin
-        grid = ctm_env_pkg::core_grid_ps == 0 ? 1 : ctm_env_pkg::core_grid_ps;
-        ideal += ctm_env_pkg::core_period_ps[e] / 2.0;
-        target = longint'(ideal / grid + 0.5) * grid;
-        if (target > $time) #(target - $time);
-        if (tbif.core_clk[e] || ctm_env_pkg::core_clk_run[e]) tbif.core_clk[e] = ~tbif.core_clk[e];
-      end
-    end
-
-    ctm_tile_model #(
-        .ID    (e),
-        .CHAINS(EP_CHAINS[e]),
-        .LENGTH(EP_LENGTH[e])
-    ) u_tile (
-        .core_clk_i    (tbif.core_clk[e]),
-        .core_rst_ni   (tbif.core_rst_n[e]),
-        .check_i       (tbif.assertions_on),
-        .scan_en_i     (scan_en[e]),
-        .scan_clk_i    (scan_clk[e]),
-        .scan_in_i     (scan_in[e]),
-        .scan_out_o    (scan_out[e]),
-        .cc_req_i      (cc_req[e]),
-        .capture_i     (capture),
-        .capture_last_i(capture_last),
-        .pulses_o      (tbif.shift_pulses[e]),
-        .captures_o    (tbif.captures[e]),
-        .errors_o      (tile_errors)
-    );
-
-    ctm_clock_ctrl_model #(
-        .SEED(1000 + e)
-    ) u_clock_ctrl (
-        .core_clk_i    (tbif.core_clk[e]),
-        .core_rst_ni   (tbif.core_rst_n[e]),
-        .scan_en_i     (scan_en[e]),
-        .cc_req_i      (cc_req[e]),
-        .cc_pulses_i   (cc_pulses[e]),
-        .cc_ack_o      (cc_ack[e]),
-        .capture_o     (capture),
-        .capture_last_o(capture_last),
-        .errors_o      (cc_errors)
-    );
-
-    assign tbif.model_errors[e] = tile_errors + cc_errors;
-
-    // Count core clock edges inside the power-on reset
-    initial begin
-      core_ready[e] = 1'b0;
-      wait (tbif.core_rst_n[e] === 1'b1);
-      wait (tbif.core_rst_n[e] === 1'b0);
-      repeat (ResetEdges) @(posedge tbif.core_clk[e]);
-      core_ready[e] = 1'b1;
-    end
-
-    // Record the capture count whenever TILE_CTL changes
-    always @(common[e][0]) tbif.captures_at_ctl[e] = tbif.captures[e];
-
-    // Flag a wrapper control that moves while WRCK is high or with a WRCK edge. A reset or flush
-    // may drop the controls at any time, so changes with WRSTN low are left out.
-    int unsigned wsc_errors;
-    longint wrck_edge;
-    longint wsc_change;
-    initial begin
-      wsc_errors = 0;
-      wrck_edge  = -1;
-      wsc_change = -1;
-    end
-
-    always @(wrck[e]) begin
-      wrck_edge = $time;
-      if (tbif.assertions_on && wsc_change == $time && wrstn[e] === 1'b1) begin
-        wsc_errors++;
-        $error("endpoint %0d: WRCK edge at a change of the wrapper controls", e);
-      end
-    end
-
-    always @(select_wir[e] or shift_wr[e] or capture_wr[e] or update_wr[e] or transfer_dr[e] or
-             wsi[e]) begin
-      wsc_change = $time;
-      if (tbif.assertions_on && wrstn[e] === 1'b1 && (wrck[e] !== 1'b0 || wrck_edge == $time))
-      begin
-        wsc_errors++;
-        $error("endpoint %0d: wrapper controls changed while WRCK was high", e);
-      end
-    end
-
-    // Scan and WRCK pulses in the model's order
-    int unsigned order_errors;
-
-    ctm_wrap_order_monitor #(
-        .ENDPOINT(e)
-    ) u_order (
-        .check_i      (tbif.assertions_on),
-        .scan_clk_i   (scan_clk[e]),
-        .scan_pulses_i(tbif.shift_pulses[e]),
-        .wrck_i       (wrck[e]),
-        .wrstn_i      (wrstn[e]),
-        .select_wir_i (select_wir[e]),
-        .shift_wr_i   (shift_wr[e]),
-        .capture_wr_i (capture_wr[e]),
-        .update_wr_i  (update_wr[e]),
-        .transfer_dr_i(transfer_dr[e]),
-        .errors_o     (order_errors)
-    );
-
-    // Wrapped cores on the last hop, the LIFO core on branch 0
-    if (WRAPPERS && e >= NUM_EP - NUM_BRANCHES) begin : g_wrapped
-      int unsigned core_errors;
-
-      ctm_tb_wrapped_core #(
-          .LIFO(e == NUM_EP - NUM_BRANCHES)
-      ) u_wrapped (
-          .core_clk_i   (tbif.core_clk[e]),
-          .core_rst_ni  (tbif.core_rst_n[e]),
-          .check_i      (tbif.assertions_on),
-          .wrck_i       (wrck[e]),
-          .wrstn_i      (wrstn[e]),
-          .select_wir_i (select_wir[e]),
-          .shift_wr_i   (shift_wr[e]),
-          .capture_wr_i (capture_wr[e]),
-          .update_wr_i  (update_wr[e]),
-          .transfer_dr_i(transfer_dr[e]),
-          .wsi_i        (wsi[e]),
-          .wso_o        (wso[e]),
-          .errors_o     (core_errors),
-          .held_o       (tbif.wrap_held[e])
-      );
-
-      assign tbif.wrap_errors[e] = wsc_errors + order_errors + core_errors;
-    end else begin : g_bare
-      assign wso[e] = 1'b0;
-      assign tbif.wrap_errors[e] = wsc_errors + order_errors;
-      assign tbif.wrap_held[e] = 0;
-    end
-  end
+  ctm_tb_endpoints #(
+      .NUM_BRANCHES(NUM_BRANCHES),
+      .HOPS        (HOPS),
+      .EP_CHAINS   (EP_CHAINS),
+      .EP_LENGTH   (EP_LENGTH),
+      .WRAPPERS    (WRAPPERS)
+  ) u_endpoints (
+      .tbif         (tbif),
+      .scan_en_i    (scan_en),
+      .scan_clk_i   (scan_clk),
+      .scan_in_i    (scan_in),
+      .scan_out_o   (scan_out),
+      .cc_req_i     (cc_req),
+      .cc_pulses_i  (cc_pulses),
+      .cc_ack_o     (cc_ack),
+      .common_i     (common),
+      .wrck_i       (wrck),
+      .wrstn_i      (wrstn),
+      .select_wir_i (select_wir),
+      .shift_wr_i   (shift_wr),
+      .capture_wr_i (capture_wr),
+      .update_wr_i  (update_wr),
+      .transfer_dr_i(transfer_dr),
+      .wsi_i        (wsi),
+      .wso_o        (wso),
+      .ready_o      (core_ready)
+  );
 endmodule

@@ -35,40 +35,49 @@ module ctm_tb_wrapped_core #(
   end
   assign wrapper_rst_n = wrapper_follow ? wrstn_i : wrapper_power_on;
 
+  // Port counts and values of the core kind
+  localparam int unsigned NumIn = LIFO ? ctm_env_pkg::LifoIn : ctm_env_pkg::RegIn;
+  localparam int unsigned NumOut = LIFO ? ctm_env_pkg::LifoOut : ctm_env_pkg::RegOut;
+  localparam bit [NumIn-1:0] SafeIn =
+      LIFO ? NumIn'(ctm_env_pkg::LifoSafeIn) : NumIn'(ctm_env_pkg::RegSafeIn);
+  localparam bit [NumOut-1:0] SafeOut =
+      LIFO ? NumOut'(ctm_env_pkg::LifoSafeOut) : NumOut'(ctm_env_pkg::RegSafeOut);
+  localparam bit [NumIn-1:0] FuncIn =
+      LIFO ? NumIn'(ctm_env_pkg::LifoFuncIn) : NumIn'(ctm_env_pkg::RegFuncIn);
+
+  logic [ NumIn-1:0] core_in;
+  logic [NumOut-1:0] core_out;
+  logic [NumOut-1:0] func_out;
+  logic [       0:0] core_clock;
+
+  ctm_wrapper #(
+      .NUM_IN     (NumIn),
+      .NUM_OUT    (NumOut),
+      .NUM_CELL2  (1),
+      .SAFE_IN    (SafeIn),
+      .SAFE_OUT   (SafeOut),
+      .SAFE_CELL2 (1'b0),
+      .CLOCK_CELL2(LIFO)
+  ) u_wrapper (
+      .wrck_i       (wrck_i),
+      .wrstn_i      (wrapper_rst_n),
+      .select_wir_i (select_wir_i),
+      .shift_wr_i   (shift_wr_i),
+      .capture_wr_i (capture_wr_i),
+      .update_wr_i  (update_wr_i),
+      .transfer_dr_i(transfer_dr_i),
+      .wsi_i        (wsi_i),
+      .wso_o        (wso_o),
+      .func_in_i    (FuncIn),
+      .core_in_o    (core_in),
+      .core_out_i   (core_out),
+      .func_out_o   (func_out),
+      .func_cell2_i (1'b0),
+      .core_cell2_o (core_clock)
+  );
+
   // LIFO core
   if (LIFO) begin : g_lifo
-    localparam int unsigned NumIn = ctm_env_pkg::LifoIn;
-    localparam int unsigned NumOut = ctm_env_pkg::LifoOut;
-    logic [ NumIn-1:0] core_in;
-    logic [NumOut-1:0] core_out;
-    logic [NumOut-1:0] func_out;
-    logic [       0:0] core_clock;
-
-    ctm_wrapper #(
-        .NUM_IN    (NumIn),
-        .NUM_OUT   (NumOut),
-        .NUM_CELL2 (1),
-        .SAFE_IN   (ctm_env_pkg::LifoSafeIn),
-        .SAFE_OUT  (ctm_env_pkg::LifoSafeOut),
-        .SAFE_CELL2(1'b0)
-    ) u_wrapper (
-        .wrck_i       (wrck_i),
-        .wrstn_i      (wrapper_rst_n),
-        .select_wir_i (select_wir_i),
-        .shift_wr_i   (shift_wr_i),
-        .capture_wr_i (capture_wr_i),
-        .update_wr_i  (update_wr_i),
-        .transfer_dr_i(transfer_dr_i),
-        .wsi_i        (wsi_i),
-        .wso_o        (wso_o),
-        .func_in_i    (ctm_env_pkg::LifoFuncIn),
-        .core_in_o    (core_in),
-        .core_out_i   (core_out),
-        .func_out_o   (func_out),
-        .func_cell2_i (1'b0),
-        .core_cell2_o (core_clock)
-    );
-
     ctm_lifo_model #(
         .DEPTH(ctm_env_pkg::LifoDepth)
     ) u_core (
@@ -82,69 +91,8 @@ module ctm_tb_wrapped_core #(
         .empty_o(core_out[9])
     );
 
-    ctm_wrap_monitor #(
-        .NUM_IN    (NumIn),
-        .NUM_OUT   (NumOut),
-        .NUM_CELL2 (1),
-        .SAFE_IN   (ctm_env_pkg::LifoSafeIn),
-        .SAFE_OUT  (ctm_env_pkg::LifoSafeOut),
-        .SAFE_CELL2(1'b0)
-    ) u_monitor (
-        .core_clk_i   (core_clk_i),
-        .check_i      (check_i),
-        .wrck_i       (wrck_i),
-        .wrstn_i      (wrapper_rst_n),
-        .select_wir_i (select_wir_i),
-        .shift_wr_i   (shift_wr_i),
-        .capture_wr_i (capture_wr_i),
-        .update_wr_i  (update_wr_i),
-        .transfer_dr_i(transfer_dr_i),
-        .wsi_i        (wsi_i),
-        .wso_i        (wso_o),
-        .func_in_i    (ctm_env_pkg::LifoFuncIn),
-        .core_in_i    (core_in),
-        .core_out_i   (core_out),
-        .func_out_i   (func_out),
-        .func_cell2_i (1'b0),
-        .core_cell2_i (core_clock),
-        .errors_o     (errors_o),
-        .held_o       (held_o)
-    );
-
-  // Registered core
+    // Registered core
   end else begin : g_reg
-    localparam int unsigned NumIn = ctm_env_pkg::RegIn;
-    localparam int unsigned NumOut = ctm_env_pkg::RegOut;
-    logic [ NumIn-1:0] core_in;
-    logic [NumOut-1:0] core_out;
-    logic [NumOut-1:0] func_out;
-    logic [       0:0] core_clock;
-
-    ctm_wrapper #(
-        .NUM_IN    (NumIn),
-        .NUM_OUT   (NumOut),
-        .NUM_CELL2 (1),
-        .SAFE_IN   (ctm_env_pkg::RegSafeIn),
-        .SAFE_OUT  (ctm_env_pkg::RegSafeOut),
-        .SAFE_CELL2(1'b0)
-    ) u_wrapper (
-        .wrck_i       (wrck_i),
-        .wrstn_i      (wrapper_rst_n),
-        .select_wir_i (select_wir_i),
-        .shift_wr_i   (shift_wr_i),
-        .capture_wr_i (capture_wr_i),
-        .update_wr_i  (update_wr_i),
-        .transfer_dr_i(transfer_dr_i),
-        .wsi_i        (wsi_i),
-        .wso_o        (wso_o),
-        .func_in_i    (ctm_env_pkg::RegFuncIn),
-        .core_in_o    (core_in),
-        .core_out_i   (core_out),
-        .func_out_o   (func_out),
-        .func_cell2_i (1'b0),
-        .core_cell2_o (core_clock)
-    );
-
     ctm_reg_core_model #(
         .MIX(ctm_env_pkg::RegMix)
     ) u_core (
@@ -153,34 +101,34 @@ module ctm_tb_wrapped_core #(
         .data_i(core_in),
         .data_o(core_out)
     );
-
-    ctm_wrap_monitor #(
-        .NUM_IN    (NumIn),
-        .NUM_OUT   (NumOut),
-        .NUM_CELL2 (1),
-        .SAFE_IN   (ctm_env_pkg::RegSafeIn),
-        .SAFE_OUT  (ctm_env_pkg::RegSafeOut),
-        .SAFE_CELL2(1'b0)
-    ) u_monitor (
-        .core_clk_i   (core_clk_i),
-        .check_i      (check_i),
-        .wrck_i       (wrck_i),
-        .wrstn_i      (wrapper_rst_n),
-        .select_wir_i (select_wir_i),
-        .shift_wr_i   (shift_wr_i),
-        .capture_wr_i (capture_wr_i),
-        .update_wr_i  (update_wr_i),
-        .transfer_dr_i(transfer_dr_i),
-        .wsi_i        (wsi_i),
-        .wso_i        (wso_o),
-        .func_in_i    (ctm_env_pkg::RegFuncIn),
-        .core_in_i    (core_in),
-        .core_out_i   (core_out),
-        .func_out_i   (func_out),
-        .func_cell2_i (1'b0),
-        .core_cell2_i (core_clock),
-        .errors_o     (errors_o),
-        .held_o       (held_o)
-    );
   end
+
+  ctm_wrap_monitor #(
+      .NUM_IN    (NumIn),
+      .NUM_OUT   (NumOut),
+      .NUM_CELL2 (1),
+      .SAFE_IN   (SafeIn),
+      .SAFE_OUT  (SafeOut),
+      .SAFE_CELL2(1'b0)
+  ) u_monitor (
+      .core_clk_i   (core_clk_i),
+      .check_i      (check_i),
+      .wrck_i       (wrck_i),
+      .wrstn_i      (wrapper_rst_n),
+      .select_wir_i (select_wir_i),
+      .shift_wr_i   (shift_wr_i),
+      .capture_wr_i (capture_wr_i),
+      .update_wr_i  (update_wr_i),
+      .transfer_dr_i(transfer_dr_i),
+      .wsi_i        (wsi_i),
+      .wso_i        (wso_o),
+      .func_in_i    (FuncIn),
+      .core_in_i    (core_in),
+      .core_out_i   (core_out),
+      .func_out_i   (func_out),
+      .func_cell2_i (1'b0),
+      .core_cell2_i (core_clock),
+      .errors_o     (errors_o),
+      .held_o       (held_o)
+  );
 endmodule

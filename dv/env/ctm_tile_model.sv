@@ -5,8 +5,6 @@ module ctm_tile_model #(
     parameter int unsigned CHAINS = 16,
     parameter int unsigned LENGTH = 4
 ) (
-    input  logic               core_clk_i,
-    input  logic               core_rst_ni,
     input  logic               check_i,
     input  logic               scan_en_i,
     input  logic               scan_clk_i,
@@ -22,7 +20,6 @@ module ctm_tile_model #(
   timeunit 1ps; timeprecision 1ps;
 
   logic [CHAINS-1:0][LENGTH-1:0] chain_q;
-  logic [CHAINS-1:0][LENGTH-1:0] shifted;
   logic [CHAINS-1:0][LENGTH-1:0] next;
   logic [15:0] logic_a;
   logic [15:0] logic_b;
@@ -53,20 +50,11 @@ module ctm_tile_model #(
   // Shift on each gated pulse, ignoring the random start-up state before the power-on reset
   always @(posedge scan_clk_i) begin
     if (check_i) begin
-      if (scan_en_i !== 1'b1) begin
-        errors_o++;
-        $error("tile %m: scan pulse with scan enable low");
-      end
-      if (cc_req_i === 1'b1) begin
-        errors_o++;
-        $error("tile %m: scan pulse during a launch");
-      end
-      for (int c = 0; c < CHAINS; c++) begin
-        for (int f = LENGTH - 1; f > 0; f--) shifted[c][f] = chain_q[c][f-1];
-        shifted[c][0] = scan_in_i[c];
-      end
-      chain_q <= shifted;
-      pulses_o++;
+      if (scan_en_i !== 1'b1) $error("tile %m: scan pulse with scan enable low");
+      if (cc_req_i === 1'b1) $error("tile %m: scan pulse during a launch");
+      errors_o <= errors_o + 32'(scan_en_i !== 1'b1) + 32'(cc_req_i === 1'b1);
+      for (int c = 0; c < CHAINS; c++) chain_q[c] <= LENGTH'({chain_q[c], scan_in_i[c]});
+      pulses_o <= pulses_o + 1;
     end
   end
 
@@ -92,23 +80,26 @@ module ctm_tile_model #(
 
   always @(posedge apply_strobe) begin
     chain_q <= next;
-    if (apply_last) captures_o++;
+    if (apply_last) captures_o <= captures_o + 1;
   end
 
-  always @(posedge capture_i) begin
-    apply_last = capture_last_i;
-    for (int f = 0; f < LENGTH; f++) begin
-      eval_position = f;
-      eval_strobe   = ~eval_strobe;
-      #1;
-      for (int c = 0; c < CHAINS; c++) next[c][f] = logic_y[c];
-    end
-    if (apply_last && ctm_env_pkg::fault_en[ID] && ctm_env_pkg::fault_chain[ID] < CHAINS &&
+  // Run the evaluation as a plain process, since it waits between cell positions
+  initial
+    forever begin
+      @(posedge capture_i);
+      apply_last = capture_last_i;
+      for (int f = 0; f < LENGTH; f++) begin
+        eval_position = f;
+        eval_strobe   = ~eval_strobe;
+        #1;
+        for (int c = 0; c < CHAINS; c++) next[c][f] = logic_y[c];
+      end
+      if (apply_last && ctm_env_pkg::fault_en[ID] && ctm_env_pkg::fault_chain[ID] < CHAINS &&
         ctm_env_pkg::fault_flop[ID] < LENGTH) begin
-      next[ctm_env_pkg::fault_chain[ID]][ctm_env_pkg::fault_flop[ID]] = ctm_env_pkg::fault_value[ID];
+        next[ctm_env_pkg::fault_chain[ID]][ctm_env_pkg::fault_flop[ID]] = ctm_env_pkg::fault_value[ID];
+      end
+      apply_strobe = 1'b1;
+      #1;
+      apply_strobe = 1'b0;
     end
-    apply_strobe = 1'b1;
-    #1;
-    apply_strobe = 1'b0;
-  end
 endmodule

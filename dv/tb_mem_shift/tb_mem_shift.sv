@@ -2,72 +2,11 @@
 
 module tb_mem_shift;
   timeunit 1ps; timeprecision 1ps;
-  import ctm_env_pkg::*;
-  import ctm_host_env_pkg::*;
 
-  localparam int unsigned Branches = 2;
-  localparam int unsigned Hops = 4;
-  localparam int unsigned NumEp = Branches * Hops;
-
-  // Four broadcast tiles, two single tiles and two cores, ids 6 and 7
-  function automatic logic [135:0][4:0] chain_counts();
-    chain_counts = '{default: 5'd1};
-    for (int e = 0; e < 4; e++) chain_counts[e] = 5'd4;
-    chain_counts[4] = 5'd3;
-    chain_counts[5] = 5'd2;
-    chain_counts[6] = 5'd4;
-    chain_counts[7] = 5'd1;
-  endfunction
-
-  function automatic logic [135:0][11:0] chain_lengths();
-    chain_lengths = '{default: 12'd1};
-    for (int e = 0; e < 4; e++) chain_lengths[e] = 12'd7;
-    chain_lengths[4] = 12'd8;
-    chain_lengths[5] = 12'd1;
-    chain_lengths[6] = 12'd2;
-    chain_lengths[7] = 12'd3;
-  endfunction
-
-  localparam logic [135:0][4:0] Chains = chain_counts();
-  localparam logic [135:0][11:0] Lengths = chain_lengths();
-
-  ctm_tb_if tbif ();
-
-  ctm_host_if hif (
-      .clk  (tbif.net_clk),
-      .rst_n(tbif.net_rst_n)
-  );
-
-  ctm_tb_harness_mem #(
-      .NUM_BRANCHES(Branches),
-      .HOPS        (Hops),
-      .EP_CHAINS   (Chains),
-      .EP_LENGTH   (Lengths)
-  ) u_harness (
-      .tbif(tbif),
-      .hif (hif)
-  );
-
-  initial begin
-    ctm_env_cfg cfg;
-    ctm_host_tests env;
-    string programs;
-    cfg = new("tb_mem_shift", Branches, Hops);
-    cfg.watchdog_cycles = 600000;
-    for (int e = 0; e < NumEp; e++) begin
-      cfg.chains[e] = Chains[e];
-      cfg.lengths[e] = Lengths[e];
-      cfg.core_period_ns[e] = e >= NumEp - Branches ? 1.667 : 5.0;
-    end
-    env = new(tbif, hif, cfg);
-    env.start();
-    env.power_on();
-    env.run("ir TAM_EN\nsync");
-    programs = "shift.tam";
-    void'($value$plusargs("programs=%s", programs));
-    env.run_list(programs);
-    env.wait_idle();
-    env.check_host();
-    env.end_test();
-  end
+  ctm_tb_top_mem #(
+      .NAME    ("tb_mem_shift"),
+      .HOPS    (4),
+      .MIXED   (1'b1),
+      .PROGRAMS("shift.tam")
+  ) u_top ();
 endmodule
