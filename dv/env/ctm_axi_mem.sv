@@ -95,13 +95,52 @@ module ctm_axi_mem #(
   logic read_id_seen;
   logic write_id_seen;
 
-  // Bursts open when the network reset, which must finish without effect
+  // Write beats that the accepted addresses still expect, and bursts closed and answered
+  longint aw_beats_owed;
+  longint bursts_closed;
+  longint bursts_answered;
+
+  // Bursts open when the network reset, which must finish without effect. A beat first offered up
+  // to the second cycle after the reset asserts may carry data, and AXI holds it unchanged until
+  // its handshake, so a beat is judged by the cycle in which it was first offered.
   logic mute_q;
+  logic mute_qq;
+  logic mute_qqq;
   int unsigned reads_before_mute;
   logic ar_exempt;
-  int unsigned beats_exempt;
+  logic w_held;
+  bit w_offered_late;
 
-  initial store = axi_store();
+  bit trace;
+  logic awvalid_q;
+  logic wvalid_q;
+
+  initial begin
+    store = axi_store();
+    trace = $test$plusargs("axi_trace");
+  end
+
+  // Print the write channels cycle by cycle with +axi_trace
+  always @(posedge clk_i) begin
+    awvalid_q <= awvalid_i;
+    wvalid_q  <= wvalid_i;
+    if (trace && rst_ni && (awvalid_i || wvalid_i || bvalid_o || awvalid_q || wvalid_q)) begin
+      $display(
+          "[%0t ns] AXI write: AW %0b%0b len %0d at 'h%08h, W %0b%0b last %0b strb %04h, B %0b%0b",
+          $time / 1000,
+          awvalid_i,
+          awready_o,
+          awlen_i,
+          awaddr_i,
+          wvalid_i,
+          wready_o,
+          wlast_i,
+          wstrb_i,
+          bvalid_o,
+          bready_i
+      );
+    end
+  end
 
   task automatic flag(string message);
     store.errors++;
@@ -176,6 +215,8 @@ module ctm_axi_mem #(
         b.len = int'(arlen_i);
         b.beat = 0;
         b.accepted = store.cycle;
+        if (store.read_to_last) latency -= b.len;
+        if (latency < 1) latency = 1;
         b.due = store.cycle + latency;
         read_q.push_back(b);
       end
@@ -218,13 +259,32 @@ module ctm_axi_mem #(
       bresp_q.delete();
       writes_open <= 0;
       mute_q <= 1'b0;
-      beats_exempt = 0;
+      mute_qq <= 1'b0;
+      mute_qqq <= 1'b0;
+      w_held <= 1'b0;
+      w_offered_late = 1'b0;
+      aw_beats_owed = 0;
+      bursts_closed = 0;
+      bursts_answered = 0;
     end else begin
-      mute_q <= mute_i;
+      mute_q  <= mute_i;
+      mute_qq <= mute_q && mute_i;
+      mute_qqq <= mute_qq && mute_i;
+      if (wvalid_i && !w_held) w_offered_late = mute_qqq;
+      w_held <= wvalid_i && !wready_o;
       if (bvalid_o && bready_i) begin
         void'(bresp_q.pop_front());
         store.write_bursts++;
+        bursts_answered++;
+        if (bursts_answered > bursts_closed) flag("write response for a burst whose data is open");
       end
+
+      // Data beats belong to a burst already issued or on AW in the same cycle
+      if (wvalid_i && wready_o && aw_beats_owed <= 0 && !awvalid_i) begin
+        flag("write data beat with no burst issued or issuing");
+      end
+      aw_beats_owed += (awvalid_i && awready_o ? longint'(awlen_i) + 1 : 0) -
+          longint'(wvalid_i && wready_o);
 
       // Collect addresses and data in their own order
       if (awvalid_i && awready_o) begin
@@ -236,22 +296,31 @@ module ctm_axi_mem #(
         b.accepted = store.cycle;
         b.due = 0;
         b.mute = 1'b0;
+        if (store.write_high > store.write_low && (b.addr < store.write_low ||
+            b.addr + (longint'(b.len) + 1) * BeatBytes > store.write_high)) begin
+          flag($sformatf(
+               "write burst of %0d beats at 'h%08h leaves 'h%08h to 'h%08h",
+               b.len + 1,
+               b.addr,
+               store.write_low,
+               store.write_high
+               ));
+        end
         write_q.push_back(b);
       end
       if (wvalid_i && wready_o) begin
         wbeat_t w;
+        for (int k = 0; k < BeatBytes / 4; k++) if (wstrb_i[4*k+:4] != '0) store.write_words++;
         w.data = wdata_i;
         w.strb = wstrb_i;
         w.last = wlast_i;
-        w.late = mute_q && beats_exempt == 0;
-        if (beats_exempt > 0) beats_exempt--;
+        w.late = w_offered_late;
         wbeat_q.push_back(w);
       end
 
       // Mark the bursts open at the reset. A beat already on the bus must stay as it is.
       if (mute_i && !mute_q) begin
         foreach (write_q[i]) write_q[i].mute = 1'b1;
-        beats_exempt = wvalid_i && !wready_o ? 1 : 0;
         if (write_q.size() == 0 && wbeat_q.size() != 0) store.note_unmatched_mute++;
       end
 
@@ -286,9 +355,15 @@ module ctm_axi_mem #(
           bresp_t r;
           r.id   = write_q[0].id;
           r.resp = write_resp;
-          r.due  = store.cycle + 1 + store.random(store.write_latency_max);
+          if (store.write_latency > 0) begin
+            r.due = write_q[0].accepted + store.write_latency;
+            if (r.due <= store.cycle) r.due = store.cycle + 1;
+          end else begin
+            r.due = store.cycle + 1 + store.random(store.write_latency_max);
+          end
           if (write_resp != 2'b00) store.write_errors++;
           bresp_q.push_back(r);
+          bursts_closed++;
           void'(write_q.pop_front());
         end
       end

@@ -23,6 +23,18 @@ class ctm_axi_store;
   int read_latency_max;
   int write_latency_max;
 
+  // With read_to_last set, the read latency runs from the AR handshake to the RLAST beat, so the
+  // first beat comes earlier by the burst length
+  bit read_to_last;
+
+  // Cycles from the AW handshake to BVALID when positive. At 0 the response follows the last data
+  // beat after a random wait of up to write_latency_max.
+  int write_latency;
+
+  // Address range that every write burst must stay inside, unchecked while empty
+  longint unsigned write_low;
+  longint unsigned write_high;
+
   // Stall probabilities in percent, for each ready or valid the model drives
   int ar_stall;
   int r_stall;
@@ -42,6 +54,7 @@ class ctm_axi_store;
   longint read_bursts;
   longint write_beats;
   longint write_bursts;
+  longint write_words;
   longint read_errors;
   longint write_errors;
   int outstanding_reads;
@@ -59,6 +72,8 @@ class ctm_axi_store;
   function new();
     state = 32'h2545_F491;
     read_accept = 16;
+    write_low = 0;
+    write_high = 0;
     calm();
     clear_figures();
   endfunction
@@ -67,7 +82,9 @@ class ctm_axi_store;
   function void calm();
     read_latency_min = 1;
     read_latency_max = 1;
+    read_to_last = 0;
     write_latency_max = 1;
+    write_latency = 0;
     ar_stall = 0;
     r_stall = 0;
     aw_stall = 0;
@@ -79,7 +96,9 @@ class ctm_axi_store;
   function void rough(int latency_max, int stall_percent);
     read_latency_min = 1;
     read_latency_max = latency_max;
+    read_to_last = 0;
     write_latency_max = latency_max;
+    write_latency = 0;
     ar_stall = stall_percent;
     r_stall = stall_percent;
     aw_stall = stall_percent;
@@ -92,6 +111,7 @@ class ctm_axi_store;
     read_bursts = 0;
     write_beats = 0;
     write_bursts = 0;
+    write_words = 0;
     read_errors = 0;
     write_errors = 0;
     most_outstanding = 0;

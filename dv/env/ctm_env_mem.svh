@@ -145,6 +145,8 @@ class ctm_env_mem extends ctm_env;
     ring_hold = 1;
     ring_epoch++;
     fill_ring();
+    mem.write_low  = ring_base;
+    mem.write_high = ring_base + longint'(ring_size);
     reg_set(RegRingBase, 32'(ring_base));
     reg_set(RegRingSize, ring_size);
     reg_set(RegIrqEnable, 32'h1F);

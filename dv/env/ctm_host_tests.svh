@@ -9,12 +9,14 @@ class ctm_host_tests extends ctm_env_mem;
 
   real stream_rate;
   real boundary_rate;
+  real ring_rate;
   int  previous_failed;
 
   function new(virtual ctm_tb_if vif, virtual ctm_host_if hif, ctm_env_cfg cfg);
     super.new(vif, hif, cfg);
     stream_rate   = 0.0;
     boundary_rate = 0.0;
+    ring_rate     = 0.0;
   endfunction
 
   virtual task directed(string name);
@@ -22,6 +24,8 @@ class ctm_host_tests extends ctm_env_mem;
     previous_failed = failed;
     case (name)
       "stream": test_stream();
+      "stream_burst": test_stream_burst();
+      "ring_rate": test_ring_rate();
       "read_error": begin
         test_read_error(ctm_axi_store::RespSlverr, 0);
         test_read_error(ctm_axi_store::RespDecerr, 1);
@@ -132,9 +136,17 @@ class ctm_host_tests extends ctm_env_mem;
     stream_at(FullRateLatency, 1'b0);
   endtask
 
+  // Each burst outstanding 500 cycles from the AR handshake to RLAST
+  task test_stream_burst();
+    int latency;
+    latency = 499;
+    void'($value$plusargs("stream_latency=%d", latency));
+    stream_at(latency, 1'b0, 1'b1);
+  endtask
+
   // The model presents the first beat one cycle after the latency it draws, so its figure is one
   // below the latency that the specification counts
-  task stream_at(int latency, bit judge);
+  task stream_at(int latency, bit judge, bit to_last = 1'b0);
     bit [31:0] words[$];
     bit [31:0] second[$];
     bit accepted;
@@ -145,11 +157,14 @@ class ctm_host_tests extends ctm_env_mem;
     longint cycle_b;
     longint words_b;
     bit [4:0] irq;
+    string beat;
+    beat = to_last ? "last" : "first";
     quiet();
     irq_clear();
     mem.calm();
     mem.read_latency_min = latency;
     mem.read_latency_max = latency;
+    mem.read_to_last = to_last;
     mem.clear_figures();
 
     // One descriptor of 24k words that starts off a 256-byte boundary
@@ -169,7 +184,8 @@ class ctm_host_tests extends ctm_env_mem;
     stream_rate = real'(words_b - words_a) / real'(cycle_b - cycle_a);
     drain();
     say($sformatf(
-        "streaming, first beat %0d cycles after the request: %0.3f words per network cycle",
+        "streaming, %s beat %0d cycles after the request: %0.3f words per network cycle",
+        beat,
         latency + 1,
         stream_rate
         ));
@@ -194,7 +210,8 @@ class ctm_host_tests extends ctm_env_mem;
             ));
     end else begin
       check(stream_rate >= 0.995, $sformatf(
-            "full rate with the first beat %0d cycles after the request (%0.3f)",
+            "full rate with the %s beat %0d cycles after the request (%0.3f)",
+            beat,
             latency + 1,
             stream_rate
             ));
@@ -226,6 +243,119 @@ class ctm_host_tests extends ctm_env_mem;
     say($sformatf(
         "two descriptors back to back: %0.3f words per network cycle overall", boundary_rate));
     resume();
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // Ring write rate with every endpoint streaming unload data
+
+  localparam int RingRateLatency = 499;
+  localparam int RingRateCycles = 16000;
+
+  task test_ring_rate();
+    int periods[MaxEp];
+    real baseline;
+    real expected;
+    int latency;
+    latency = RingRateLatency;
+    void'($value$plusargs("ring_latency=%d", latency));
+    quiet();
+
+    // Run every core clock at 600 MHz, so the unloads together exceed one word per cycle
+    for (int e = 0; e < cfg.num_ep; e++) begin
+      periods[e] = core_period_ps[e];
+      core_period_ps[e] = 1667;
+    end
+
+    // Make room for eight bursts in flight and load chains that the model knows
+    ring_resize(16384);
+    host_hold = 0;
+    run({
+        $sformatf(
+            "group g0 ep=0..%0d chans=%0d len=%0d div=1 cmp=off\n",
+            cfg.num_ep - cfg.num_branches - 1,
+            cfg.chains[0],
+            cfg.lengths[0]
+        ),
+        $sformatf(
+            "group g1 ep=%0d..%0d chans=%0d len=%0d div=1 cmp=off\n",
+            cfg.num_ep - cfg.num_branches,
+            cfg.num_ep - 1,
+            cfg.chains[cfg.num_ep-1],
+            cfg.lengths[cfg.num_ep-1]
+        ),
+        "shift g0,g1 pat=atpg_0001\n",
+        "launch g0,g1 pulses=1"
+    });
+    wait_idle();
+
+    // Measure at the shortest write latency, then with AW to B in latency + 1 cycles
+    ring_rate_at(0, baseline);
+    ring_rate_at(latency, ring_rate);
+    say($sformatf(
+        "ring writes, write response %0d cycles after AW: %0.3f words per network cycle",
+        latency + 1,
+        ring_rate
+        ));
+    say($sformatf("ring writes at the shortest write latency: %0.3f words per network cycle",
+                  baseline));
+    // Expect the lower of the rate at the shortest latency and 512 / (L + 3)
+    expected = 512.0 / (latency + 1 + 3);
+    if (expected > baseline) expected = baseline;
+    check(ring_rate >= expected - 0.02, $sformatf(
+          "ring takes %0.3f words per cycle at %0d cycles of write latency (%0.3f)",
+          expected,
+          latency + 1,
+          ring_rate
+          ));
+
+    // Restore the usual clocks and ring
+    quiet();
+    for (int e = 0; e < cfg.num_ep; e++) core_period_ps[e] = periods[e];
+    ring_resize(1024);
+    resume();
+  endtask
+
+  // Unload every endpoint at once and time the ring writes between a quarter and three quarters
+  task ring_rate_at(int latency, output real rate);
+    longint total;
+    longint words_a;
+    longint cycle_a;
+    longint words_b;
+    longint cycle_b;
+    string text;
+    realtime limit;
+    quiet();
+    mem.calm();
+    mem.write_latency = latency;
+    mem.clear_figures();
+    total = 0;
+    text  = "";
+    for (int e = 0; e < cfg.num_ep; e++) begin
+      int data;
+      data = (RingRateCycles * cfg.chains[e] + 31) / 32;
+      total += data + 3 * ((data + 4) / 5);
+      text = {text, $sformatf("unload ep=%0d cycles=%0d\n", e, RingRateCycles)};
+    end
+    host_hold = 0;
+    run(text);
+    limit = $realtime + 600us;
+    while (mem.write_words < total / 4 && $realtime < limit) @(posedge hif.clk);
+    cycle_a = mem.cycle;
+    words_a = mem.write_words;
+    while (mem.write_words < 3 * total / 4 && $realtime < limit) @(posedge hif.clk);
+    check($realtime < limit, $sformatf("ring writes reach three quarters of %0d words", total));
+    cycle_b = mem.cycle;
+    words_b = mem.write_words;
+    rate = real'(words_b - words_a) / real'(cycle_b - cycle_a);
+    wait_idle(600);
+    say($sformatf(
+        "  write latency %0d: %0d words in %0d cycles, %0d write bursts, %0d beats",
+        latency + 1,
+        words_b - words_a,
+        cycle_b - cycle_a,
+        mem.write_bursts,
+        mem.write_beats
+        ));
   endtask
 
   // -----------------------------------------------------------------------------------------------
@@ -375,10 +505,14 @@ class ctm_host_tests extends ctm_env_mem;
     bit [31:0] errors_now;
     bit [31:0] wptr;
     bit [4:0] irq;
+    longint failed_bursts;
+    longint beats_stopped;
+    int responses_before;
     realtime limit;
     quiet();
     irq_clear();
     reg_read(RegWriteError, count_before);
+    failed_bursts = mem.write_errors;
 
     // Every beat of the ring answers SLVERR while one root query is answered
     ring_hold = 1;
@@ -388,28 +522,56 @@ class ctm_host_tests extends ctm_env_mem;
     limit = $realtime + 20us;
     do begin
       repeat (32) @(posedge hif.clk);
-      reg_read(RegRingWptr, wptr);
-    end while (wptr == ring_rptr && $realtime < limit);
-    check(ring_distance(ring_rptr, wptr) == 32, $sformatf(
-          "RING_WPTR moves past the two failed beats (%0d bytes)", ring_distance(ring_rptr, wptr)));
+      reg_read(RegWriteError, errors_now);
+    end while (errors_now == count_before && $realtime < limit);
+    repeat (200) @(posedge hif.clk);
+
+    // Check that the ring stops with nothing published and every failed burst counted
     reg_read(RegWriteError, errors_now);
-    check(errors_now == count_before + 2, $sformatf(
-          "WRITE_ERROR counts both beats (%0d)", errors_now - count_before));
+    failed_bursts = mem.write_errors - failed_bursts;
+    check(failed_bursts > 0 && errors_now - count_before == 32'(failed_bursts), $sformatf(
+          "WRITE_ERROR counts each failed burst (%0d counted, %0d failed)",
+          errors_now - count_before,
+          failed_bursts
+          ));
     write_errors_expected += errors_now - count_before;
+    reg_read(RegRingWptr, wptr);
+    check(wptr == ring_rptr, $sformatf(
+          "RING_WPTR stays at 'h%0h after the failed burst ('h%0h)", ring_rptr, wptr));
     irq_status(irq);
     check(irq[IrqWriteError], $sformatf("WRITE_ERROR interrupt set (%05b)", irq));
     mem.clear_faults();
 
-    // The published response is suspect, so skip it and drop its prediction
+    // Drop the response that the writer took, which is lost
     check(model.root_q.size() == 1, "one root answer owed");
     if (model.root_q.size() != 0) void'(model.root_q.pop_front());
-    ring_rptr = wptr % ring_size;
-    reg_read(RegRingWptr, wptr);
-    ring_rptr = wptr;
-    reg_set(RegRingRptr, wptr);
-    ring_hold = 0;
 
-    // The next response lands normally
+    // Send one more query, whose answer must wait in the network while the ring is stopped
+    beats_stopped = mem.write_beats;
+    run("status root");
+    drain();
+    #3us;
+    check(mem.write_beats == beats_stopped, $sformatf(
+          "no write while the ring is stopped (%0d beats)", mem.write_beats - beats_stopped));
+    reg_read(RegRingWptr, wptr);
+    check(wptr == ring_rptr, $sformatf(
+          "RING_WPTR still 'h%0h while stopped ('h%0h)", ring_rptr, wptr));
+    check(model.root_q.size() == 1, "the waiting answer is still owed");
+
+    // Writing RING_BASE alone restarts the ring at offset 0, and the waiting answer lands there.
+    // A second ring write would restart it again and could drop that answer.
+    ring_epoch++;
+    fill_ring();
+    ring_rptr = 0;
+    responses_before = ring_responses;
+    reg_set(RegRingBase, 32'(ring_base));
+    ring_hold = 0;
+    wait_idle();
+    check(ring_responses == responses_before + 1 && ring_rptr == 32, $sformatf(
+          "waiting answer lands at offset 0 after the restart (%0d responses, read to 'h%0h)",
+          ring_responses - responses_before,
+          ring_rptr
+          ));
     run("status root");
     wait_idle();
     irq_clear();
@@ -612,8 +774,10 @@ class ctm_host_tests extends ctm_env_mem;
         ring_hold = 1;
         ring_epoch++;
         hold_tx = 1;
-        hif.net_srst = 1;
         ring_epoch++;
+        fork
+          mark_srst();
+        join_none
         tap_ctrl(8'h03);
         net_reset_done();
         check_srst();
@@ -716,6 +880,16 @@ class ctm_host_tests extends ctm_env_mem;
         "%s: %0d write beats of open bursts finished after the reset", kind, mem.muted_beats));
     settle_all();
     resume();
+  endtask
+
+  // Tell the memory model when NET_SRST takes hold, at the edge that ends the first access cycle
+  // of the CTRL write, since a burst open then may still carry data in the next cycle
+  task mark_srst();
+    do @(posedge hif.clk);
+    while (!(hif.psel && hif.penable && hif.pwrite && hif.paddr == RegCtrl && hif.pwdata[1]));
+    #1ps;
+    hif.net_srst = 1;
+    say("NET_SRST takes hold");
   endtask
 
   // Queries owed by an endpoint whose domain went down under traffic may be answered either way,
