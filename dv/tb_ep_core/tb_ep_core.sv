@@ -119,6 +119,7 @@ module tb_ep_core;
       .test_mode_i  (1'b0),
       .flush_i      (flush),
       .flush_hard_i (1'b0),
+      .queue_up_i   (1'b1),
       .cmd_valid_i  (cmd_valid),
       .cmd_i        (cmd),
       .cmd_ready_o  (cmd_ready),

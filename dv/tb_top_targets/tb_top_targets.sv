@@ -9,9 +9,10 @@ module tb_top_targets;
   localparam int unsigned NumEp = Branches * Hops;
   localparam int unsigned NumTiles = 128;
 
-  // Least possible crossing latencies in network cycles: two synchronizer flops and the high half
-  // of the tester word on the way in, two tester-clock synchronizer flops on the way out
-  localparam real IngressCycles = 3.0;
+  // Least possible crossing latencies in network cycles: two synchronizer flops, the check stage
+  // and the high half of the tester word on the way in, two tester-clock synchronizer flops on
+  // the way out
+  localparam real IngressCycles = 4.0;
   localparam real EgressCycles = 4.0;
   localparam real TesterCycles = 2.0;
 

@@ -39,6 +39,7 @@ module ctm_tp_egress
   logic                   write_up;
   logic                   write_up_sync;
   logic                   write_up_seen_q;
+  logic                   write_room_q;
   logic                   accept;
   word_t                  low_q;
   logic                   low_valid_q;
@@ -87,8 +88,10 @@ module ctm_tp_egress
 
   assign fifo_back = write_up_sync && !write_up_seen_q;
 
-  // Take words while discarding, else only when an entry can be written
-  assign in_ready_o = discard_q || (write_ready && write_up_sync);
+  // Take words while discarding, else only when an entry can be written. The room comes from a
+  // flop of its own, because a tester reset drops the FIFO's ready at any time, and the egress and
+  // the pairing flops must see the same handshake.
+  assign in_ready_o = discard_q || (write_room_q && write_up_sync);
   assign accept = in_valid_i && in_ready_o;
 
   // Pair words low first, pad a response that ends on the low half
@@ -200,6 +203,16 @@ module ctm_tp_egress
     end
   end
 
+  // Register the room for the next cycle's entry. It leaves out the entry written at this edge and
+  // sees a delivered entry one cycle late.
+  always_ff @(posedge net_clk_i or negedge net_rst_ni) begin
+    if (!net_rst_ni) begin
+      write_room_q <= 1'b0;
+    end else begin
+      write_room_q <= write_up && (write_free > LEVEL_W'(write_valid));
+    end
+  end
+
   // Count lost responses, saturating
   assign lost_sum = (COUNT_W + 1)'(lost_q) + (COUNT_W + 1)'(flushed) +
       (COUNT_W + 1)'(discard_start);
@@ -219,7 +232,8 @@ module ctm_tp_egress
   assign lost_count_o = lost_q;
 
   // Checks
-  `CTM_ASSERT(push_accepted, net_clk_i, net_rst_ni, write_valid |-> write_ready)
+  `CTM_ASSERT(push_accepted, net_clk_i, net_rst_ni, write_valid && write_up |-> write_ready)
+  `CTM_ASSERT(room_only_when_up, net_clk_i, net_rst_ni, write_room_q |-> $past(write_up))
   `CTM_ASSERT(push_only_when_up, net_clk_i, net_rst_ni, write_valid |-> write_up_sync)
   `CTM_ASSERT(no_pair_while_discarding, net_clk_i, net_rst_ni, discard_q |-> !low_valid_q)
   `CTM_ASSERT(lasts_within_depth, net_clk_i, net_rst_ni,

@@ -105,6 +105,8 @@ module ctm_endpoint
   logic queue_ready;
   logic [CMD_PTR_W-1:0] queue_free;
   logic queue_up;
+  logic [CMD_PTR_W-1:0] queue_free_q;
+  logic queue_up_q;
   logic [1:0] dropped;
   logic commands_idle;
   logic query_valid;
@@ -117,11 +119,11 @@ module ctm_endpoint
   logic [RSP_W-1:0] answer;
   logic answer_ready;
 
-  logic unused_cmd_rd_up;
+  logic cmd_read_up;
   logic [RSP_PTR_W-1:0] unused_rsp_wr_free;
-  logic unused_rsp_wr_up;
+  logic rsp_write_up;
   logic [RSP_PTR_W-1:0] unused_rsp_rd_fill;
-  logic unused_rsp_rd_up;
+  logic rsp_read_up;
 
   // Release the core reset
   ctm_reset_sync u_core_reset_sync (
@@ -181,7 +183,7 @@ module ctm_endpoint
       .core_up_i      (core_up),
       .heartbeat_i    (heartbeat_sync),
       .ack_toggle_i   (ack_toggle_sync),
-      .queue_up_i     (queue_up),
+      .queue_up_i     (queue_up_q),
       .flush_o        (flush),
       .flush_hard_o   (flush_hard),
       .ep_up_o        (ep_up),
@@ -223,8 +225,8 @@ module ctm_endpoint
       .req_valid_i   (req_valid),
       .req_i         (req),
       .req_ready_o   (req_ready),
-      .queue_free_i  (queue_free),
-      .queue_up_i    (queue_up),
+      .queue_free_i  (queue_free_q),
+      .queue_up_i    (queue_up_q),
       .queue_ready_i (queue_ready),
       .queue_valid_o (queue_valid),
       .queue_cmd_o   (queue_cmd),
@@ -272,8 +274,21 @@ module ctm_endpoint
       .rd_data_o (core_cmd),
       .rd_ready_i(core_cmd_ready),
       .rd_fill_o (core_cmd_fill),
-      .rd_up_o   (unused_cmd_rd_up)
+      .rd_up_o   (cmd_read_up)
   );
+
+  // Take the queues' up flags and the command queue's free count through flops of their own,
+  // because a core reset changes them at any time. The free count leaves out the entry pushed at
+  // this edge, so it can lag a pop by one cycle but never shows more room than the queue has.
+  always_ff @(posedge net_clk_i or negedge net_rst_ni) begin
+    if (!net_rst_ni) begin
+      queue_up_q   <= 1'b0;
+      queue_free_q <= '0;
+    end else begin
+      queue_up_q   <= queue_up && rsp_read_up;
+      queue_free_q <= queue_free - CMD_PTR_W'(queue_valid && queue_ready);
+    end
+  end
 
   // Response queue
   ctm_async_fifo #(
@@ -287,14 +302,14 @@ module ctm_endpoint
       .wr_data_i (core_rsp),
       .wr_ready_o(core_rsp_ready),
       .wr_free_o (unused_rsp_wr_free),
-      .wr_up_o   (unused_rsp_wr_up),
+      .wr_up_o   (rsp_write_up),
       .rd_clk_i  (net_clk_i),
       .rd_rst_ni (net_rst_ni),
       .rd_valid_o(answer_valid),
       .rd_data_o (answer),
       .rd_ready_i(answer_ready),
       .rd_fill_o (unused_rsp_rd_fill),
-      .rd_up_o   (unused_rsp_rd_up)
+      .rd_up_o   (rsp_read_up)
   );
 
   // Core side
@@ -307,6 +322,7 @@ module ctm_endpoint
       .test_mode_i  (test_mode_i),
       .flush_i      (flush),
       .flush_hard_i (flush_hard),
+      .queue_up_i   (cmd_read_up && rsp_write_up),
       .cmd_valid_i  (core_cmd_valid),
       .cmd_i        (cmd_t'(core_cmd)),
       .cmd_ready_o  (core_cmd_ready),
@@ -336,7 +352,10 @@ module ctm_endpoint
   );
 
   // Checks
-  `CTM_ASSERT(no_push_while_down, net_clk_i, net_rst_ni, queue_valid |-> queue_up)
+  `CTM_ASSERT(no_push_while_down, net_clk_i, net_rst_ni, queue_valid |-> queue_up_q)
+  `CTM_ASSERT(push_has_credit, net_clk_i, net_rst_ni, queue_valid && queue_up |-> queue_ready)
+  `CTM_ASSERT(free_never_ahead, net_clk_i, net_rst_ni, queue_up |-> queue_free_q <= queue_free)
+  `CTM_ASSERT(down_follows_queue, net_clk_i, net_rst_ni, !queue_up_q |-> !ep_up)
   `CTM_ASSERT(up_needs_no_flush, net_clk_i, net_rst_ni, ep_up |-> !flush)
   `CTM_ASSERT(ack_missed_only_done, net_clk_i, net_rst_ni, ack_o.first_valid |-> ack_o.done)
 

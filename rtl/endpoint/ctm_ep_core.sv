@@ -16,6 +16,7 @@ module ctm_ep_core
     input logic test_mode_i,
     input logic flush_i,
     input logic flush_hard_i,
+    input logic queue_up_i,
 
     // Command queue, read side
     input  logic                         cmd_valid_i,
@@ -77,6 +78,7 @@ module ctm_ep_core
   // Resets and flush
   logic                             flush;
   logic                             up_q;
+  logic                             queue_up_q;
   logic          [             1:0] heartbeat_count_q;
   logic                             heartbeat_q;
 
@@ -232,7 +234,19 @@ module ctm_ep_core
       .rst_no     (hard_clear_n)
   );
 
-  assign flush = flush_soft || !hard_clear_n;
+  // Take the queues' up flags through a flop of their own and flush from the next edge on. A
+  // network reset changes the queue outputs at any time, so an entry or handshake taken at that
+  // edge can be torn. The flush masks its scan and WRCK pulses and clears it, and the common
+  // registers are written only while the flag is set.
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      queue_up_q <= 1'b0;
+    end else begin
+      queue_up_q <= queue_up_i;
+    end
+  end
+
+  assign flush = flush_soft || !hard_clear_n || !queue_up_q;
 
   // Accept nothing until the first edge after reset
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
@@ -343,7 +357,7 @@ module ctm_ep_core
   ctm_ep_cfg u_cfg (
       .clk_i       (core_clk_i),
       .rst_ni      (core_rst_ni),
-      .write_i     (cfg_write_q),
+      .write_i     (cfg_write_q && queue_up_q),
       .addr_i      (cfg_addr_q),
       .value_i     (cfg_value_q),
       .clear_o     (clear),
@@ -772,6 +786,12 @@ module ctm_ep_core
   `CTM_ASSERT(no_wait_after_packing, core_clk_i, core_rst_ni,
               chunk_state_q == CHUNK_DATA |-> !packed_done_q || word_count_q != '0)
   `CTM_ASSERT(flush_and_last_apart, core_clk_i, core_rst_ni, !(pack_flush_q && pack_valid_q))
+  `CTM_ASSERT(no_pop_while_queue_down, core_clk_i, core_rst_ni, !queue_up_q |-> !cmd_ready_o)
+  `CTM_ASSERT(no_write_while_queue_down, core_clk_i, core_rst_ni, !queue_up_q |-> !u_cfg.write_i)
+  `CTM_ASSERT(buffer_clear_after_queue_down, core_clk_i, core_rst_ni,
+              !queue_up_q |=> buffer_count_q == '0 && !cfg_write_q)
+  `CTM_ASSERT(answers_clear_after_queue_down, core_clk_i, core_rst_ni,
+              !queue_up_q |=> !status_active_q && !unload_active_q && chunk_state_q == CHUNK_IDLE)
   `CTM_ASSERT(heartbeat_period, core_clk_i, core_rst_ni, heartbeat_q != $past(heartbeat_q)
                                                          |-> $past(heartbeat_count_q) == 2'd3)
 

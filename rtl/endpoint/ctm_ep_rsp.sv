@@ -76,13 +76,19 @@ module ctm_ep_rsp
   logic [15:0] chunk_seq_q;
   logic [15:0] wrap_seq_q;
   logic empty_chunk;
-  logic wrap_chunk_done;
   logic wrap_final_done;
   rsp_src_t wrap_src;
   core_rsp_hdr_t core_hdr;
   logic core_pop;
   logic local_answer;
   logic status_done;
+  logic send_local_q;
+  logic send_final_q;
+  logic send_prev_q;
+  logic send_offered_q;
+  logic send_check;
+  logic send_commit;
+  logic send_drop;
   logic chunk_done;
   sts_word0_t patched_word0;
   sts_word0_t local_word0;
@@ -145,14 +151,22 @@ module ctm_ep_rsp
   assign core_pop = core_valid_i && core_ready_o;
   assign status_done = core_pop && (state_q == ASM_STATUS) && core_i.last;
   assign chunk_done = core_pop && (state_q == ASM_CHUNK) && core_i.last;
-  assign query_pop = local_answer || status_done || wrap_final_done;
+  assign query_pop = local_answer || (send_commit && send_final_q);
 
   // A final WRAP_DATA chunk without data words comes as a lone header
   assign empty_chunk = core_pop && (state_q == ASM_IDLE) && core_i.last &&
       (core_hdr.ptype == PKT_WRAP_DATA);
-  assign wrap_chunk_done = empty_chunk || (chunk_done && (chunk_type_q == PKT_WRAP_DATA));
   assign wrap_final_done = (empty_chunk && core_hdr.final_chunk) ||
       (chunk_done && (chunk_type_q == PKT_WRAP_DATA) && chunk_final_q);
+
+  // Offer a response built from core words only from its second cycle in ASM_SEND, and only if the
+  // domain is still up then. A core reset changes the queue's valid and data at any time, so the
+  // words taken at that edge can be torn, and the registered up flag tells one edge later. The
+  // query is popped and the WRAP chunk counted when the response is committed, so a dropped one
+  // is answered as domain down.
+  assign send_check = (state_q == ASM_SEND) && send_prev_q && !send_local_q && !send_offered_q;
+  assign send_commit = send_check && ep_up_i;
+  assign send_drop = send_check && !ep_up_i;
 
   // Fill in the words the network side owns
   always_comb begin
@@ -250,7 +264,9 @@ module ctm_ep_rsp
           end
         end
         ASM_SEND: begin
-          if (rsp_ready_i) begin
+          if (send_drop) begin
+            state_q <= ASM_IDLE;
+          end else if (rsp_valid_o && rsp_ready_i) begin
             read_idx_q <= read_idx_q + 1'b1;
             if (read_idx_q == last_idx_q) begin
               state_q <= ASM_IDLE;
@@ -269,8 +285,27 @@ module ctm_ep_rsp
       // WRAP chunks are counted per packet, and the count survives the domain going down
       if (query_pop) begin
         wrap_seq_q <= '0;
-      end else if (wrap_chunk_done) begin
+      end else if (send_commit && (send_type_q == PKT_WRAP_DATA)) begin
         wrap_seq_q <= wrap_seq_q + 1'b1;
+      end
+    end
+  end
+
+  // Track the response in ASM_SEND
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      send_local_q   <= 1'b0;
+      send_final_q   <= 1'b0;
+      send_prev_q    <= 1'b0;
+      send_offered_q <= 1'b0;
+    end else begin
+      send_prev_q <= state_q == ASM_SEND;
+      if (state_q != ASM_SEND) begin
+        send_local_q   <= local_answer;
+        send_final_q   <= status_done || wrap_final_done;
+        send_offered_q <= 1'b0;
+      end else if (rsp_valid_o) begin
+        send_offered_q <= 1'b1;
       end
     end
   end
@@ -312,8 +347,9 @@ module ctm_ep_rsp
   end
 
   // Offer the complete response, whose length is its last word index
-  assign rsp_valid_o = state_q == ASM_SEND;
-  assign rsp_o.last  = read_idx_q == last_idx_q;
+  assign rsp_valid_o = (state_q == ASM_SEND) &&
+      (send_local_q || send_offered_q || (send_prev_q && ep_up_i));
+  assign rsp_o.last = read_idx_q == last_idx_q;
 
   always_comb begin
     send_src = send_src_q;
@@ -343,5 +379,13 @@ module ctm_ep_rsp
       status_answer_owned, clk_i, rst_ni,
       core_pop && state_q == ASM_IDLE && core_hdr.ptype == PKT_STATUS_RSP |-> head_valid && !head_wrap && head_bound)
   `CTM_ASSERT(wrap_final_pops, clk_i, rst_ni, wrap_final_done |-> head_valid && head_wrap)
+  `CTM_ASSERT(
+      wrap_final_commits, clk_i, rst_ni,
+      send_commit && send_final_q && (send_type_q == PKT_WRAP_DATA) |-> head_valid && head_wrap)
+  `CTM_ASSERT(core_answer_confirmed, clk_i, rst_ni,
+              rsp_valid_o && !send_local_q |-> send_prev_q && (send_offered_q || ep_up_i))
+  `CTM_ASSERT(offer_held_once_made, clk_i, rst_ni,
+              send_offered_q && (state_q == ASM_SEND) |-> rsp_valid_o)
+  `CTM_ASSERT(no_pop_in_send, clk_i, rst_ni, state_q == ASM_SEND |-> !core_ready_o)
 
 endmodule

@@ -567,7 +567,9 @@ module ctm_ep_slicer
   assign idle_o = !p1_valid_q && !p2_valid_q && !p3_valid_q && !p4_valid_q && !pack_open;
 
   // Checks
-  `CTM_ASSERT(push_has_credit, clk_i, rst_ni, queue_valid_o |-> queue_ready_i)
+  `CTM_ASSERT(push_has_credit, clk_i, rst_ni, queue_valid_o |-> queue_free_i != '0)
+  `CTM_ASSERT(push_refused_only_going_down, clk_i, rst_ni,
+              queue_valid_o && !queue_ready_i |=> !queue_up_i)
   `CTM_ASSERT(fill_in_range, clk_i, rst_ni, fill_q <= FILL_W'(ACC_BITS))
   `CTM_ASSERT(write_has_room, clk_i, rst_ni, acc_write |-> room)
   `CTM_ASSERT(one_issue, clk_i, rst_ni, $onehot0({issue_start, issue_shift, issue_end, req_grant}))

@@ -72,6 +72,7 @@ module ctm_axi_reader
   logic axi_alive;
   logic net_alive_sync;
   logic axi_alive_sync;
+  logic desc_ready_q;
 
   // Burst planning, AXI side
   logic [PAGE_W-1:0] page_q;
@@ -142,8 +143,7 @@ module ctm_axi_reader
   // Take a descriptor only when both sides are idle
   assign axi_idle = (outstanding_q == '0) && (beats_left_q == '0) && !plan_valid_q && !discard_q &&
       !rbeat_valid_q && !abort_q;
-  assign desc_ready_o = net_alive && axi_alive && axi_alive_sync && net_alive_sync &&
-      (state_q == NET_IDLE) && axi_idle;
+  assign desc_ready_o = desc_ready_q;
   assign start = desc_valid_i && desc_ready_o;
 
   // Plan the next burst, up to the next 256-byte boundary so no burst crosses 4 KB
@@ -251,6 +251,17 @@ module ctm_axi_reader
       end else if (outstanding_q == '0) begin
         discard_q <= 1'b0;
       end
+    end
+  end
+
+  // Register the descriptor ready, because an AXI reset clears axi_alive and the AXI-side state at
+  // any time, and the descriptor queue and the network side must agree on every start
+  always_ff @(posedge net_clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_ready_q <= 1'b0;
+    end else begin
+      desc_ready_q <= net_alive && axi_alive && axi_alive_sync && net_alive_sync &&
+          (state_q == NET_IDLE) && axi_idle && !start;
     end
   end
 
@@ -431,7 +442,8 @@ module ctm_axi_reader
   `CTM_ASSERT(load_into_empty, net_clk_i, rst_ni, gear_load |-> gear_count_q == '0 || gear_take)
   `CTM_ASSERT(deliver_counted, net_clk_i, rst_ni, gear_load |-> deliver_q != '0)
   `CTM_ASSERT_ASYNC(no_desc_in_reset, net_clk_i, !rst_ni |-> !desc_ready_o && !out_valid_o)
-  `CTM_ASSERT_ASYNC(no_desc_in_axi_reset, net_clk_i, !axi_rst_ni |-> !desc_ready_o)
+  `CTM_ASSERT(ready_after_axi_up, net_clk_i, rst_ni, desc_ready_o |-> $past(axi_alive))
+  `CTM_ASSERT(one_start_per_idle, net_clk_i, rst_ni, start |=> !desc_ready_o)
   `CTM_ASSERT(single_outcome, net_clk_i, rst_ni, !(done_o && error_o))
 
 endmodule

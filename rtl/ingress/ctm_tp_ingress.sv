@@ -54,6 +54,10 @@ module ctm_tp_ingress
   logic                   link_ok;
   logic                   link_q;
   logic                   cut_q;
+  tp_word_t               stage_q;
+  logic                   stage_valid_q;
+  logic                   stage_free;
+  logic                   stage_take;
   tp_word_t               word_q;
   logic                   word_valid_q;
   logic                   upper_q;
@@ -162,8 +166,30 @@ module ctm_tp_ingress
   assign send = out_valid_o && out_ready_i;
   assign need_word = !word_valid_q || (send && upper_q);
 
+  // Stage each word for one cycle and pass it on only if the read side is still up at the next
+  // edge. A tester reset changes the read valid and data at any time, so a word taken at that edge
+  // can be stale or torn, and only one flop takes the up flag when the word moves on.
+  assign stage_take = need_word && link_ok;
+  assign stage_free = !stage_valid_q || stage_take;
+
   // Empty the FIFO while the link is down, so no stale word follows the cut
-  assign read_pop = read_valid && (need_word || !link_ok);
+  assign read_pop = read_valid && (stage_free || !link_ok);
+
+  always_ff @(posedge net_clk_i or negedge net_rst_ni) begin
+    if (!net_rst_ni) begin
+      stage_valid_q <= 1'b0;
+    end else if (!link_ok) begin
+      stage_valid_q <= 1'b0;
+    end else if (stage_free) begin
+      stage_valid_q <= read_valid;
+    end
+  end
+
+  always_ff @(posedge net_clk_i) begin
+    if (stage_free && link_ok) begin
+      stage_q <= read_data;
+    end
+  end
 
   always_ff @(posedge net_clk_i or negedge net_rst_ni) begin
     if (!net_rst_ni) begin
@@ -173,7 +199,7 @@ module ctm_tp_ingress
       word_valid_q <= 1'b0;
       upper_q      <= 1'b0;
     end else if (need_word) begin
-      word_valid_q <= read_valid;
+      word_valid_q <= stage_valid_q && read_up;
       upper_q      <= 1'b0;
     end else if (send) begin
       upper_q <= 1'b1;
@@ -181,8 +207,8 @@ module ctm_tp_ingress
   end
 
   always_ff @(posedge net_clk_i) begin
-    if (read_pop && link_ok) begin
-      word_q <= read_data;
+    if (stage_take) begin
+      word_q <= stage_q;
     end
   end
 
@@ -229,6 +255,8 @@ module ctm_tp_ingress
   `CTM_ASSERT(out_held_until_taken, net_clk_i, net_rst_ni,
               out_valid_o && !out_ready_i |=> (out_valid_o && $stable(out_data_o)) || !link_ok)
   `CTM_ASSERT(no_word_with_cut, net_clk_i, net_rst_ni, out_cut_o |-> !out_valid_o)
+  `CTM_ASSERT(no_new_word_while_down, net_clk_i, net_rst_ni,
+              !read_up && !word_valid_q |=> !word_valid_q)
   `CTM_ASSERT(no_word_while_disabled, net_clk_i, net_rst_ni, !tam_en_i |-> !out_valid_o)
 
 endmodule
