@@ -7,6 +7,7 @@ shift
 
 passed=0
 failed=0
+row_format='%-14s %7s %9s %6s %9s %9s %8s %8s %9s %8s %5s %7s %7s  %s'
 units_table=""
 clocks_table=""
 
@@ -32,7 +33,7 @@ for unit in "$@"; do
       else print "- -"
     }')
   if [[ ! -s $dir/timing.log ]] || ! grep -q '^paths written' "$dir/timing.log"; then
-    units_table+=$(printf '%-14s %8s %8s %8s %9s %6s %10s  %s' "$unit" - "$minutes" "$memory" - - - \
+    units_table+=$(printf "$row_format" "$unit" - - - - - - - - - - "$minutes" "$memory" \
       "FAIL: flow or timing did not finish")$'\n'
     failed=$((failed + 1))
     continue
@@ -42,6 +43,10 @@ for unit in "$@"; do
   cells=$(sed -n 's/^cells \([0-9]*\)$/\1/p' "$dir/timing.log" 2>/dev/null)
   unrouted=$(sed -n 's/^unrouted nets \([0-9]*\)$/\1/p' "$dir/timing.log" 2>/dev/null)
   [[ $cells =~ ^[0-9]+$ ]] || { cells="-"; reasons+=("no cell count"); }
+  area=$(sed -n 's/^core area \([0-9.]*\) um2$/\1/p' "$dir/timing.log" 2>/dev/null)
+  utilization=$(sed -n 's/^utilization \([0-9.]*\) %$/\1/p' "$dir/timing.log" 2>/dev/null)
+  [[ $area =~ ^[0-9]+(\.[0-9]+)?$ ]] || { area="-"; reasons+=("no core area"); }
+  [[ $utilization =~ ^[0-9]+(\.[0-9]+)?$ ]] || { utilization="-"; reasons+=("no utilization"); }
   if [[ ! $unrouted =~ ^[0-9]+$ ]]; then
     unrouted="-"
     reasons+=("no unrouted net count")
@@ -74,6 +79,22 @@ for unit in "$@"; do
   if [[ -z $clock_lines ]]; then
     reasons+=("no slack lines")
   fi
+
+  # Keep the worst of every clock for each corner and check
+  worst_slack=(- - - -)
+  while read -r clock values; do
+    [[ -z $clock ]] && continue
+    read -r -a slacks <<<"$values"
+    for i in 0 1 2 3; do
+      value=${slacks[i]:-}
+      [[ $value =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || continue
+      if [[ ${worst_slack[i]} == "-" ]] ||
+        awk -v a="$value" -v b="${worst_slack[i]}" 'BEGIN { exit !(a < b) }'; then
+        worst_slack[i]=$value
+      fi
+    done
+  done <<<"$clock_lines"
+
   while read -r clock values; do
     [[ -z $clock ]] && continue
     clocks_table+=$(printf '%-14s %-10s %10s %10s %10s %10s' "$unit" "$clock" $values)$'\n'
@@ -87,6 +108,16 @@ for unit in "$@"; do
       fi
     done
   done <<<"$clock_lines"
+
+  # Check that the network outputs launch no earlier than the neighbours' inputs assume
+  launch_line=$(grep '^network launch BC:' "$dir/timing.log" 2>/dev/null)
+  if [[ $launch_line =~ shortest\ (-?[0-9.]+)\ ps\ at\ .*,\ assumed\ (-?[0-9.]+)\ ps$ ]]; then
+    if awk -v a="${BASH_REMATCH[1]}" -v b="${BASH_REMATCH[2]}" 'BEGIN { exit !(a < b) }'; then
+      reasons+=("network launch before the assumed minimum")
+    fi
+  elif [[ $launch_line != "network launch BC: no network output" ]]; then
+    reasons+=("network launch not parsed")
+  fi
 
   crossings="-"
   for corner in WC BC; do
@@ -109,13 +140,13 @@ for unit in "$@"; do
     result="FAIL: $(IFS=,; echo "${reasons[*]}" | sed 's/,/, /g')"
     failed=$((failed + 1))
   fi
-  units_table+=$(printf '%-14s %8s %8s %8s %9s %6s %10s  %s' "$unit" "$cells" "$minutes" \
-    "$memory" "$unrouted" "$drc" "$crossings" "$result")$'\n'
+  units_table+=$(printf "$row_format" "$unit" "$cells" "$area" "$utilization" "${worst_slack[@]}" \
+    "$crossings" "$unrouted" "$drc" "$minutes" "$memory" "$result")$'\n'
 done
 
 # Print both tables
-printf '%-14s %8s %8s %8s %9s %6s %10s  %s\n' unit cells minutes "peak GB" unrouted DRC \
-  "cdc WC ps" result
+printf "$row_format\n" unit cells "core um2" "util %" "setup WC" "setup BC" "hold WC" "hold BC" \
+  "cdc WC" unrouted DRC minutes "peak GB" result
 printf '%s' "$units_table"
 echo
 printf '%-14s %-10s %10s %10s %10s %10s\n' unit clock "setup WC" "setup BC" "hold WC" "hold BC"

@@ -57,12 +57,24 @@ else ifneq ($(filter fab_hop tp_ingress framer tp_egress egress tap,$(CTM_UNIT))
 export DESIGN_NAME = ctm_$(CTM_UNIT)
 export DESIGN_NICKNAME = ctm_$(CTM_SIZE)_$(CTM_UNIT)
 export VERILOG_TOP_PARAMS =
+else ifeq ($(CTM_UNIT),host)
+export DESIGN_NAME = ctm_host
+export DESIGN_NICKNAME = ctm_$(CTM_SIZE)_host
+export VERILOG_TOP_PARAMS =
 else ifeq ($(CTM_UNIT),gate)
 export DESIGN_NAME = ctm_top_pin
 export DESIGN_NICKNAME = ctm_gate_b2h3
 export VERILOG_TOP_PARAMS = NUM_BRANCHES 2 HOPS 3
 else
 $(error CTM_UNIT must be empty, endpoint, fabric, root, gate or a unit of make pnr)
+endif
+
+# Add the host's own files, and the register file macros behind the reader's 4 KB buffer
+ifeq ($(CTM_UNIT),host)
+export VERILOG_FILES += $(shell sed -n 's|^$${CTM_ROOT}\(/rtl/host/.*\)|$(CTM_ROOT)\1|p' \
+  $(CTM_ROOT)/rtl/ctm_top_mem.f)
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 endif
 
 # Keep every module when CTM_PARTS is set, so the parts of a unit can be counted. Timing uses the
@@ -87,4 +99,9 @@ export GDS_ALLOW_EMPTY = fake.*
 
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY = 0.55
+
+# Give the sequencer more routing room, because its detailed route did not finish at 45 %
+ifeq ($(CTM_UNIT),sequencer)
+export CORE_UTILIZATION = 35
+endif
 export HOLD_SLACK_MARGIN = 10

@@ -8,7 +8,8 @@ set io_fraction 0.2
 set chans 16
 set commons 64
 
-# The external hold window is the same on every port. It comes from the neighbour's clock to
+# The external hold window is the same on every port, except the network inputs of a unit, which
+# are timed from the neighbour's launch further down. It comes from the neighbour's clock to
 # output time and the clock skew, not from the period, so a slow clock such as TCK does not ask
 # for a nanosecond of hold.
 set io_hold [expr {$net_period * 0.05}]
@@ -99,14 +100,16 @@ for {set ep 0} {$ep < $num_ep} {incr ep} {
 }
 
 # Resets and the test mode pin
-port_delays net_clk $net_period [get_ports -quiet {net_rst_ni rst_ni test_mode_i}] in
+port_delays net_clk $net_period \
+  [get_ports -quiet {net_rst_ni rst_ni reg_rst_ni axi_rst_ni test_mode_i}] in
 port_delays tp_clk $tp_period [get_ports -quiet tp_rst_ni] in
 port_delays tck $tck_period [get_ports -quiet trst_ni] in
 
 # Resets assert asynchronously and release through ctm_reset_sync, and the test mode pin is static,
 # so none of them is timed from its port. In a unit run the release comes from a synchronizer
 # outside the unit, and its recovery and removal at the unit's flops are not checked.
-set static_ports [get_ports -quiet {net_rst_ni tp_rst_ni trst_ni rst_ni core_rst_ni* test_mode_i}]
+set static_ports [get_ports -quiet {net_rst_ni tp_rst_ni trst_ni rst_ni reg_rst_ni axi_rst_ni core_rst_ni*
+  test_mode_i}]
 if {[llength $static_ports] > 0} {
   set_false_path -from $static_ports
 }
@@ -139,6 +142,41 @@ foreach port [all_outputs] {
 }
 port_delays net_clk $net_period $unit_inputs in
 port_delays net_clk $net_period $unit_outputs out
+
+# Time the unit's network inputs from the neighbour's real launch. In the block one balanced tree
+# clocks both units, so the neighbour launches at the latency of this unit's ungated network flops
+# plus its own clock-to-port delay, which is at least net_launch_min. Against the ideal clock, the
+# minimum delay left the storage rows, which sit one clock gate deeper than any launch, short by
+# the whole tree latency, and hold repair ran past the flow's buffer limit. net_launch_min is the
+# shortest clock-to-port delay of the network outputs at the fast corner in the placed fab_hop
+# layout (11.8 ps at next_fwd_o), and every routed unit reports its own figure against it.
+set net_launch_min 11
+
+proc ungated_clock_pin {clock} {
+  foreach pin [all_registers -clock $clock -clock_pins] {
+    set gated 0
+    foreach cell [get_fanin -to $pin -flat -only_cells] {
+      if {[string match ICG* [get_property $cell ref_name]]} {
+        set gated 1
+        break
+      }
+    }
+    if {!$gated} {
+      return $pin
+    }
+  }
+  return {}
+}
+
+set launch_pin [ungated_clock_pin net_clk]
+if {[llength $unit_inputs] > 0 && [llength $launch_pin] == 0} {
+  error "no ungated network clock flop to time the network inputs from"
+}
+if {[llength $unit_inputs] > 0} {
+  set_input_delay -clock net_clk -reference_pin $launch_pin \
+    -max [expr {$net_period * $io_fraction}] $unit_inputs
+  set_input_delay -clock net_clk -reference_pin $launch_pin -min $net_launch_min $unit_inputs
+}
 
 # Clock domain crossings
 #

@@ -58,6 +58,21 @@ if {$routed} {
   }
   puts "cells $cells"
   puts "unrouted nets $unrouted"
+
+  # Report the core area and the share of it that cells and macros take, fill cells left out
+  set microns [$block getDbUnitsPerMicron]
+  set core [$block getCoreArea]
+  set core_area [expr {double([$core dx]) * [$core dy] / ($microns * $microns)}]
+  set used 0.0
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    if {[$master isFiller]} {
+      continue
+    }
+    set used [expr {$used + double([$master getWidth]) * [$master getHeight] / ($microns * $microns)}]
+  }
+  puts [format "core area %.1f um2" $core_area]
+  puts [format "utilization %.1f %%" [expr {100.0 * $used / $core_area}]]
 }
 
 # List the clocks that clock a flop here, so a root with blackboxed endpoints skips their clocks
@@ -147,6 +162,33 @@ foreach corner {WC BC} {
   foreach line [lrange $unexpected 0 9] {
     puts "  unconstrained crossing $line"
   }
+}
+
+# Compare the shortest clock-to-port delay of the network outputs with the launch that the
+# constraints assume at the neighbours' network inputs
+set shortest ""
+set shortest_port ""
+if {[info exists net_launch_min] && [llength [get_clocks -quiet net_clk]] > 0} {
+  foreach path [find_timing_paths -path_delay min -corner BC \
+                  -from [all_registers -clock net_clk -clock_pins] -to [all_outputs] \
+                  -group_path_count 100000 -endpoint_path_count 1] {
+    if {[get_name [get_property $path endpoint_clock]] ne "net_clk"} {
+      continue
+    }
+    set points [get_property $path points]
+    set delay [expr {[get_property [lindex $points end] arrival] \
+                       - [get_property [lindex $points 0] arrival]}]
+    if {$shortest eq "" || $delay < $shortest} {
+      set shortest $delay
+      set shortest_port [get_full_name [get_property $path endpoint]]
+    }
+  }
+}
+if {$shortest eq ""} {
+  puts "network launch BC: no network output"
+} else {
+  puts [format "network launch BC: shortest %.1f ps at %s, assumed %.1f ps" $shortest \
+          $shortest_port $net_launch_min]
 }
 
 # Write the worst paths of every group
