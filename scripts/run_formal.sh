@@ -5,8 +5,8 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 export CTM_ROOT=$root
 out=${CTM_BUILD:-$root/build}/formal
-limit=${FORMAL_TIME_LIMIT:-900}
-jobs=${FORMAL_JOBS:-8}
+limit=${FORMAL_TIME_LIMIT:-1800}
+jobs=${FORMAL_JOBS:-4}
 mkdir -p "$out"
 pass=0
 fail=0

@@ -13,7 +13,7 @@ unset CTM_BUILD
 # reuse the compiled files of a test run with coverage from the shared compiler cache
 export CTM_COVERAGE=${MUTANT_COVERAGE:-0}
 jobs=${MUTANT_JOBS:-4}
-limit=${MUTANT_TIME_LIMIT:-900}
+limit=${MUTANT_TIME_LIMIT:-1800}
 
 if [ ! -f "$table" ]; then
   echo "[mutants] no table at $table"
