@@ -6,7 +6,7 @@ plan. They worked concrete cases through it, recomputed its budgets and reported
 case that shows it. Rows 1 to 14 come from that review and rows 15 to 20 from a second review of the
 corrected plan. The plan was then fixed as the table states, and the interface specification carries
 the result. Rows 21 to 28 were found later, in the design, by unit tests, the protocol models, a
-reading of the RTL against the specification, the full-size target run and the memory-fed tests. The last column names the test or run that was written to cover the case.
+reading of the RTL against the specification, the full-size target run and the memory-fed tests. Rows from 29 on were found in the sign-off work on known weaknesses, in the design and its tests. The last column names the test or run that was written to cover the case.
 
 .. list-table::
    :header-rows: 1
@@ -241,3 +241,106 @@ reading of the RTL against the specification, the full-size target run and the m
      - minor
      - TransferDR swaps the primary and preparatory flops.
      - ``tb_wrapper``, ``tb_top_lifo``
+   * - 29
+     - A WRAP right behind the last shift entry started once the shift control was idle, while scan
+       pulses were still in its two-stage pipeline. Only the path through the wrapper controller
+       kept the first WRCK pulse two to three core cycles behind the last scan pulse, and nothing
+       enforced that margin.
+     - serious
+     - A WRAP waits for the shift and compare pipelines to drain, as CFG and STATUS do. An assertion
+       checks that no WRCK pulse is enabled while a scan pulse is in the pipeline.
+     - ``tb_ep_core`` (WRAP behind the last shift entry, its END and an unload at divider 1 with 16
+       chains, pin order in every case), ``tb_top_wrap_order``
+   * - 30
+     - An unload chunk started only once six words waited, with room kept for two more in the
+       eight-word buffer. At 16 chains this lost about one pulse slot per chunk, 57, 19, 19 and 0
+       late pulses in 200 at dividers 1 to 4 with a 200 MHz core clock.
+     - serious
+     - The unload is sized (cycles times chains) when it starts, so each chunk opens at once with a
+       known final flag and streams its words. The network side still sends only whole responses.
+     - ``tb_endpoint`` (unload rate at dividers 1 to 4, failing on any late pulse)
+   * - 31
+     - A WIR update from WS_BYPASS to WS_INTEST while the LIFO's functional clock is high, with an
+       update value of 1. The plain output mux switches with both inputs at 1 and can glitch low,
+       which gives the LIFO an extra rising edge. A switch in the middle of a low phase gives a runt
+       pulse. Gating the clock alone would hang when the functional clock is stopped.
+     - serious
+     - A clock-pin form of the two-bit cell (``CLOCK_CELL2``). Its clock gate's enable crosses into
+       the functional clock domain, and the held value is switched in one functional edge after the
+       gate has closed. A count of ``STOP_PULSES`` WRCK pulses forces the held value when the
+       functional clock is stopped. The return to WS_BYPASS removes the held value at once. The two
+       paths meet in one AO22 cell.
+     - ``tb_wrapper`` (clock pin test with the pin monitor), ``dv/formal/wrapper``, ``tb_top_lifo``
+   * - 32
+     - Single-beat ring writes with eight outstanding at 500 cycles from AW to B move 32 words per
+       about 500 cycles, while an unload streams one word per cycle, so the egress and then the
+       lane stall.
+     - serious
+     - Beats are gathered in a 32-beat buffer into INCR bursts of up to 16 beats, split at the ring
+       end and at 4 KB boundaries, with eight outstanding. A burst closes early after a response
+       end or 16 idle cycles, but only below four outstanding bursts with none waiting, because
+       closing at every response end gave 0.13 words per cycle.
+     - ``tb_axi_host`` (writer rate, early close, splits), ``tb_mem_ring_rate``
+   * - 33
+     - With a burst open while the ring fills, software frees only up to RING_WPTR, which waits for
+       that burst's B response, while the burst waits for more beats.
+     - serious
+     - The open burst closes when the ring has no room for another beat.
+     - ``tb_axi_host`` (full ring), ``tb_mem_host`` (ring full)
+   * - 34
+     - A network reset or ring restart while a burst is half sent on W. The rows refill from row 0,
+       so the burst's remaining beats would write new data to old addresses.
+     - serious
+     - The remaining beats go out with zero strobes, and their rows are not freed.
+     - ``tb_axi_host`` (network reset in mid-burst, ring rewritten)
+   * - 35
+     - A write pointer that moves past a failed burst publishes responses whose data never landed.
+     - serious
+     - RING_WPTR moves only on an OKAY response, in ring order, and an error stops the ring until
+       it is restarted.
+     - ``tb_axi_host`` (error with bursts outstanding), ``tb_mem_host`` (write error)
+   * - 36
+     - Unit layout of the fabric root. Its ``ctm_regfile`` buffer rows are clocked through a clock
+       gate, 183 ps after the edge at the slow corner (154 ps of tree and 29 ps of gate), while
+       their data comes from ports whose 83 ps minimum delay was taken against the ideal clock.
+       Hold repair stopped at the flow's buffer limit (RSZ-0060) after 207 buffers, worst -100 ps,
+       and the hop failed the same way after 387.
+     - serious
+     - A unit's network inputs are timed from the clock arrival at one of its own ungated network
+       flops, as the neighbour's launch would be in the block under one balanced tree, plus 11 ps,
+       the shortest clock-to-port delay measured at the fast corner in the placed hop. Every routed
+       unit reports its own shortest clock-to-port delay, and ``make pnr`` fails a unit below 11 ps.
+     - ``make pnr`` (fabric root 33 hold buffers and +12.5 ps hold, hop 76 buffers and +10.7 ps)
+   * - 37
+     - A core reset lands at a network edge where the endpoint's up flag, the slicer's credit and
+       its word ready are taken straight from the command queue's up flag and free count. The hop
+       and the slicer can disagree on a word, and the slicer's frame position slips.
+     - serious
+     - ``ctm_endpoint`` registers the queues' up flags and the free count, less the push of the
+       same edge, and every user takes these flops.
+     - ``tb_endpoint`` (core reset with a query and a write outstanding), ``tb_fabric_ep``, and the
+       assertions ``push_has_credit``, ``free_never_ahead`` and ``down_follows_queue``
+   * - 38
+     - A network reset lands at the core edge where the core side takes a queue entry into its
+       buffer. A stale entry, for example an old CFG, runs and rewrites a common register that must
+       survive the network reset, before the flush arrives two core edges later.
+     - serious
+     - The core side registers the queue's up flag and flushes from the next edge, which masks scan
+       and WRCK pulses, blocks dispatch and clears the buffer. Common-register writes are gated by
+       the same flop.
+     - ``tb_ep_core``, ``tb_endpoint`` (network reset during traffic), and the assertions
+       ``no_pop_while_queue_down`` and ``no_write_while_queue_down``
+   * - 39
+     - A one-sided reset lands at an edge where a consumer uses a FIFO output in logic ahead of
+       several flops: the ingress loads a stale word (tester reset), the egress and its pairing
+       flops disagree on a response's first word (tester reset), the response path of the endpoint
+       offers a malformed response (core reset), or the reader pops a descriptor that it never
+       starts, or starts twice (AXI reset).
+     - moderate
+     - Each consumer takes the output through a flop first: a check stage in ``ctm_tp_ingress``
+       (one more network cycle of ingress latency), a registered ready in ``ctm_tp_egress``, a
+       second-cycle confirmation of ``ep_up`` before ``ctm_ep_rsp`` offers a response built from
+       core words, and a registered descriptor ready in ``ctm_axi_reader``. The writer's input
+       ready is left as it is and listed.
+     - ``tb_tp_port``, ``tb_endpoint``, ``tb_axi_host``, ``tb_mem_errors``, and the assertions that
+       state each invariant. Zero-delay simulation cannot provoke these races.

@@ -163,7 +163,8 @@ Clocks and resets
      - ``core_rst_ni[e]``
 
 Every reset is active low, is asserted asynchronously and is released inside the block two clock
-edges after the pin rises. A queue between two domains is flushed when either side resets, and it
+edges after the pin rises. With ``test_mode_i`` high, every reset inside the block follows its pin
+at once in both directions. A queue between two domains is flushed when either side resets, and it
 accepts nothing until both sides are out of reset. No port accepts a transfer while the logic behind
 it is in reset. The table gives the effect of each reset asserted alone.
 
@@ -174,7 +175,8 @@ it is in reset. The table gives the effect of each reset asserted alone.
      - effect
    * - ``trst_ni``
      - The TAP goes to Test-Logic-Reset, IR holds IDCODE and TAM_CTRL returns to zero, which
-       disables the network and raises ``tp_stop_o``. A packet that the framer has partly received
+       disables the network and raises ``tp_stop_o``. The network sees ENABLE low within 5 network
+       cycles of TRST falling. A packet that the framer has partly received
        is aborted. Words already past the framer complete.
    * - ``tp_rst_ni``
      - ``tp_stop_o`` and ``tp_out_valid_o`` are held in their idle states (stop high, valid low). A
@@ -186,7 +188,9 @@ it is in reset. The table gives the effect of each reset asserted alone.
        zero. Each core side stops within two core cycles, executing only the shift cycles and
        commands that it had already taken from its queue, drops its queue and the uncommitted results of its open
        pattern, aborts the pattern and keeps its committed results and common registers. Every
-       domain counts as down until its heartbeat has been seen after the reset.
+       domain counts as down until its heartbeat has been seen after the reset. The TAP and
+       TAM_CTRL keep their state, TAM_STATUS reads the reset values of its sources, and after
+       ``net_rst_ni`` rises the network takes ENABLE from TAM_CTRL again within 8 network cycles.
    * - ``core_rst_ni[e]``
      - Endpoint e's core side resets, including its results and common registers, and the domain
        is down as described in `Domain down`_.
@@ -755,16 +759,29 @@ Unload
 An UNLOAD makes one endpoint shift its chains for the given number of cycles with stimulus 0, at its
 divider, with ``scan_en_o`` high, and return the sampled scan-out bits. Each cycle contributes the
 bits of chains 0 to ``chains - 1``, packed from bit 0 upward across words, and the last word is padded
-with zeros. The data returns in UNLOAD_DATA responses of at most five data words each. Unload
-shifting waits while the response path is full, so no bit is lost.
+with zeros. The data returns in UNLOAD_DATA chunks. Every chunk except the last holds five data
+words, and the last holds the remaining one to five. Unload shifting waits while the response path
+is full, so no bit is lost.
+
+While the return path takes a word in every network cycle, the unload pulses on every slot of its
+divider, one pulse every ``divider`` core cycles, as long as a chunk takes at least 15 network
+cycles to fill. A chunk holds 160 bits, so with c chains at divider d it fills in ``160 x d / c``
+core cycles. The endpoint needs 13 network cycles per chunk (the chunk's header and five data words
+from the core domain, then the seven words of the response, which it sends whole), and the rest
+covers the clock crossings. With 16 chains at a 200 MHz core clock and a 600 MHz network clock, a
+chunk takes 30 network cycles at divider 1, so every divider pulses on every slot. With the core
+clock as fast as the network clock, 16 chains need a divider of 2 or more (20 network cycles per
+chunk), and at divider 1 some slots pass without a pulse.
 
 Wrapper operations
 ~~~~~~~~~~~~~~~~~~
 
 The operations of a WRAP packet enter the endpoint's command queue in the packet's position among
 its other commands, so they execute in order with shift data, launches, CFG writes, status queries
-and unloads sent to that endpoint. From the first operation of a WRAP packet until its final chunk
-has been sent, scan pulses pause and no stall is counted.
+and unloads sent to that endpoint. The first WRCK pulse of a WRAP packet comes on a later core
+clock edge than the last scan pulse of every shift cycle and unload ahead of it in the queue. From
+the first operation of a WRAP packet until its final chunk has been sent, scan pulses pause and no
+stall is counted.
 
 ``wrck_o`` is the core clock gated to single pulses. Consecutive WRCK pulses are at least
 ``max(divider, 2)`` core cycles apart, with the divider of EP_SHAPE. ``select_wir_o``,
@@ -1258,7 +1275,8 @@ Host registers
      - RING_WPTR
      - RO
      - 0
-     - byte offset in the ring at which the next response beat will be written
+     - byte offset in the ring up to which responses have landed (the end of the last published
+       response)
    * - ``0x4C``
      - RING_RPTR
      - RW
@@ -1323,10 +1341,12 @@ followed by the beat at offset 0, so a response can wrap around the end of the r
 
 RING_WPTR moves only after write responses have returned, as given in `AXI transfers`_, so every
 byte between RING_RPTR and RING_WPTR has landed. The ring is empty when RING_WPTR equals RING_RPTR.
-It is full when moving RING_WPTR on by 16 would make it equal RING_RPTR, so one beat always stays
-empty and the ring holds at most RING_SIZE - 16 bytes. While the ring is full the writer waits,
-the responses back up into the network, and no response is lost. Read the responses between
-RING_RPTR and RING_WPTR and then write RING_RPTR past them to free the space.
+The writer gives each beat its ring offset when it starts to collect it, ahead of RING_WPTR. The
+ring is full when the offset after the next beat's offset equals RING_RPTR, so one beat always
+stays empty and the ring holds at most RING_SIZE - 16 bytes. HOST_STATUS bit 5 shows this state.
+While the ring is full the writer waits, the responses back up into the network, and no response is
+lost. Read the responses between RING_RPTR and RING_WPTR and then write RING_RPTR past them to free
+the space.
 
 A write to RING_BASE or RING_SIZE that is accepted returns RING_WPTR and RING_RPTR to 0. Write them
 only while no response can arrive, for example with ENABLE clear and after the last expected
@@ -1360,7 +1380,7 @@ IRQ_ENABLE.
      - the ring has become full (not full in the previous cycle, full in this one)
    * - 4
      - RESPONSE
-     - a response has landed in the ring (the write response of its last beat has returned)
+     - RING_WPTR has moved, so one or more responses have landed in the ring
 
 AXI transfers
 ~~~~~~~~~~~~~
@@ -1402,22 +1422,64 @@ Writes
 
 The writer collects the words of each response into beats. A response starts a new beat, its words
 fill the beat from bits 31:0 upward, and its last beat carries k words with ``m_wstrb_o`` set for
-bytes 0 to 4k - 1 (k from 1 to 4). Every other beat has all 16 strobes set. Each beat is written as
-a burst of its own (``m_awlen_o`` 0, ``m_wlast_o`` 1) at ``RING_BASE`` plus its ring offset, so no
-write crosses a 4 KB boundary. ``m_awvalid_o`` and ``m_wvalid_o`` rise in the same cycle, and the
-next beat is offered only after both handshakes of the previous one. At most eight writes are
-outstanding, counted from the rise of ``m_awvalid_o`` until its write response has been taken.
-``m_bready_o`` stays high from the fourth edge after ``axi_rst_ni`` is released.
+bytes 0 to 4k - 1 (k from 1 to 4). Every other beat has all 16 strobes set. The only beats with
+no strobe set are those that complete a burst after a ring restart or a network reset, as the
+reset table below gives.
 
-Write responses return in order. RING_WPTR moves in whole responses, to the end of a response in the
-second cycle after the handshake of the write response of its last beat. A write response of SLVERR
-or DECERR is reported and counted, and RING_WPTR still moves past the beat, so the response is
-published as if it had been written. When WRITE_ERROR has counted, treat the responses published
-since then as suspect.
+Consecutive beats are gathered into one INCR burst of 1 to 16 beats at consecutive ring offsets,
+written at ``RING_BASE`` plus the offset of its first beat. A burst may hold several responses and
+the parts of two. It is closed, and waits to be written, when one of these holds:
 
-The writer takes a word from the egress only while the ring is not full, a queue of four beats
-between the egress and the AXI channels has room, and neither side is in reset. A full ring holds
-every later word in the egress, so no response is lost.
+* it has 16 beats
+* its last beat is at offset RING_SIZE - 16, or its last beat's address ends in ``0xFF0``, so no
+  burst crosses the end of the ring or a 4 KB boundary
+* the ring has no room for another beat (see `Response ring`_)
+* the last word of a response was taken in the previous cycle and the egress offers no word in this
+  cycle
+* the egress has offered no word for 16 consecutive cycles
+
+A burst is closed at the end of the cycle in which its condition holds. The last two conditions
+close a burst only in a cycle in which fewer than four bursts are outstanding and no closed burst
+waits. Under load the burst keeps gathering instead, and it is closed by them once the count has
+fallen, so gaps between responses do not fill the eight slots with short bursts. In the last two
+cases the beat of a response that is still being collected stays behind and starts the next burst.
+So the last response of a program is written without waiting for further responses. For example,
+with no burst outstanding, a lone response whose last word is handshaked in cycle n is closed in
+cycle n + 1, and a response that pauses after its word in cycle n is closed in cycle n + 16 with its
+whole beats.
+
+Every beat of a burst is held in the writer's 32-beat buffer before the burst's address is offered.
+When no other closed burst waits, both channels are idle and fewer than eight bursts are
+outstanding, ``m_awvalid_o`` rises in the second cycle after the burst is closed. ``m_wvalid_o``
+rises in the cycle after ``m_awvalid_o``, the beats follow in order with ``m_wlast_o`` on the last,
+and the next burst's address is offered only after the address and the last beat of the previous
+burst have both been handshaked. At most eight bursts are outstanding, counted from the rise of
+``m_awvalid_o`` until their write response has been taken. ``m_bready_o`` stays high from the
+fourth edge after ``axi_rst_ni`` is released.
+
+With a streaming egress the bursts are 16 beats long, and each holds an outstanding slot for its
+latency L (from the address handshake to the write response) plus 3 cycles. Eight bursts carry 512
+words, so the writer takes one word per cycle while L is at most 509 cycles, and about
+``512 / (L + 3)`` words per cycle above that. Gaps in the egress stream lower the rate only by the
+cycles that they take.
+
+Write responses return in order. A write response of OKAY moves RING_WPTR, in the second cycle after
+its handshake, to the end of the last response whose last beat is in that burst. A burst that holds
+no response end leaves RING_WPTR where it is. So RING_WPTR moves in whole responses and in ring
+order, and every byte before it has landed.
+
+A write response of SLVERR or DECERR is counted in WRITE_ERROR and raises the WRITE_ERROR interrupt.
+It also stops the ring. RING_WPTR stays at the end of the last response that landed before the
+failed burst, and no response of that burst or of any later one is published. The writer offers no
+further burst and takes no further word, so later responses wait in the network. Bursts that were
+already outstanding complete as usual, and each that fails is counted too. Responses that the writer
+had taken but not published are lost. To restart the ring, read the responses up to RING_WPTR and
+then write RING_BASE or RING_SIZE, which returns both pointers to 0. A network reset also restarts
+it, and an interconnect reset does not.
+
+The writer takes a word from the egress only while the ring has room for the beat that the word
+belongs to, the buffer and a queue of four closed bursts have room, the ring is not stopped and
+neither side is in reset. A full ring holds every later word in the egress, so no response is lost.
 
 Resets
 ^^^^^^
@@ -1436,16 +1498,23 @@ them are reset by ``axi_rst_ni`` only.
      - A request on AR completes unchanged. The data of every outstanding burst is taken and
        discarded, and no descriptor is taken until the last burst has returned. The framer is reset
        with the network, so no cut is sent.
-     - A beat already on AW or W completes unchanged, as AXI requires. Because every write is one
-       beat long, no burst is ever left open with beats to fill with strobes low. The write
-       responses of earlier beats are taken and publish nothing, RING_WPTR returns to 0, and the next
-       response is written from offset 0. Responses that had not been published are lost.
+     - A burst whose address was offered before the reset is completed with all its beats, as AXI
+       requires. Its address is held until the handshake, and its beats follow with their data or,
+       from the third cycle after the reset asserts, with ``m_wstrb_o`` zero. The writer learns of
+       the reset through a two-flop synchronizer, so a reset that asserts just after a clock edge
+       reaches the W channel at the third edge. Closed bursts not yet
+       offered, the buffer and the beat being collected are discarded. The write responses of
+       earlier bursts are taken and publish nothing, RING_WPTR returns to 0, a stopped ring restarts,
+       and the next response is written from offset 0. Responses that had not been published are
+       lost.
    * - ``axi_rst_ni``
      - The descriptor being read is aborted as for a read error, with a cut and an error report, and
        DESC_ERROR counts it. The next descriptor is read normally.
-     - Writes in flight are lost with the interconnect. RING_WPTR keeps its value and writing
-       resumes there. The rest of the response that was being written when the reset came is
-       dropped, and the next whole response is written.
+     - Bursts in flight are lost with the interconnect. Closed bursts not yet offered, the buffer
+       and the beat being collected are discarded. RING_WPTR keeps its value and writing resumes
+       there. The responses that had not been published are lost, the rest of the response that
+       was being taken when the reset came is dropped, and the next whole response is written. A
+       stopped ring stays stopped.
 
 Where AXI transfers meet
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1461,10 +1530,16 @@ Where AXI transfers meet
      - the word is withdrawn without a handshake and the cut follows in the next cycle
    * - a second error beat in the bursts that are drained after an abort
      - discarded, with no second error report
-   * - RING_BASE or RING_SIZE written with writes in flight
-     - the writes complete at their old addresses and publish nothing. Writing restarts at offset 0
-       with the next whole response, and the rest of a response that was partly written is
-       dropped.
+   * - RING_BASE or RING_SIZE written with bursts in flight
+     - the bursts complete at their old addresses and publish nothing. The beats of an offered
+       burst that have not yet been offered follow with ``m_wstrb_o`` zero. Closed bursts not yet
+       offered and the buffer are discarded, a stopped ring restarts, writing restarts at offset 0
+       with the next whole response, and the rest of a response that was partly taken is dropped.
+   * - a write error on a burst with later bursts outstanding
+     - the later bursts complete and publish nothing, RING_WPTR stays at the last response that
+       landed before the failed burst, and each later burst that fails is counted as well
+   * - a burst being collected when the ring becomes full
+     - the burst is closed at once and written, so that RING_WPTR can reach the responses in it
    * - two writes to the same ring beat outstanding, the later after a ring restart
      - the interconnect keeps their order because they share an ID, so the later write lands last
 
@@ -1533,6 +1608,12 @@ every other flop.
    * - SAFE_CELL2
      - 0
      - NUM_CELL2 bits, the value of each two-bit cell under WS_SAFE
+   * - CLOCK_CELL2
+     - 0
+     - NUM_CELL2 bits, set for each two-bit cell that drives a core clock pin (see `Clock pins`_)
+   * - STOP_PULSES
+     - 16
+     - WRCK pulses after which a clock pin treats its functional clock as stopped (at least 4)
 
 .. list-table:: ctm_wrapper ports
    :header-rows: 1
@@ -1621,4 +1702,58 @@ One load of a two-bit cell therefore gives two successive update values on its p
 value at the first UpdateWR, and the preparatory value after TransferDR and the second UpdateWR.
 Further TransferDR and UpdateWR pairs alternate between the two values. CaptureWR, UpdateWR
 and TransferDR act on the WBR only under WS_EXTEST and WS_INTEST, so the values that WS_CLAMP holds
-are the ones updated before it was loaded. No cell output changes while ShiftWR is high.
+are the ones updated before it was loaded. No cell output changes while ShiftWR is high, except a
+clock pin that is still completing a switch as described below.
+
+Clock pins
+~~~~~~~~~~
+
+A two-bit cell whose CLOCK_CELL2 bit is set drives a core clock pin. It shifts, captures, transfers
+and updates exactly like the other two-bit cells, but it switches between the functional clock
+(``func_cell2_i``) and its held value without a glitch. The held value is the update value, or the
+safe value under WS_SAFE. The functional clock passes through a clock gate whose enable is held
+while the clock is high, and the held value reaches the pin only while that gate is closed.
+
+When a WIR update moves the pin off the functional clock (from WS_BYPASS to any other
+instruction), the gate closes while the functional clock is low, after a full high phase. The held
+value reaches the pin at the next rising edge of the functional clock, where the clock would have
+risen. When a WIR update returns the pin to WS_BYPASS, the held value leaves the pin at once, and
+the gate opens after at least two further rising edges of the functional clock, so the first
+functional pulse follows a low phase of at least one period. Either switch completes within five
+functional clock periods. While it is in progress the pin is low, follows the functional clock or
+already shows the new source. A switch between two instructions other than WS_BYPASS changes the
+held value directly, as on any other cell.
+
+The functional clock can be stopped, and the cell then completes the move off it without a clock
+edge. It counts WRCK pulses with SelectWIR and UpdateWR both low from the WIR update. At the
+STOP_PULSES-th such pulse it blocks the functional path and drives the held value, whatever level
+the clock stopped at. A load of at least STOP_PULSES bits through the WBR or the WBY after the WIR
+update is therefore enough for the held value to reach the pin. For a clock that is still running
+this comes after the gate has closed and changes nothing. On a return to WS_BYPASS with the clock
+stopped, the pin is low or at the clock's level, and the first four rising edges of a restarted
+clock may not reach it.
+
+.. list-table:: Clock pin timing
+   :header-rows: 1
+
+   * - event
+     - pin
+   * - WIR update off WS_BYPASS, clock running
+     - held value from a rising edge of the functional clock, at most five periods later
+   * - WIR update off WS_BYPASS, clock stopped
+     - held value from the STOP_PULSES-th WRCK pulse with SelectWIR and UpdateWR low
+   * - WIR update to WS_BYPASS
+     - held value removed at once, functional clock from the fifth rising edge at the latest
+   * - WRSTN asserted
+     - functional clock from its next low phase
+
+The switch is free of glitches, and no high or low phase on the pin is shorter than half a
+functional clock period, when you keep to these rules:
+
+- A running functional clock completes five periods within STOP_PULSES WRCK pulses. A slower
+  clock is treated as stopped, and the cell can then cut its high phase short.
+- After a WIR update that moves the pin, do not update the WIR again, and do not pulse UpdateWR
+  into the WBR, within five functional clock periods. When the clock may be stopped, wait for
+  STOP_PULSES WRCK pulses before the first UpdateWR.
+- Pulses that you generate through the held value last as long as you keep the value, so space
+  the UpdateWR pulses at least half a functional clock period apart.

@@ -31,15 +31,18 @@ Targets not met
    * - memory-fed reader at one word per network cycle with 500 cycles of read latency
      - 0.990 words per cycle into the framer at the top level (``tb_mem_rate``) and 0.9906 on the
        reader alone (``tb_axi_rate``), with the first beat 500 cycles after its request. Full rate up
-       to 495 cycles, at the top level and on the reader alone.
-     - missed. Eight outstanding bursts of 256 bytes hold 512 words, and each burst keeps its slot
+       to 495 cycles, at the top level and on the reader alone. When each burst is outstanding
+       500 cycles in all, from its AR handshake to RLAST, the reader alone gives 1.0000 words per
+       cycle (``tb_axi_rate_burst``).
+     - missed under the first reading. Eight outstanding bursts of 256 bytes hold 512 words, and each burst keeps its slot
        for its latency plus its 16 beats, so no reader within the requirements' eight bursts can
        reach full rate at 500 cycles (design review row 27).
 
-The three targets of the requirements' Targets list are met in the last runs. The stall target was
-missed with up to 317 stalls per endpoint over the full mixed set until the changes of design review
-row 26. ``make targets-full`` (seed 1) now counts no stall. Only seed 1 was run at full size, and
-the stall margin of the cores rests on the ATE compiler's estimate of the tile period.
+The three targets of the requirements' Targets list were met in the last full-size run. The stall
+target was missed with up to 317 stalls per endpoint over the full mixed set until the changes of
+design review row 26, after which ``make targets-full`` (seed 1, before the storage changes) counted
+no stall. Only seed 1 has been run at full size, and the stall margin of the cores rests on the ATE
+compiler's estimate of the tile period.
 
 Features not built or not passing
 ---------------------------------
@@ -50,17 +53,17 @@ Features not built or not passing
    * - feature
      - state
    * - ``make pnr``
-     - fails. On the design before the storage rows were clock-gated, eight of the eleven units
-       (TAP, broadcast root, egress, framer, fabric root, both hops and the tester port egress) were
-       routed with no unrouted net, no router violation and no negative setup or hold slack at either
-       corner. The endpoint's detailed route was stopped by the out-of-memory killer at 9.1 GB, the
-       sequencer did not finish its detailed route in the time available, and the tester port
-       ingress missed hold by 47 ps on one input that was placed under an earlier hold window. On
-       the current design the tester port ingress passes (4,582 cells, worst setup +724 ps on the
-       network clock and hold +21 ps, both at the slow corner). The fabric root fails in clock tree
-       synthesis: hold repair at the data inputs of its clock-gated buffer rows (worst -101 ps)
-       reaches the flow's buffer limit (RSZ-0060 after 207 hold buffers). The endpoint, the sequencer
-       and the remaining units had not finished when this list was last updated.
+     - fails. On the current design the fabric root, the hop and the broadcast root are routed with
+       no unrouted net, no router violation and no negative setup or hold slack at either corner
+       (the Layout table of the README). The endpoint was tried twice and finished neither time:
+       the first run was stopped by the out-of-memory killer in detailed routing while other builds
+       shared the machine, and the second was placed and clock-tree built (3,471 um2 at 48 %
+       utilization) and was stopped in its first detailed routing iteration, at 80 % with 2,703
+       open violations after 56 minutes, to free the machine for the CI run. The sequencer (at 35 %
+       utilization, zero global-route overflow) and the host (24,853 cells on four register file
+       macros) were stopped in detailed routing and in clock tree synthesis when their runs were
+       ended, and the tester port ingress and the egress in their flows. The last hop, the framer,
+       the tester port egress and the TAP have not been laid out on the current design.
 
 Weaknesses
 ----------
@@ -84,22 +87,32 @@ Weaknesses
    * - Gray code skew
      - OpenSTA has no bus skew check. The skew between the bits of a Gray-coded pointer or counter is
        bounded only by their common maximum delay of one network period, with no minimum.
-   * - wrapper cell output on a clock pin
-     - a cell's output switches from its functional input to its update value through a two-input
-       mux when a new instruction is updated. On a clock pin both inputs can be 1 at the switch, and
-       the mux can then glitch. Integrators must hold the functional clock low, or the core idle,
-       while the WIR is updated.
-   * - wrapper operation after shift data
-     - the core side starts a wrapper operation once the shift control is idle, without waiting for
-       its pipeline to finish the last pulse of the shift data ahead of it. The first WRCK pulse
-       comes at least three core cycles later, which covers that pipeline in every run so far. The
-       order monitor of the top-level harnesses checks the two pins on every endpoint, and
-       ``tb_top_wrap_order`` sends a WRAP right behind the last SHIFT packet of a pattern at 200 MHz
-       with dividers 1 and 4 and passes. The margin itself is not proved.
-   * - response ring writes
-     - the writer issues every ring write as a single beat, with at most eight outstanding. With 500
-       cycles of write latency that is about eight beats per 500 cycles, so responses and unloads
-       that exceed this rate backpressure the egress and, through it, the lane.
+   * - clock pin switching rules
+     - a two-bit cell with ``CLOCK_CELL2`` set is glitch-free only under the rules of the interface
+       specification (Core wrapper, Clock pins), which the hardware does not enforce. A running
+       functional clock must complete five periods within ``STOP_PULSES`` WRCK pulses, and no WIR
+       update or UpdateWR may come within five functional periods of a move. The cell cannot tell a
+       slow clock from a stopped one.
+   * - two-bit cells without ``CLOCK_CELL2``
+     - keep the plain output mux, so a clock pin left on such a cell can still glitch at a WIR
+       update.
+   * - clock pin at the top level
+     - the top-level harness ties the LIFO's functional clock low, so the top-level tests exercise
+       only the stopped-clock path of the clock pin cell. The running-clock switch and the pin
+       monitor are checked in ``tb_wrapper`` and in the wrapper proof only.
+   * - clock merge cell
+     - that one AO22 cell gives at most one output edge when one input changes is a property of the
+       cell. No gate-level simulation checks it.
+   * - writer buffer read
+     - the writer's W register loads through a 32-to-1 select of 128-bit rows, more than the one
+       8-way select per stage of the timing budget. The host is laid out by ``make pnr``, and its
+       timing there is the check.
+   * - stopped ring
+     - after a write error the egress, and through it the lane, is held until RING_BASE or RING_SIZE
+       is written. Responses taken but not yet published when the error came are lost.
+   * - early close under load
+     - with four or more bursts outstanding, the last response of a program can wait up to one
+       write latency before its burst is written.
    * - root counters in the memory-fed build
      - the STATUS register gives only the TAM_STATUS summary. The full 16-bit root counters are read
        with a STATUS packet that has ROOT set.
@@ -116,12 +129,17 @@ Weaknesses
      - the domain flush is asserted asynchronously once the heartbeat is lost. A core clock slower
        than the timeout covers (10 MHz at the default of 256 network cycles) is taken for stopped,
        and the asynchronous flush can then meet one of its edges.
-   * - queue crossings under a one-sided reset
-     - when one side of an asynchronous FIFO resets, the other side's valid or ready changes at a
-       time unrelated to its clock. The units were written to register these signals before use,
-       but no CDC tool has checked the crossings and the consumers were not reviewed one by one.
-   * - test mode inside the FIFOs
-     - the reset synchronizers inside ``ctm_async_fifo`` are not bypassed by ``test_mode_i``.
+   * - FIFO outputs under a one-sided reset
+     - every consumer of a FIFO output that the other side's reset can change takes it through a
+       flop of its own, or confirms it at the next edge, as the crossing table of the
+       microarchitecture document lists. Two exceptions remain. The input ready of
+       ``ctm_axi_writer`` still uses the AXI side's alive flag directly, so an AXI reset that lands
+       at the edge where the egress offers a response's last word can leave the writer and the
+       egress disagreeing on that word. The tester-side output register of ``ctm_tp_egress`` can
+       present one torn word of a response that a network reset cuts anyway. Each changed flag is
+       taken by a single flop, which relies on that flop settling within one period. The races cannot be
+       provoked in zero-delay simulation, so the fixes rest on reading and on the assertions that
+       state each invariant, and no CDC or RDC tool has checked them.
    * - storage of the endpoint
      - the command queue keeps 32 entries of 52 bits in flops, now written through one clock gate per
        row instead of a per-bit enable mux, and is still the largest part of the endpoint. The slicer
@@ -130,48 +148,73 @@ Weaknesses
        when the core domain goes down. The layout configuration is still past what the layout flow
        routes here as one block.
    * - figures from before the storage changes
-     - ``make synth`` at full size and ``make targets-full`` were not run again after the storage rows,
+     - ``make synth`` at full size and ``make targets-full`` have not completed since the storage rows,
        the slicer accumulator and the response storage changed, so the README marks their figures as
-       measured before. On the current design the CI-sized ``tb_top_targets`` run counts no stall, a
-       payload efficiency of 97.27 % and a broadcast write of at most 75.0 network cycles.
-   * - hold at the clock-gated storage rows
-     - a row of ``ctm_regfile`` is clocked one clock gate later than the flops that launch its data.
-       In the unit layouts of ``make pnr`` the data of the fabric root's buffer rows comes from
-       ports whose minimum input delay is taken against the ideal clock, and hold repair needs more
-       buffers than the flow allows. Whether the clock tree balances the gated rows against their
-       data sources in a whole-block layout was not checked, and the hold buffers the rows need can
-       take back part of the cells that the clock gates saved.
-   * - test enable of the storage rows
-     - the row clock gates of ``ctm_regfile`` have their test enable tied low, like the reset
-       synchronizers inside ``ctm_async_fifo``, because these modules have no test-mode port. In the
-       block's own scan test the rows are clocked only when written.
+       measured before. A rerun of ``make synth`` was stopped before its endpoint and root parts
+       finished, and the build of ``make targets-full`` was stopped to keep the machine within its
+       memory while the CI checks ran, so seeds 1, 2 and 3 were not run. On the current design the
+       CI-sized ``tb_top_targets`` run counts no stall, a payload efficiency of 97.27 % and a broadcast write of at most 74.0 network cycles.
+   * - network input model of the unit layouts
+     - a unit's network inputs are timed as if the neighbour's network flops were clocked at the
+       latency of this unit's own ungated network flops, as one balanced tree would give in the
+       block. Each unit layout has its own tree, so skew between units is not checked, and only
+       the clock-to-port part (at least 11 ps) of what a neighbour's input assumes is checked at the
+       driving unit. Output minimum delays are still 83 ps against the ideal clock.
+   * - read timing of the macro model
+     - the 218 ps read clock-to-output time of the register file macros is checked by static timing
+       only, not by the simulation model in ``dv/models``.
+   * - test enable of the clock pin gate
+     - the functional clock gate of a ``CLOCK_CELL2`` cell has its test enable tied low, because the
+       wrapper has no test-mode input.
    * - bounded and narrowed proofs
      - ``make formal`` proves the hop inside a branch only to 20 steps and the broadcast root at eight
        branches only to 12 cycles. The unbounded hop proof compares bit 0 of each word, the
        broadcast root proof masks its tag, missed-count and id fields to 3 bits, and the FIFO proof
-       uses 2-bit data. The lockstep fork of the fabric root, the acknowledgment chain over several
-       hops and the hop's return path are not proved.
+       uses 2-bit data. The root fork is proved at 3 and 8 branches of 2 hops at a buffer depth of
+       2 and at 3 branches of 3 hops at a depth of 4, and compares only the tag bits and data bits
+       0 to HOPS. The acknowledgment chain is proved on one branch of 3 hops and two branches of 4
+       hops. The shift control is proved at 2 chains with a 4-entry queue and at 4 chains with an
+       8-entry queue, with patterns of up to 6 and 10 cycles, unloads of up to 3 cycles and dividers
+       up to 2, and its first-pulse hold check takes the hold time-out from the design's own
+       counter. The hop's return path is not proved.
+   * - CI time
+     - ``.ci/run`` took 2280 s from a clean clone with a cold compiler cache, against the half-hour
+       aim. The full-size ``tb_top_targets`` build alone took 1838 s of it.
+   * - formal time limit
+     - the asynchronous FIFO proof took 607 s at a load of about 25. The limit of ``make formal`` is
+       now 1800 s, and a heavily loaded run can still time a proof out, which counts as a failure.
    * - mutant proofs
      - the M014 miter compares the egress's ready, lost count and FIFO writes, not the tester-side
        outputs, which the same writes feed. The M027 and M028 miters assume that flops without a
        reset power up alike in both copies and that the network side never sends a SHIFT request,
        and their invariant names every slicer flop, so a renamed flop makes them fail until it is
        updated.
+   * - surviving mutant M045
+     - the reset value of the ring writer's tail-end flag (``dv/mutants/mutants.tsv``) survives
+       ``tb_axi_host``. The flush that holds for several cycles after every reset clears the flag
+       before the first beat, so the row is believed equivalent, but no proof has been written. It
+       is listed as open in ``dv/mutants/survivors.tsv`` and does not fail ``make mutants``.
    * - coverage of the full-size test
      - ``tb_top_targets`` is built without coverage (``dv/tb_top_targets/no_coverage``), so the
        coverage figure comes from the smaller tests alone.
-   * - unload rate at chunk starts
-     - the core side starts an unload chunk once six words wait and keeps room for two more, so an
-       unload loses about one pulse slot per chunk. ``tb_endpoint`` counts 19 late pulses in 200 at
-       a divider of 3 (16 chains), with the response queue at 4 entries and at 8 alike.
+   * - unload at equal clocks
+     - with the core clock as fast as the network clock, an unload of 16 chains at divider 1 fills a
+       chunk in 10 network cycles against the 13 that the endpoint needs to send it, so 66 of 200
+       pulses come late. Dividers 2 and up, and every divider with a 200 MHz core clock, pulse on
+       every slot (``tb_endpoint``).
    * - repeated code
-     - the tile and clock controller wiring of ``ctm_tb_harness`` and ``ctm_tb_harness_mem`` is the
-       same code twice, and so are the wrapper, core model and monitor instances of the two core
-       kinds in ``ctm_tb_wrapped_core``. The Gray-code helpers
-       of ``ctm_async_fifo``, ``ctm_tp_ingress`` and ``ctm_tp_egress`` and the near-identical
-       top-level testbench wrappers are also left as they are. The Verilator testbenches of
-       ``dv/formal`` share the same closing block, and ``dv/gate_smoke/ctm_top_pin.sv`` repeats the
-       port list of ``ctm_top_pin`` to wrap the netlist.
+     - both top-level harnesses still map the same endpoint ports into ``ctm_tb_endpoints``, and
+       ``ctm_tb_top`` and ``ctm_tb_top_mem`` repeat their parameter headers. ``tb_top_targets`` keeps
+       its own module for its stall census, and ``tb_top_wrap_behind`` keeps its own for its layout
+       of 16 chains and per-core clock periods. The Gray-code helpers of ``ctm_async_fifo``,
+       ``ctm_tp_ingress`` and ``ctm_tp_egress`` are left as they are, ``tb_tap_resets`` repeats the
+       JTAG tasks of ``tb_tap``, the wrapper proof's testbench keeps its own closing block, and the
+       gate-level shell repeats the port list of ``ctm_top_pin`` to wrap the netlist. The harness of
+       the shift control proof repeats the command buffer of ``ctm_ep_core`` that feeds the shift
+       control, so a change there must be made in both, and the AXI writer and reader repeat the
+       shape of their channel registers.
    * - testbench lint
-     - the testbenches build with Verilator's lint and style warnings off, and are not linted with
-       ``-Wall`` or slang.
+     - the testbenches are linted with Verilator ``-Wall`` in ``make lint``, with the waivers and
+       reasons in ``dv/lint_waivers.vlt``, but not with slang. ``tb_top_smoke`` and ``tb_mem_host``
+       stand for all top-level testbenches, and most waivers of the environment and the unit
+       testbenches cover a whole rule per file.

@@ -8,13 +8,142 @@ holds every type named here.
 Resets and clocks
 -----------------
 
-Each domain has one ``ctm_reset_sync`` in ``ctm_top_pin`` or ``ctm_core``, and every unit receives
-the synchronized reset of each domain that it contains. The network reset is the AND of
+Each domain reset is released through one ``ctm_reset_sync`` in its own clock. The network and
+tester resets are synchronized in ``ctm_top_pin``, the register, network and AXI resets of the
+memory-fed build in ``ctm_top_mem``, and each core reset in its ``ctm_endpoint``. Every unit
+receives the synchronized reset of each domain that it contains. The network reset is the AND of
 ``net_rst_ni`` and the inverted network soft reset of TAM_CTRL. Every queue between two domains is a
 ``ctm_async_fifo``, which holds both of its sides in reset while either side's reset is asserted and
 reports ``wr_up_o`` and ``rd_up_o``. The storage of the FIFO, like that of the fabric hop buffers and
 the framer's beat queue, is a ``ctm_regfile`` whose rows are each clocked through their own
 ``ctm_clock_gate`` and written without a per-bit enable mux.
+
+The block's ``test_mode_i`` reaches every ``ctm_reset_sync`` and the clock gates of the tester,
+network and core domains, including the two reset synchronizers inside each ``ctm_async_fifo`` and
+the row gates of each ``ctm_regfile``. The one exception is the response buffer of
+``ctm_axi_writer``, whose row gates have their test enable tied low because the host has no
+test-mode input. With ``test_mode_i`` set, each synchronized reset is the pin's own reset (for a
+FIFO, the AND of its two side resets) and every row is clocked at every edge, so scan can load and
+observe the rows. The FIFOs do not work as queues in this mode. ``tb_async_fifo`` and
+``tb_regfile`` check both modes.
+
+The reader's 4 KB buffer is a ``ctm_ram_1r1w`` of 256 entries of 128 bits, with one write port and
+one registered read port on the network clock. In the ASAP7 build (``CTM_ASAP7``, which implies
+``CTM_RAM_MACROS``) a shape over 4,096 bits is placed on the platform's ``fakeregfile_128x64``
+macros, two banks of two side by side for the reader, and any shape over 4,096 bits that does not
+tile them stops elaboration. Smaller shapes, and every shape in the RTL simulation, use a flop
+array. The macro gives its read data only in the cycle after the read, 218 ps after the clock, so
+the wrapper holds it until the next read, as the flop array does. A read of the entry that is
+written in the same cycle returns old data from the flop array and unknown data from the macro
+models, and no user relies on it.
+
+Clock crossings
+~~~~~~~~~~~~~~~
+
+The table lists every crossing, what each side sees while the other side is in reset, and the
+register that first takes a valid, ready or level that changes because of the other side's reset.
+A FIFO's reset synchronizers assert at once when either side's reset is asserted, so ``wr_ready_o``,
+``wr_free_o``, ``rd_valid_o``, ``rd_data_o`` and the up flags change at a time unrelated to the clock
+of the side that reads them. A consumer that is not named with a register below uses such a signal
+in logic ahead of several flops, and the known issues list each of these. The test column names the
+testbench and phase that resets each side alone in mid-traffic and makes an access in the first
+cycle after the reset ends.
+
+.. list-table::
+   :header-rows: 1
+
+   * - crossing
+     - while the other side is in reset
+     - first register
+     - test
+   * - ingress queue, tester to network (``ctm_tp_ingress``, ``u_fifo``)
+     - The tester side is not ready and is down, so ``tp_stop_o`` is high. The network side sees no
+       valid, and its link drops two cycles later, which sends a cut.
+     - ``tp_stop_q`` on the tester side. On the network side ``stage_valid_q`` and ``stage_q`` take
+       the valid and the word, which moves on to ``word_q`` one cycle later only if the up flag is
+       still high then. ``word_valid_q`` is the one flop that takes the up flag for this, and
+       ``u_read_up_sync`` takes it for the cut.
+     - ``tb_tp_port`` phases "tester reset" and "network reset"
+   * - TAM enable into the tester domain (``ctm_tp_ingress``, ``u_tam_en_sync``)
+     - a TRST or network reset lowers the enable, and the tester side raises ``tp_stop_o``. In a
+       tester reset the synchronizer holds 0.
+     - ``u_tam_en_sync``
+     - ``tb_tp_port`` phases "TAM disable" and "tester reset"
+   * - overflow count, tester to network (``ctm_tp_ingress``, ``u_overflow_sync``)
+     - the Gray count is cleared with the queue, and the network side follows it to zero
+     - ``u_overflow_sync``
+     - ``tb_tp_port`` phases "tester reset" and "network reset"
+   * - egress queue, network to tester (``ctm_tp_egress``, ``u_fifo``)
+     - The network side is not ready, and a response that was partly pushed is discarded and
+       counted lost once the up flag is seen low. The tester side sees no valid, so
+       ``tp_out_valid_o`` falls.
+     - ``u_write_up_sync`` takes the up flag on the network side, and ``write_room_q`` takes the
+       up flag and the free count, so ``in_ready_o`` comes from flops. ``tp_out_valid_q`` on the
+       tester side.
+     - ``tb_tp_port`` phases "tester reset" and "network reset"
+   * - delivered count, tester to network, and the network reset in the tester domain
+       (``ctm_tp_egress``, ``u_delivered_sync``, ``u_tp_net_reset_sync``)
+     - a tester reset keeps the count, a network reset clears it on both sides
+     - ``u_delivered_sync``, ``u_tp_net_reset_sync``
+     - ``tb_tp_port`` phases "tester reset" and "network reset" (lost count)
+   * - TAM_CTRL, TCK to network (``ctm_tap``, ``u_ctrl_sync``)
+     - TRST clears TAM_CTRL, and the network side lowers the enable within 5 network cycles. A
+       network reset lowers the enable, and the network side reloads it from TAM_CTRL once it is
+       out of reset.
+     - ``u_ctrl_sync``
+     - ``tb_tap_resets`` phases "network reset during TAM_CTRL writes" and "TRST during TAM_CTRL
+       writes"
+   * - TAM_STATUS, network to TCK (``ctm_tap``, ``u_status_sync``)
+     - a network reset shows the reset values of the status sources. TRST clears the synchronizer,
+       which refills within two TCK cycles.
+     - ``u_status_sync``
+     - ``tb_tap_resets`` phases "network reset during TAM_STATUS reads" and "TRST during TAM_CTRL
+       writes"
+   * - command queue, network to core (``ctm_endpoint``, ``u_cmd_fifo``)
+     - The network side is not ready and is down, and its free count reads the full depth. The core
+       side sees no valid, and the flush follows through ``u_flush_sync``.
+     - ``queue_up_q`` and ``queue_free_q`` of ``ctm_endpoint`` on the network side, which feed
+       ``ep_up`` and the slicer's credit. On the core side the valid still reaches
+       ``buffer_count_q`` and ``buffer_q``, and ``queue_up_q`` of ``ctm_ep_core`` flushes the core
+       side from the next edge, which masks the pulses of an entry taken at that edge and keeps it
+       from writing a common register.
+     - ``tb_endpoint`` phases "core reset with a query and a write outstanding" and "network reset
+       during traffic"
+   * - response queue, core to network (``ctm_endpoint``, ``u_rsp_fifo``)
+     - The core side is not ready, and the flush follows. The network side sees no valid, and the
+       domain goes down.
+     - ``queue_up_q`` of ``ctm_ep_core``, whose flush clears the status, chunk and wrapper state
+       that the ready reaches. On the network side ``queue_up_q`` of ``ctm_endpoint``, and
+       ``ctm_ep_rsp`` offers a response built from core words only if ``ep_up`` is still high in
+       the cycle after its last word. Otherwise it drops the response and answers the query as
+       domain down.
+     - ``tb_endpoint`` phases "core reset in a WRAP" and "network reset during traffic"
+   * - core alive, heartbeat and write acknowledge, core to network (``ctm_endpoint``,
+       ``u_core_up_sync``, ``u_heartbeat_sync``, ``u_ack_sync``)
+     - a core reset clears all three, so the domain goes down and a write outstanding completes as
+       missed. A network reset clears the synchronizers.
+     - the three synchronizers
+     - ``tb_endpoint`` phases "core reset with a query and a write outstanding" and "network reset
+       during traffic"
+   * - domain flush, network to core (``ctm_ep_core``, ``u_flush_sync``, ``u_flush_hard_sync``)
+     - a network reset sets the flush, which the core side takes two core edges later. A core
+       reset clears the synchronizers.
+     - ``u_flush_sync``, ``u_flush_hard_sync``
+     - ``tb_ep_core`` test ``core_reset_mid_traffic``, ``tb_endpoint`` phase "network reset during
+       traffic"
+   * - host reader and writer, network reset and AXI reset on ``net_clk_i`` (``ctm_axi_alive``,
+       ``u_net_alive_sync``, ``u_axi_alive_sync``)
+     - each side clears its state while the other is down, and neither takes a descriptor or a
+       word at the first four edges after either reset is released
+     - the two synchronizers, and ``desc_ready_q`` for the descriptor ready of ``ctm_axi_reader``,
+       while ``axi_alive_o`` also goes straight to the input ready of ``ctm_axi_writer``
+     - ``tb_mem_host`` directed tests ``net_reset``, ``srst`` and ``axi_reset``
+   * - domain resets (``ctm_reset_sync`` in ``ctm_top_pin``, ``ctm_top_mem`` and ``ctm_endpoint``)
+     - assertion at once, release two edges of the domain's clock after the pin rises, and the
+       pin itself in test mode
+     - the synchronizer's second flop
+     - ``tb_regfile`` phase "reset synchronizer", ``tb_top_resets`` (every reset of
+       ``resets.tam``)
 
 Framer stream
 -------------
@@ -190,9 +319,16 @@ come in chunks of at most five words, and the network side numbers the chunks.
 queue's read side is reset with its write side when the core domain goes down, and a response that
 had only partly left would block the merges of the return path. The buffer holds the five data
 words. The header and source words are rebuilt as they leave, from the stored packet type, sequence
-number and code, with the length taken from the index of the last word. The queue only has to cover
-the pointer round trip while the core side writes a chunk. Four entries keep up with an unload of 16
-chains at one pulse per three core cycles when the core clock is as fast as the network clock.
+number and code, with the length taken from the index of the last word.
+
+An unload is sized when it starts. The core side multiplies its cycle count by its chain count in
+two steps of one add each and keeps the bits still to be sent. Each chunk is opened at once with
+its final flag, which is set when 160 bits or fewer remain, and its words are written to the
+response queue as the packer completes them. A chunk's words therefore cross while the chains shift,
+and the network side sends the chunk once it is whole. The packer feeds an 8-word buffer, and an
+unload pulse is issued only while that buffer has room for the words of every pulse in flight plus
+a final partial word. Four queue entries cover the pointer round trip while the network side sends
+the previous chunk.
 
 Wrapper controller
 ------------------
@@ -213,9 +349,11 @@ went down are dropped on the network side, so a domain that returns in mid-packe
 tail.
 
 ``ctm_ep_wrap`` runs in the core domain. The dispatcher hands it the queue head when that is a
-``CMD_WRAP`` or ``CMD_WDATA`` and no launch, unload, status answer or register write is active, and
-it blocks every other command from the first operation of a packet until the packet's final chunk
-has been sent. Its operation state machine has these states:
+``CMD_WRAP`` or ``CMD_WDATA``, no launch, unload, status answer or register write is active, and the
+shift and compare pipelines are empty, as it does for CFG and STATUS. The last scan pulse ahead
+has then fired, so the first WRCK pulse follows it by construction. The controller blocks every
+other command from the first operation of a packet until the packet's final chunk has been sent.
+Its operation state machine has these states:
 
 .. list-table::
    :header-rows: 1
@@ -251,3 +389,98 @@ chunk with the remaining zero to four words leaves in ``OP_CLOSE``.
 The synchronized flush clears the controller at the next core edge, and the gate enable is masked by
 the flush, so no pulse follows. The controller's asynchronous reset is the core reset combined with
 the clear of a lost domain, so WRSTN and every control fall with the core clock stopped.
+
+Clock pin cell
+--------------
+
+A ``ctm_wbr_cell2`` with CLOCK_PIN set keeps the shift, transfer and update flops of the other
+two-bit cells and replaces the output mux with the path below. The pin is
+``(gated & clk_enable) | (level & level_enable)``, built by ``ctm_clock_merge`` as one AO22 cell on
+ASAP7, so that a change of any one input gives at most one edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - clock
+     - function
+   * - ``level``
+     - WRCK flops
+     - held value, ``safe_sel | update_q`` or ``!safe_sel & update_q`` as SAFE_VALUE gives, so one
+       gate whose two inputs never change at the same edge
+   * - ``select_sync``
+     - functional, ``ctm_sync``
+     - ``func_sel`` from the WIR, reset to 1
+   * - ``gate_en_q``
+     - functional
+     - ``select_sync`` one edge later, reset to 1, the enable of ``ctm_clock_gate``
+   * - ``level_on_q``
+     - functional
+     - ``!gate_en_q & !select_sync``, reset to 0, so it rises one edge after the gate enable fell
+   * - ``wait_q``, ``stopped_q``
+     - WRCK
+     - count of pulses with SelectWIR and the cell's update low while ``func_sel`` is low, and the
+       flag set at the STOP_PULSES-th of them and cleared by ``func_sel``
+   * - ``clk_enable``
+     - mixed
+     - ``func_sel | !stopped_q``
+   * - ``level_enable``
+     - mixed
+     - ``!func_sel & (level_on_q | stopped_q)``
+
+``level_on_q`` is high only after ``gate_en_q`` has been low at the previous edge, so the latch of
+the clock gate holds 0 whenever the level path is on (assertion ``level_after_close``). Every
+functional-clock flop resets to the value that its input has after a reset, because ``func_sel`` is
+then 1, so ``wrstn_i`` is released on that clock without a synchronizer. ``stopped_q`` changes only
+at pulses with SelectWIR and the update low, which never move ``func_sel`` or ``level``, and
+``func_sel`` clears its effect at once on the return to WS_BYPASS, because WRCK may not pulse again
+for a long time. The cases that remain, where ``level_on_q`` changes together with ``func_sel`` or
+``level``, are excluded by the rules of the interface specification (Core wrapper, Clock pins).
+
+Ring writer
+-----------
+
+``ctm_axi_writer`` turns the egress stream into ring bursts in two halves on ``net_clk_i``. The
+network half packs words into beats, gives each beat its ring slot, gathers beats into the open
+burst and queues closed bursts. The channel half takes a closed burst from the queue, drives AW and
+W from the buffer, and keeps a record of each outstanding burst until its write response returns.
+The write pointer and the stop flag sit in the network half, so an interconnect reset leaves them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - reset
+     - content
+   * - ``pack_q``, ``pack_count_q``
+     - network
+     - the words of the beat being packed, and their count
+   * - ``alloc_ptr_q``, ``alloc_addr_q``
+     - network
+     - ring offset and address of the next beat. Both are reloaded from RING_WPTR (or 0 at a ring
+       restart) while either half is down.
+   * - ``u_buffer``
+     - none
+     - ``ctm_regfile`` of 32 rows of 128 bits, with a 2-bit last-word field per row in flops
+   * - ``open_q`` and the ``open_*_q`` fields
+     - network
+     - first row, address, length and last response end of the burst being gathered
+   * - ``queue_q``
+     - network
+     - four closed bursts (``burst_t``: address, length, first row, response end)
+   * - ``awvalid_q``, ``w_row_q``, ``w_left_q``, ``void_q``
+     - AXI
+     - the burst on the channels, the next row to read and the beats left. ``void_q`` sends the
+       remaining beats with no strobe after a ring restart or a network reset.
+   * - ``pending_*_q``, ``outstanding_q``
+     - AXI
+     - per outstanding burst, whether it belongs to the current ring and where RING_WPTR moves on OKAY
+   * - ``wptr_q``, ``stopped_q``
+     - network
+     - RING_WPTR in beats, and the stop after a write error
+
+A beat's row is written one cycle after its last word arrives, from ``pack_q``, and a row is freed
+when its beat is loaded into the W register. The network half frees rows only for bursts that are
+not void, and it empties the buffer and the queue itself on a flush, so the two halves never have to
+agree on a row count after a reset. Every handshake of the channels has a concurrent assertion, as
+do the 4 KB and ring-end limits of each burst, the outstanding count and the buffer and queue limits.

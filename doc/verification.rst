@@ -10,10 +10,13 @@ instantiate.
 Environment
 -----------
 
-The top-level environment lives in ``dv/env``. Every top-level testbench instantiates the harness
-``ctm_tb_harness``, which holds the design, the clock generators, one tile model and one clock
-controller model per endpoint, and the interface ``ctm_tb_if`` through which the test classes reach
-the ports. The classes are plain SystemVerilog in the package ``ctm_env_pkg``.
+The top-level environment lives in ``dv/env``. Every pin-fed top-level testbench is an instance of
+``ctm_tb_top``, whose parameters set the size, the chain lengths, the wrapped cores and the default
+program. It holds the harness ``ctm_tb_harness`` with the design and the tester clock. The harness
+holds ``ctm_tb_endpoints``, which generates the network clock and TCK and places one core clock, one
+tile model and one clock controller model per endpoint, with the wrapper pin checks. The test
+classes reach the ports through the interface ``ctm_tb_if``. The classes are plain SystemVerilog in
+the package ``ctm_env_pkg``.
 
 The ATE compiler (``ctm_ate``) turns pattern programs into packets. It packs stimulus, expected and
 mask bits cycle by cycle, sets W and N of every group in every SHIFT packet by the rules of the
@@ -100,8 +103,8 @@ The network clock runs at 600 MHz, the tester clock at 300 MHz and TCK at 50 MHz
 Memory-fed build
 ~~~~~~~~~~~~~~~~
 
-The memory-fed testbenches use ``ctm_tb_harness_mem``, which holds ``ctm_top_mem`` with the same
-tile and clock controller models, the AXI memory model ``ctm_axi_mem`` and the interface
+The memory-fed testbenches are instances of ``ctm_tb_top_mem``. Its harness ``ctm_tb_harness_mem``
+holds ``ctm_top_mem`` with the same ``ctm_tb_endpoints``, the AXI memory model ``ctm_axi_mem`` and the interface
 ``ctm_host_if`` (APB4, ``irq_o`` and ``axi_rst_ni``). Both harnesses take a ``WRAPPERS`` parameter
 that places the last hop's endpoints behind ``ctm_wrapper`` through ``ctm_tb_wrapped_core``, with the
 LIFO core on branch 0. The environment class ``ctm_env_mem`` in
@@ -124,16 +127,21 @@ scoreboard run unchanged. It replaces the tester driver and monitor with these:
 
 The AXI memory model is a sparse store of 128-bit beats with random read latency, random write
 response latency, and random ``arready``, ``rvalid``, ``awready``, ``wready`` and ``bvalid`` stalls.
-It answers SLVERR or DECERR for any beat inside an injected address range. Its concurrent
-assertions check the manager: valid low in reset and never unknown, every request and write beat
-held until its handshake, INCR bursts of 16-byte beats no longer than 16 beats inside one 256-byte
-block, ``m_arvalid_o`` low for a cycle after each handshake, at most eight reads and eight writes
-outstanding counted from the rise of the valid, and one ID per direction. Procedural checks flag a
-WLAST on the wrong beat, a read issued for a new descriptor before the reads that were outstanding
-at a network reset have returned, and a write beat of a burst open at a network reset that was
-offered after the reset with strobes set. The harness adds the rules of the specification: both IDs
-0, single-beat writes with AW and W rising together, the allowed strobe patterns, and ready held high
-from the fourth edge after the internal release of ``axi_rst_ni``.
+It answers SLVERR or DECERR for any beat inside an injected address range. A test can instead fix
+the read latency, counted to the first beat or to the RLAST beat, and the write latency from the AW
+handshake to BVALID. Its concurrent assertions check the manager: valid low in reset and never
+unknown, every request and write beat held until its handshake, INCR bursts of 16-byte beats no
+longer than 16 beats and never across 4 KB, read bursts inside one 256-byte block, ``m_arvalid_o``
+low for a cycle after each handshake, at most eight reads and eight writes outstanding counted from
+the rise of the valid, and one ID per direction. Procedural checks flag a WLAST on the wrong beat, a
+write beat while no burst is issued and none is on AW, a write response before the last beat of its
+burst, a write burst outside the response ring, a read issued for a new descriptor before the reads
+that were outstanding at a network reset have returned, and a beat of a burst open at a network
+reset that was first offered with strobes set from the third cycle after the reset. With ``+axi_trace``
+the model prints the write channels cycle by cycle. The harness adds the rules of the specification:
+both IDs 0, write bursts of at most 16 beats, ``m_wvalid_o`` rising only after a cycle with
+``m_awvalid_o`` high, the allowed strobe patterns (all zero included, for the beats after a network
+reset), and ready held high from the fourth edge after the internal release of ``axi_rst_ni``.
 
 The APB driver (``ctm_apb_driver``) inserts zero to two idle cycles before each transfer.
 ``ctm_host_if`` checks the requester side (setup then access, stable address and data, no strobes on
@@ -232,7 +240,14 @@ Testbenches
    * - ``tb_async_fifo``
      - unit
      - unrelated clocks in both ratios, full and empty limits, order, a reset of either side in mid-
-       traffic, no transfer in reset, an access in the first cycle after it
+       traffic, no transfer in reset, a word taken at the first write edge after each reset ends,
+       and test mode (both sides follow either reset pin without a clock edge, every row takes the
+       write data at every edge) followed by functional traffic and resets
+   * - ``tb_regfile``
+     - unit
+     - ``ctm_regfile`` against a row model in functional mode, in test mode (every row clocked at
+       every edge) and in functional mode again, and ``ctm_reset_sync`` (assertion without a clock
+       edge, release at the second edge, the pin itself in test mode)
    * - ``tb_framer``
      - unit
      - random streams with idle and SYNC words, header and CRC errors, flipped length bits, the SYNC
@@ -245,6 +260,13 @@ Testbenches
      - unit
      - every instruction, the 32 transitions against a table, Test-Logic-Reset from every state,
        TRST, TDO timing and its rest value, the TAM_CTRL crossing
+   * - ``tb_tap_resets``
+     - unit
+     - the TAP's two crossings under one-sided resets: the network reset pin alone in the middle of
+       TAM_CTRL writes and of TAM_STATUS reads, TRST alone in the middle of TAM_CTRL writes, each
+       followed by a JTAG access in the first TCK cycle after the reset ends. The enable is low in
+       every network cycle in reset and back within 8 network cycles, TAM_CTRL keeps or clears its
+       value, and TAM_STATUS shows the network side's value.
    * - ``tb_apb_regs``
      - unit
      - the host register block against a cycle model written from the register rules, with stand-ins
@@ -254,6 +276,20 @@ Testbenches
        meeting a pop, W1C meeting its event, a counter read meeting its event, the RING_FULL edge,
        ``irq_o``, NET_SRST, a network reset meeting a write, a pin reset in mid-transfer, a transfer
        in the first cycle after it, and 6,000 random transfers with random events and resets
+   * - ``tb_axi_host``
+     - unit
+     - the AXI reader and writer against an AXI memory model that checks burst shape, the 4 KB rule,
+       WLAST, handshake stability and eight outstanding on each side. Reader: random descriptors,
+       latencies and stalls, SLVERR and DECERR mid-packet, network and interconnect resets with
+       reads in flight. Writer: random responses read back as software would, a 64-byte ring held
+       full, write errors that stop the ring and its restart, a write error with four later bursts
+       outstanding, the early close of a lone response and of a paused one at the specified cycle,
+       4 KB and ring-end splits, a ring restart and each reset with bursts in flight followed by
+       traffic in the first cycle after, and the ring rate at 500 cycles from AW to B with the
+       egress streaming unload data back to back and with one idle cycle after each response.
+       ``+rate`` and ``+rate_burst`` run only the reader rate at 500 cycles to the first beat or to
+       RLAST (``tb_axi_rate`` and ``tb_axi_rate_burst``), and ``+write_rate`` with
+       ``+write_latency=N`` only the ring rate.
    * - ``tb_sequencer``
      - unit
      - every packet type with the broadcast root and the egress, random masks, CFG holding later
@@ -276,7 +312,8 @@ Testbenches
        cut-short packets, WRAP between shift packets), WRAP to a down domain, core reset and clock
        stop in mid-packet (domain-down answer numbered after the chunks sent), WRAP in the first
        cycle after the core reset, one word per network cycle into a 16-chain group with compare,
-       and unload pulse spacing at a divider of 3 with the core clock as fast as the network clock
+       and unload pulse spacing for 16 chains at dividers 1 to 4 with the core clock at a third of
+       the network clock and at a divider of 3 with equal clocks, failing on any late pulse
    * - ``tb_ep_core``
      - unit
      - chains of length 1 to 3, dividers 1, 2 and 5, stalls, the first-pulse hold (also across a
@@ -285,14 +322,19 @@ Testbenches
        wrapper operation against a testbench wrapper at dividers 1 to 6 (WRCK spacing, controls and
        WSI still at WRCK edges, WRSTN timing, chunks of 0 to 11 words), late data words, a stopped
        response path, WRAP inside an open pattern without a stall, flush and core reset in
-       mid-operation followed by an operation in the first cycle after
+       mid-operation followed by an operation in the first cycle after, a WRAP right behind the last
+       shift entry, its END and an unload at divider 1 with 16 chains, and the order of scan and
+       WRCK pulses on the pins in every case
    * - ``tb_wrapper``
      - 8/8/2 and 10/10/1 cells
      - two ``ctm_wrapper`` instances against the testbench's own wrapper model at every WRCK edge:
        every WIR code, WIR and WBR readback, capture, update, transfer, the precedence of ShiftWR,
        WS_SAFE and WS_CLAMP held through 600 shifts, WRSTN in mid-shift, the LIFO example of
        "Design of an IEEE 1500 wrapper for NoC resource nodes" (section 3.4) with a behavioral
-       10-byte LIFO, and 100,000 random cycles with resets
+       10-byte LIFO behind a clock pin cell, 100,000 random cycles with resets, and 240 rounds of
+       WIR updates on and off the LIFO clock pin with the functional clock running at random
+       periods of 4 to 20 ns or stopped high or low, under a pin monitor that fails on any high or
+       low phase shorter than half a functional clock period
    * - ``tb_top_smoke``
      - 2 x 3
      - IDCODE, Capture-IR, BYPASS on used and unused codes, TAM_CTRL read-back, enable through
@@ -379,11 +421,36 @@ Testbenches
      - register rules (refused addresses, strobes, read-only registers and values, reserved bits,
        RW1C, interrupts enabled and not), streaming at 500 and 495 cycles of read latency from one
        descriptor off a 256-byte boundary, two descriptors back to back, SLVERR and DECERR in the
-       middle of a packet with the next descriptor, ring writes answered with SLVERR, RING_FULL with
+       middle of a packet with the next descriptor, a ring write answered with SLVERR that stops
+       the ring (no publication, a later response held in the network, restart by RING_BASE), RING_FULL with
        a 64-byte ring and no response lost, four queued descriptors and a refused fifth, ENABLE
        cleared in mid-descriptor, and each of ``net_rst_ni``, NET_SRST, ``axi_rst_ni`` and one
        ``core_rst_ni`` alone with eight reads and a write in flight, each followed by an APB access
        in the first cycle after and a new descriptor
+   * - ``tb_mem_ring_rate``
+     - 2 x 3, memory-fed
+     - ``tb_mem_host`` with ``ring_rate``: every endpoint unloading at once at 600 MHz into a 16 KB
+       ring, the words per network cycle written to the ring at the shortest write latency and with
+       the write response 500 cycles after AW
+   * - ``tb_mem_rate_burst``
+     - 2 x 3, memory-fed
+     - ``tb_mem_host`` with ``stream_burst``: the framer's rate when every read burst takes 500
+       cycles from the AR handshake to RLAST, beside the figure of ``tb_mem_rate``
+   * - ``tb_top_wrap_behind``
+     - 4 x 2, wrapped, 16 chains
+     - a WRAP packet right behind the last SHIFT word of a pattern at divider 1, to each endpoint of
+       the last hop (cores at 600, 400, 300 and 200 MHz), one or four WRAP packets back to back,
+       patterns in one to three packets, the tiles in the group or not, and a WRAP right behind an
+       UNLOAD of the same endpoint, with the order monitor and a check that every endpoint of the
+       last hop had its WRCK runs ordered. Run it on several values of ``+seed``, which draws the
+       clock phases
+
+A test folder holds either a module of its own name that sets the parameters of ``ctm_tb_top`` or
+``ctm_tb_top_mem``, or a file ``build`` that names the folder whose simulator it runs, with its
+program given in ``args``. ``tb_top_errors`` and ``tb_top_held_reset`` run the simulator of
+``tb_top_resets``, ``tb_top_wrap_order`` runs that of ``tb_top_wrap``, ``tb_mem_errors``,
+``tb_mem_rate``, ``tb_mem_rate_burst`` and ``tb_mem_ring_rate`` run that of ``tb_mem_host``, and
+``tb_axi_rate`` and ``tb_axi_rate_burst`` run that of ``tb_axi_host``.
 
 Each top-level testbench closes with its figures, if any, and one line ``N passed, N failed``. You
 can run any of them on another program with ``+program=FILE``, where a name without a leading
@@ -391,8 +458,9 @@ slash is looked up in ``dv/tests/cases``.
 
 The memory-fed testbenches take a comma-separated list with ``+programs=LIST``, where a name ending
 in ``.tam`` is a program and any other name is a directed test of ``tb_mem_host`` (``regs``,
-``stream``, ``read_error``, ``write_error``, ``ring_full``, ``desc_full``, ``enable_cut``,
-``net_reset``, ``srst``, ``axi_reset`` and ``core_reset``). For example:
+``stream``, ``stream_burst``, ``ring_rate``, ``read_error``, ``write_error``, ``ring_full``,
+``desc_full``, ``enable_cut``, ``net_reset``, ``srst``, ``axi_reset`` and ``core_reset``). For
+example:
 
 .. code-block:: sh
 
@@ -406,6 +474,16 @@ cycles after its address handshake and the beats back to back. It expects one wo
 cycles (design review row 10) and at 495 cycles, and also checks the figure against the
 specification's ``512 / (L + 17)``. ``+stream_latency=N`` sets the first of the two latencies to
 N + 1 cycles. ``net_reset`` and ``srst`` cover design review row 17.
+
+``stream_burst`` runs the same descriptor with every burst returning its RLAST beat 500 cycles
+after its address handshake and the beats back to back, and expects one word per cycle.
+
+``ring_rate`` runs every core clock at 600 MHz, loads the chains and then unloads all endpoints at
+once for 16,000 cycles each, which offers the egress more than one word per cycle. It counts the
+words with strobes that the memory takes on W while a quarter to three quarters of the expected
+words pass, first at the shortest write latency and then with BVALID 500 cycles after the AW
+handshake (``+ring_latency=N`` sets N + 1). It prints both rates and expects the second to reach,
+within 0.02 words per cycle, the lower of the first and the specification's ``512 / (L + 3)``.
 
 The design of ``tb_top_targets`` is always built at full size. Its default run is the reduced one
 that CI uses: the broadcast latency and ``targets_ci.tam``, which loads two tile patterns against
@@ -488,6 +566,16 @@ testbenches that must hit it, and ``make coverage`` fails when an event is never
    * - WRAP to a down domain and its domain-down answer
      - ``tb_top_wrap``
 
+Testbench lint
+--------------
+
+``make lint`` also runs Verilator ``-Wall`` on the testbenches. ``tb_top_smoke`` stands for the
+pin-fed harness and ``tb_mem_host`` for the memory-fed one, each with the environment packages, and
+every unit testbench is linted on its own. A unit testbench is a folder whose file list reads no
+top-level build. The RTL waivers apply to these runs too, and the testbench waivers are kept apart in
+``dv/lint_waivers.vlt``, each rule with its reason and limited to the files that need it. The lint of
+the shipped builds does not read the testbench waivers.
+
 Coverage
 --------
 
@@ -562,6 +650,34 @@ test. Every other test left data.
    * - lowest branch figures
      - ``ctm_reset_sync.sv``, 75.0 % of 4, and ``ctm_ep_wrap.sv``, 94.7 % of 76
 
+Memory macro models
+-------------------
+
+``dv/models`` holds a simulation model of the ASAP7 platform macro ``fakeregfile_128x64``, written
+from the pins of its Liberty and LEF views. It has one write port with a bit mask on ``wclk`` and
+one read port on ``rclk`` whose data appears on the edge after the read. An edge without ``ren_in``
+and a read of the word written on the same edge give unknown data, so a user that relies on
+either fails in simulation. The 218 ps clock-to-output time is checked by static timing in
+``make pnr``, not by the model.
+
+Two testbenches define ``CTM_RAM_MACROS`` in their ``files.f``, which puts four models in place of
+the reader's flop array.
+
+.. list-table::
+   :header-rows: 1
+
+   * - testbench
+     - what it runs
+   * - ``tb_axi_host_macro``
+     - every test of ``tb_axi_host`` (the module is instantiated unchanged)
+   * - ``tb_mem_host_macro``
+     - the ``shift.tam`` program of ``tb_mem_shift`` through the memory-fed build
+
+With seed 1, ``tb_axi_host_macro`` closed with ``18 passed, 0 failed`` and ``tb_mem_host_macro``
+with ``430 passed, 0 failed``, the count of ``tb_mem_shift`` on the flop array. With ``+rate``,
+``tb_axi_host_macro`` measures 0.9906 words per cycle at 500 cycles of read latency, the figure of
+``tb_axi_rate``, so the macros keep the reader's rate.
+
 Gate-level checks
 -----------------
 
@@ -587,8 +703,8 @@ Both folders lie outside the ``dv/tb_*`` list, so ``make test`` leaves them out.
 ``gate_smoke`` alone with ``scripts/run_test.sh gate_smoke`` once ``CTM_GATE_NETLIST`` names a
 netlist. Without one, its preparation step fails.
 
-On the design as committed the netlist has 154,136 cells, among them 8,722 flops with asynchronous
-reset, 25,416 flops without reset and 304 clock gates, most of them on the storage rows of
+On the current design the netlist has 160,238 cells, among them 8,934 flops with asynchronous
+reset, 25,792 flops without reset and 304 clock gates, most of them on the storage rows of
 ``ctm_regfile``. ``make gate`` ran both checks on it with seed 1, on a shared machine under load, and
 closed with ``2 passed, 0 failed``. No output port was left unknown after reset.
 
@@ -600,24 +716,28 @@ closed with ``2 passed, 0 failed``. No output port was left unknown after reset.
      - wall time
    * - synthesis (``1_2_yosys.v``)
      -
-     - 7 min
+     - 23 min
    * - ``gate_smoke``, conversion, build and run
      - 229 passed, 0 failed
-     - 6 min
+     - 18 min
    * - ``gate_reset``, build and run
      - 19 passed, 0 failed
-     - 1 min
+     - 2 min
 
 Formal
 ------
 
-SymbiYosys proves ordering, exactly-once delivery, queue limits and bounded waits in four units at
-small sizes. Each unit has a harness in ``dv/formal/<unit>`` that instantiates the unit with free
-inputs and holds the properties, and a ``.sby`` file with one task per proof. ``make formal`` runs
-every task side by side and then builds each harness in Verilator with a short random testbench
-(``tb_fv_<unit>.sv``), so that every proved property also runs as concurrent SVA on wider data and
-larger sizes. The target fails when a task fails, cannot start, or reaches its limit of 900 s
-(``FORMAL_TIME_LIMIT``).
+SymbiYosys proves ordering, exactly-once delivery, queue limits, bounded waits, the merge of
+acknowledgments and the gating of shift pulses in the units listed below, at small sizes. Each unit
+has a harness in ``dv/formal/<unit>`` that instantiates the unit with free inputs and holds the
+properties, and a ``.sby`` file with one task per proof. ``make formal`` runs every task side by
+side and then builds each harness in Verilator with a short random testbench (``tb_fv_<unit>.sv``),
+so that every proved property also runs as concurrent SVA on wider data and larger sizes. The
+testbenches share their round scoring and closing line through ``dv/formal/fv_rounds.svh``. The
+target fails when a task fails, cannot start, reaches its limit of 900 s (``FORMAL_TIME_LIMIT``) or
+leaves no result in its log, when a unit has no task or no testbench, and when a testbench does not
+build or does not close with ``0 failed``. ``scripts/run_formal.sh`` also takes unit names, for
+example ``scripts/run_formal.sh fab_root ep_shift``, to run those units alone.
 
 Yosys takes only a clocked assertion of one expression, so each property is written as
 ``assert property (@(posedge clk) disable iff (!rst_n) expr)``, with any history held in harness
@@ -631,6 +751,30 @@ empty queue or a word past the queue's depth. Because the solver can pick any wo
 every word. The async FIFO's two clocks and both resets are free inputs under the multiclock model,
 so each side can run, stall or reset at any solver step. The hop's storage rows are clocked
 through ``ctm_clock_gate``, so its proofs use the multiclock model too.
+
+The fabric root's fork is proved the same way on every branch at once. The harness records the
+chosen word as each branch must receive it, with the branch's own mask in place of the data of a mask
+word, and asserts that every branch receives it with its index exactly one cycle after the root
+accepted it. Each branch returns credits at will, so any one branch can hold up the fork, and no
+branch may ever hold more than DEPTH words.
+
+The acknowledgment chain is checked against a reference that the harness builds from the endpoints'
+answers, each delayed by one cycle per hop between its endpoint and the head of the branch. The head
+must show the nearest endpoint's tag, done exactly when every endpoint of the branch is done with
+that tag, a missed count equal to the number of endpoints that missed, and the id of the nearest
+missed endpoint. The proof runs on ``ctm_fabric`` with the forward and return paths idle, so it
+includes the neutral value that ends each chain.
+
+The shift control proof places ``ctm_ep_shift`` behind a command queue in the harness, whose level
+is registered as the core side does, so the first-pulse hold works on a real level. A reference
+follows the pattern or unload in progress from the commands taken and the pulses issued. A pulse is
+taken at the enable of the scan clock gate, so a pulse cut off by a flush does not count. Every pulse
+must follow a cycle in which the queue head was shift data of a live pattern or an unload was
+running, must carry the lane of that entry that the reference expects (zeros for an unload), and
+must come with scan enable high. A data entry of a live pattern leaves the queue only with the pulse
+of its last lane or of the pattern's last cycle. The first pulse of a pattern waits until the queue
+holds the pattern's entries or the hold level (QUEUE_DEPTH - 1 entries, or QUEUE_DEPTH / 2 for a
+packed group), unless the hold has timed out.
 
 .. list-table::
    :header-rows: 1
@@ -677,37 +821,71 @@ through ``ctm_clock_gate``, so its proofs use the multiclock model too.
      - DEPTH 4, inside and at the end of a branch
      - abc bmc3
      - bounded, 20 solver steps (at least 10 clock cycles)
+   * - every branch receives every accepted word once, in order and one cycle after its acceptance,
+       a mask word with the branch's own mask, and no branch holds more than DEPTH words
+     - ``ctm_fab_root``
+     - 3 and 8 branches of 2 hops at DEPTH 2, 3 branches of 3 hops at DEPTH 4
+     - abc pdr
+     - proved unbounded
+   * - the chain head shows the nearest endpoint's tag, done exactly when every endpoint of the
+       branch is done with that tag, the number of missed endpoints and the nearest missed id
+     - ``ctm_fabric``
+     - 1 branch of 3 hops, 2 branches of 4 hops
+     - abc pdr
+     - proved unbounded
+   * - every scan pulse follows shift data of a live pattern at the queue head or a running unload,
+       carries the expected lane of that entry and comes with scan enable high, no data entry of a
+       live pattern leaves before its last lane, the first pulse waits for the hold level or the
+       hold time-out
+     - ``ctm_ep_shift``
+     - CHANS 2 and QUEUE_DEPTH 4 with patterns of up to 6 cycles, CHANS 4 and QUEUE_DEPTH 8 with
+       patterns of up to 10 cycles, unloads of up to 3 cycles and dividers up to 2
+     - abc pdr
+     - proved unbounded
 
 Every ``.sby`` file also has a cover task, which shows that the marked word reaches each observer,
 that the queues fill, and that the bounds of the waiting properties are reached, so none of the
 proofs holds vacuously.
 
-``make formal`` passed all 12 tasks and the four testbenches (``16 passed, 0 failed``) in 394 s, on
-a shared machine with a load of about 65 on 8 cores. The async FIFO proof is the longest, at 247 s.
+``make formal`` passed all 25 tasks and the eight testbenches (``33 passed, 0 failed``) in 862 s
+with ``FORMAL_JOBS=3``, on a shared machine with a load of about 25 on 8 cores. The async FIFO proof
+is the longest, at 607 s, followed by the root fork at 8 branches at 221 s and the shift control at
+QUEUE_DEPTH 8 at 134 s.
 The proofs were also run once on a one-line fault in each unit, and each of them failed: a merge
 that never locks to its owner, a lane match without ``done`` in the broadcast root, a free count one
 too high and a flush on the write reset alone in the async FIFO, and in the hop a word released
-before its endpoint takes it and a buffer that ignores the word passed straight through.
+before its endpoint takes it and a buffer that ignores the word passed straight through. The same
+was done for the later proofs, which failed on a root that forks when any one branch has a credit,
+a root that gives every branch the mask of branch 0, a chain end whose neutral value counts one
+missed endpoint, and a shift control that also fires a pulse at every stall.
 
 The proofs rest on these assumptions about the inputs. Every harness starts in reset. The broadcast
 root sees one write at a time, at most 17 missed endpoints per branch, and a branch that has reported
 the write done keeps that value until the next write. The hop's sender spends a credit only when it
-has one, and the next hop returns a credit only for a word that it holds. Other inputs are free.
+has one, and the next hop returns a credit only for a word that it holds. A branch of the root
+returns a credit only for a word that it holds. Each endpoint answers the acknowledgment chain with
+a missed count of 0 or 1, and with its own id when it missed. The shift control gets only the
+commands that the dispatcher passes it (shift data, START, END, ABORT, LAUNCH and UNLOAD), in any
+order, with the pattern and unload sizes of the table, and the queue can be flushed in any cycle.
+Other inputs are free.
 
 Some sizes are reduced so that the proofs end in minutes. The broadcast root's tag, missed count
 and endpoint id fields are masked to 3 bits in the proof. The hop proof compares bit 0 of each word
 only, because every bit has its own identical path through the hop, and Yosys then drops the other
-storage bits. The Verilator runs use 8-bit data in the async FIFO and whole words elsewhere, with
-DEPTH 4 and 16 for the async FIFO, 3 and 8 inputs for the merge, 3 and 8 branches for the broadcast
-root, and DEPTH 4 for the hop.
+storage bits. The root fork proof compares the tag bits and data bits 0 to HOPS, which hold the
+mask field and the first bit above it. The Verilator runs use 8-bit data in the async FIFO and whole
+words elsewhere, with DEPTH 4 and 16 for the async FIFO, 3 and 8 inputs for the merge, 3 and 8
+branches for the broadcast root, and DEPTH 4 for the hop. They run the root fork at 8 branches of
+17 hops and at the proof size, the acknowledgment chain on 2 branches of 17 hops and 1 branch of 3,
+and the shift control at 16 chains with QUEUE_DEPTH 16 and patterns of up to 40 cycles, and at the
+proof size.
 
 A clock is a free input under the multiclock model, so one clock cycle takes at least two solver
 steps. The hop inside a branch is proved only to the stated depth, because abc pdr did not close it
 within 15 minutes at DEPTH 2 or 4, and k-induction fails on the relation between the harness counts
 and the hop's pointers. The broadcast root at 8 branches is bounded for the same reason, and its
-unbounded proof at 3 branches covers the padding of unused lanes. The lockstep fork at the fabric
-root, the acknowledgment chain over several hops and the hop's return path with its credits are not
-proved. Note that the async FIFO accepts a write while its read
+unbounded proof at 3 branches covers the padding of unused lanes. The hop's return path with its
+credits is not proved. Note that the async FIFO accepts a write while its read
 side is still leaving reset (``rd_up_o`` low), which the specification allows because both reset
 pins are high by then.
 
@@ -751,8 +929,8 @@ What was run
 ------------
 
 Every testbench below was built and run by ``make test`` on the design as committed, with seed 1
-and random initial state, in the last ``.ci/run``. The two rate runs fail and are listed in the
-known issues.
+and random initial state, in the last ``.ci/run`` (2280 s, every check passed). The two rate runs
+fail and are listed in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -762,15 +940,19 @@ known issues.
    * - ``tb_apb_regs``
      - 49 passed, 0 failed
    * - ``tb_async_fifo``
-     - 90 passed, 0 failed
+     - 152 passed, 0 failed
    * - ``tb_axi_host``
-     - 12 passed, 0 failed
+     - 18 passed, 0 failed
+   * - ``tb_axi_host_macro``
+     - 18 passed, 0 failed
    * - ``tb_axi_rate``
      - 0 passed, 2 failed
+   * - ``tb_axi_rate_burst``
+     - 1 passed, 0 failed
    * - ``tb_endpoint``
-     - 15105 passed, 0 failed
+     - 17410 passed, 0 failed
    * - ``tb_ep_core``
-     - 48 passed, 0 failed
+     - 49 passed, 0 failed
    * - ``tb_fabric``
      - 120 passed, 0 failed
    * - ``tb_fabric_ep``
@@ -778,21 +960,31 @@ known issues.
    * - ``tb_framer``
      - 18 passed, 0 failed
    * - ``tb_mem_bcast``
-     - 787 passed, 0 failed
+     - 763 passed, 0 failed
    * - ``tb_mem_errors``
-     - 1655 passed, 0 failed
+     - 1627 passed, 0 failed
    * - ``tb_mem_host``
-     - 1514 passed, 0 failed
+     - 1477 passed, 0 failed
+   * - ``tb_mem_host_macro``
+     - 430 passed, 0 failed
    * - ``tb_mem_rate``
      - 2206 passed, 1 failed
+   * - ``tb_mem_rate_burst``
+     - 1001 passed, 0 failed
+   * - ``tb_mem_ring_rate``
+     - 9847 passed, 0 failed
    * - ``tb_mem_shift``
-     - 441 passed, 0 failed
+     - 430 passed, 0 failed
    * - ``tb_mem_wrap``
-     - 1794 passed, 0 failed
+     - 1793 passed, 0 failed
+   * - ``tb_regfile``
+     - 9 passed, 0 failed
    * - ``tb_sequencer``
      - 270195 passed, 0 failed
    * - ``tb_tap``
      - 34 passed, 0 failed
+   * - ``tb_tap_resets``
+     - 12 passed, 0 failed
    * - ``tb_top_bcast``
      - 304 passed, 0 failed
    * - ``tb_top_errors``
@@ -811,16 +1003,27 @@ known issues.
      - 1545 passed, 0 failed
    * - ``tb_top_wrap``
      - 576 passed, 0 failed
+   * - ``tb_top_wrap_behind``
+     - 516 passed, 0 failed
    * - ``tb_top_wrap_order``
      - 252 passed, 0 failed
    * - ``tb_tp_port``
      - 36 passed, 0 failed
    * - ``tb_wrapper``
-     - 132 passed, 0 failed
+     - 136 passed, 0 failed
+
+
+``tb_mem_ring_rate`` measured 1.000 words per network cycle into the ring with the write response
+500 cycles after AW, against 0.999 at the shortest write latency, so the egress and not the writer
+sets the rate. ``tb_mem_rate_burst`` measured 1.000 words per network cycle into the framer with
+every read burst returning its last beat 500 cycles after AR, beside the 0.990 of ``tb_mem_rate``
+with the first beat 500 cycles after AR. ``tb_top_wrap_behind`` also passed with ``+seed=1`` to
+``+seed=12``.
 
 The default ``tb_top_targets`` run measured a payload efficiency of 97.27 % (5562 of 5718 words),
-no shift stall at any endpoint, and at most 75.0 network cycles (86.0 at the ports) for the
-broadcast write to 136 domains, against 94 %, 0 and 76.1 cycles.
+no shift stall at any endpoint, and at most 74.0 network cycles (86.0 at the ports) for the
+broadcast write to 136 domains, against 94 %, 0 and 76.1 cycles. The ingress crossing taken off the
+time at the ports is four network cycles since the tester port ingress gained its check stage.
 
 The run with ``+full`` (``make targets-full``, seed 1), made before the storage rows, the slicer
 accumulator and the response storage changed and not repeated since, closed with ``2363 passed, 0 failed``. It

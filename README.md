@@ -50,27 +50,43 @@ What you see at their ports is specified in
   incomplete with the missed count and first missed endpoint. Stopped or reset domains are detected
   by a heartbeat and skipped.
 - IEEE 1500 wrapper control from WRAP packets (WIR, WDR, UPDATE, CAPTURE, TRANSFER and RESET) in
-  order with the endpoint's other commands, with WRCK gated from the core clock and the shifted-out
-  bits returned in numbered WRAP_DATA chunks. `ctm_wrapper` provides the WIR with WS_BYPASS,
+  order with the endpoint's other commands, started only after the last scan pulse ahead of them,
+  with WRCK gated from the core clock and the shifted-out bits returned in numbered WRAP_DATA
+  chunks. `ctm_wrapper` provides the WIR with WS_BYPASS,
   WS_EXTEST, WS_INTEST, WS_SAFE and WS_CLAMP, the bypass register, one-bit boundary cells with
   separate shift, capture and update flops, and the two-bit cell with transfer for clock and mode
-  pins.
+  pins. On a clock pin (`CLOCK_CELL2`) the two-bit cell switches between the functional clock and
+  its held value without a glitch, and a stopped functional clock does not hang the switch.
 - Memory-fed build `ctm_top_mem` with an APB4 register block (one wait state, PSLVERR on refused
   accesses), a four-entry descriptor queue, network enable and soft reset, status and descriptor
   counters, write-1-to-clear interrupts on `irq_o`, and the response ring registers. The AXI4
-  reader issues 256-byte bursts, up to eight outstanding, into a 4 KB buffer, and the writer puts
-  every response into a ring in memory. The register map is in `sw/ctm_regs.h`.
+  reader issues 256-byte bursts, up to eight outstanding, into a 4 KB buffer, and the writer
+  gathers responses into bursts of up to 256 bytes, up to eight outstanding, and writes them to a
+  ring in memory. The register map is in `sw/ctm_regs.h`.
+- Unloads stream their chunks as the words are packed, so an unload of 16 chains pulses on every
+  slot at dividers 1 to 4 with a 200 MHz core clock.
+- Scan test of the block itself: `test_mode_i` reaches every clock gate of the storage rows and
+  every reset synchronizer, the FIFOs' included.
 
-## Open items
+## Release status
 
-`make pnr` has not passed on every unit, and `doc/known_issues.rst` says which units failed and why.
-It lists every feature not yet built, every missed target and every failing test.
+Release 1.0 is not claimed yet. These sign-off runs have not passed on the current design:
+
+- `make pnr`, which has routed and timed only some of the units (the table under Layout below). The
+  sequencer and the host have not finished a layout.
+- `make targets-full`, last run on seed 1 before the storage changes. Seeds 1, 2 and 3 have not
+  been run on the current design.
+- `make synth` at full size, whose figures below say which design they come from.
+
+Two reset-domain races remain at the ring writer's input and the tester egress's output register,
+and one surviving mutant has no proof. `doc/known_issues.rst` lists these with every missed target,
+every failing test and every weakness found.
 
 ## Using the repository
 
 | command | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds, with the waivers and reasons in `rtl/lint_waivers.vlt` and the Makefile |
+| `make lint` | Verilator `-Wall` and slang on both builds and on the wrapper, with the waivers and reasons in `rtl/lint_waivers.vlt` and the Makefile, and Verilator `-Wall` on the testbenches with the waivers in `dv/lint_waivers.vlt` |
 | `make test` | every testbench in `dv/tb_*`, closing with `N passed, N failed` |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets (the memory-fed build with two hops per branch) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy, with the equivalence proofs of `dv/mutants/proofs` for the survivors marked proved |
@@ -84,7 +100,10 @@ It lists every feature not yet built, every missed target and every failing test
 
 The test command is `make test`. `.ci/run` installs what the tests use, including ccache and lcov,
 and runs `make lint`, `make elab`, `make formal`, `make mutants-ci` and `make test` side by side,
-then `make coverage` on the data of the tests, with a log of each in `build/ci/`. It fails when any
+then `make coverage` on the data of the tests, with a log of each in `build/ci/`. The build of
+`tb_top_targets`, the longest single job, starts first at normal priority, and lint, formal and the
+mutants run two nice steps below it, with the parts of lint side by side and eight mutants at a
+time. It fails when any
 of them fails. Testbenches are built with Verilator's split C++ output through ccache, so a mutant's
 copy recompiles only the files that its changed line reaches. Every testbench but the full-size
 `tb_top_targets` is built with coverage unless `CTM_COVERAGE=0` is set.
@@ -98,8 +117,13 @@ version, 0.0.5, is used (`dv/requirements.txt`).
 routes here, so each of its units is placed, routed and timed alone from the same `syn/config.mk`
 (`CTM_SIZE = layout`, with the unit in `CTM_UNIT`) and `syn/constraint.sdc`. The units are the
 endpoint, the sequencer, the fabric root, an ordinary and a last fabric hop, the tester port
-ingress and egress, the framer, the egress, the broadcast root and the TAP. Every port has a
-maximum delay of 20 % of its own clock's period and a hold window of 83 ps. Timing is taken after
+ingress and egress, the framer, the egress, the broadcast root and the TAP, and the memory-fed
+host, whose read buffer is laid out on four ASAP7 `fakeregfile_128x64` macros. Every port has a
+maximum delay of 20 % of its own clock's period. Tester, JTAG and core ports have a hold window of
+83 ps against the ideal clock. The network inputs of a unit are timed from the clock arrival at one
+of its own ungated network flops, as the neighbour's launch would be in the block, plus 11 ps, the
+shortest clock-to-port delay measured in the hop's layout. Every routed unit reports its own figure
+and fails below it. Timing is taken after
 routing, with extracted parasitics and propagated clocks, at the slow (WC) and fast (BC) corners.
 The glue of `ctm_top_pin` between the units (the reset synchronizers and the reset gate) is not laid
 out, and the paths between units are checked only against the port budgets.
@@ -118,8 +142,9 @@ The timing script checks that no path between two clocks is timed any other way.
 
 ## Results
 
-Each figure names the make target that measured it. Timing is after synthesis, before placement,
-with ideal clocks and unbuffered resets. The full-size timing is in its own table below.
+Each figure names the make target that measured it. The timing rows of `make timing` are after
+synthesis, before placement, with ideal clocks and unbuffered resets, and were measured before the
+changes of this release's sign-off work. The layout figures are in their own table below.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -129,28 +154,54 @@ with ideal clocks and unbuffered resets. The full-size timing is in its own tabl
 | worst setup slack, TCK, slow corner, layout configuration | 0 ps or more at 50 MHz | +5911 ps | `make timing` |
 | worst hold slack between flops, both corners, layout configuration | 0 ps or more | +31 ps | `make timing` |
 | clock crossings with a maximum delay, layout configuration | every crossing | 3071 endpoints, worst +690 ps | `make timing` |
-| cells of the layout configuration | | 199,501 (254,669 before the storage changes) | `make timing` |
-| CI run: lint, elab, formal, mutants and tests side by side on 8 cores, then coverage, from a clean clone with an empty HOME | half an hour | 1245 s, and 20 min 47 s with the package installation, beside a layout run | `.ci/run` |
-| RTL lines and branches run by the tests | 90 % each | 99.4 % of 2,768 lines, 98.6 % of 1,069 branches, 43 of 43 cover points | `make coverage` |
-| formal proofs | every proof passes | 12 SymbiYosys tasks and 4 Verilator runs pass, two of the proofs bounded | `make formal` |
-| synthesized netlist of the `tb_top_smoke` size: smoke test, and every output known after reset from X | both pass | 154,136 cells, `2 passed, 0 failed` | `make gate` |
+| cells of the layout configuration | | 199,501 | `make timing` |
+| CI run: lint, elab, formal, mutants and tests side by side on 8 cores, then coverage, from a clean clone with an empty HOME | half an hour | 2280 s, every check passed (missed), with a cold compiler cache, and 2458 s before the schedule changes | `.ci/run` |
+| RTL lines and branches run by the tests | 90 % each | 99.3 % of 2,957 lines, 98.4 % of 1,153 branches, 43 of 43 cover points | `make coverage` |
+| formal proofs | every proof passes | 25 SymbiYosys tasks and 8 Verilator runs pass, two of the proofs bounded, 997 s in the CI run | `make formal` |
+| mutants | every one killed, proved equivalent or waived (at most two) | 51 rows: 45 killed, 3 proved equivalent, 2 waived, and M045 survives, listed as open | `make mutants-ci` |
+| synthesized netlist of the `tb_top_smoke` size: smoke test, and every output known after reset from X | both pass | 160,238 cells, `2 passed, 0 failed`, on the design before the reset-crossing changes | `make gate` |
 | cells of the full-size block (136 endpoints, the fabric and the root) | | 3,974,954 (before the storage changes) | `make synth` |
 | broadcast write model | no violation, under 5 minutes | 3.1 million states, 54 s | `make model` |
 | fabric credit model | no violation, under 5 minutes | 186,000 states, 53 s | `make model` |
-| payload efficiency, 128 tiles in broadcast and four cores | at least 94 % | 97.51 % (before the storage changes) | `make targets-full` |
-| shift stalls, 128 tiles at 200 MHz and four cores at 100 MHz, tester at full rate | 0 | 0 (before the storage changes), and 0 in the CI-sized run | `make targets-full`, `make test` (`tb_top_targets`) |
-| words per network cycle into the framer of the memory-fed build, 500 cycles of read latency | 1 | 0.990 (missed), 0.9906 on the reader alone | `make test` (`tb_mem_rate`, `tb_axi_rate`) |
-| broadcast write to all 136 domains | 64 network cycles plus 4 cycles of the slowest core, 76.1 cycles here | at most 75.0 network cycles (86.0 at the ports) | `make test` (`tb_top_targets`) |
+| payload efficiency, 128 tiles in broadcast and four cores | at least 94 % | 97.51 % (seed 1, before the storage changes), 97.27 % in the CI-sized run | `make targets-full`, `make test` (`tb_top_targets`) |
+| shift stalls, 128 tiles at 200 MHz and four cores at 100 MHz, tester at full rate | 0 | 0 (seed 1, before the storage changes), 0 in the CI-sized run | `make targets-full`, `make test` (`tb_top_targets`) |
+| broadcast write to all 136 domains | 64 network cycles plus 4 cycles of the slowest core, 76.1 cycles here | at most 74.0 network cycles (86.0 at the ports, less the ingress crossing, which is one cycle longer with the check stage) | `make test` (`tb_top_targets`) |
 | the same writes sent one domain at a time | | 8595 network cycles (before the storage changes) | `make targets-full` |
+| words per network cycle into the framer of the memory-fed build, first read beat 500 cycles after its request | 1 | 0.990 (missed), 0.9906 on the reader alone | `make test` (`tb_mem_rate`, `tb_axi_rate`) |
+| the same, each read burst 500 cycles from its AR handshake to RLAST | 1 | 1.000, and 1.0000 on the reader alone | `make test` (`tb_mem_rate_burst`, `tb_axi_rate_burst`) |
+| words per network cycle into the response ring, write response 500 cycles after AW, unload data streaming | | 1.000 at the top level, 1.0000 on the writer alone, 0.8878 with one idle cycle after each 8-word response | `make test` (`tb_mem_ring_rate`, `tb_axi_host`) |
+| late unload pulses, 16 chains, 200 MHz core clock, return path free, dividers 1 to 4 | 0 | 0 in 200 at each divider | `make test` (`tb_endpoint`) |
+| first WRCK pulse after the last scan pulse, WRAP right behind shift data at divider 1 | after it | 6 to 7 core cycles after | `make test` (`tb_ep_core`) |
+| shortest phase on a `CLOCK_CELL2` clock pin across WIR updates, functional half periods 2 to 10 ns | half the functional period | 2083 ps, against a shortest half period of 2000 ps | `make test` (`tb_wrapper`) |
 
-The broadcast figure is the time at the ports less the smallest possible ingress and egress
-crossings, so it is an upper bound. Hold slack on ports is negative before layout. The misses are
-listed in `doc/known_issues.rst`.
+The two readings of the requirements' "500 network cycles of read latency" give the two framer
+rows. Under the first, each burst holds its outstanding slot for its latency plus its 16 beats, so
+eight bursts cannot keep up. With the read buffer on the models of the register file macros,
+`tb_axi_host_macro` run by hand with `+rate` gives the same 0.9906. The broadcast figure is the time at the ports less the smallest
+possible ingress and egress crossings, so it is an upper bound. The misses are listed in
+`doc/known_issues.rst`.
+
+### Layout
+
+`make pnr` runs each unit alone (see above) and `scripts/pnr_summary.sh` judges it. Slacks are in
+picoseconds after routing, with extracted parasitics and propagated clocks. The run time is the sum
+of the flow's steps on a shared machine.
+
+| unit | cells | core area (um2) | utilization | setup WC | setup BC | hold WC | hold BC | router DRC | minutes | result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| fabric root | 919 | 274.8 | 53.6 % | +944.6 | +1144.1 | +12.6 | +12.5 | 0 | 34.7 | pass |
+| hop | 1,785 | 519.3 | 54.4 % | +562.8 | +782.4 | +12.0 | +10.7 | 0 | 43.7 | pass |
+| broadcast root | 324 | 95.0 | 58.8 % | +988.2 | +1163.9 | +14.2 | +13.8 | 0 | 4.5 | pass |
+| endpoint | | | 48 % after clock tree synthesis | | | | | | | not finished, two attempts |
+| sequencer, host, tester port ingress, egress | | | | | | | | | | stopped before routing finished |
+| last hop, framer, tester port egress, TAP | | | | | | | | | | not run on the current design |
+
+`doc/known_issues.rst` says how far each unfinished run got.
 
 ### Full-size synthesis
 
 The figures of this section were measured by `make synth` before the storage rows, the slicer
-accumulator and the response storage changed, and the full-size run was not repeated after that.
+accumulator and the response storage changed, and no full-size run has completed since.
 Only the endpoint rows of the cell table below are from the current design, from its part of
 `make synth` (the `synth-run-endpoint-parts` and `synth-run-endpoint` steps), which gives 21,518
 cells for the flat endpoint.
