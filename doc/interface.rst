@@ -1627,6 +1627,11 @@ every other flop.
      - 1 each
      - in
      - from the endpoint's wrapper outputs
+   * - ``test_mode_i``
+     - 1
+     - in
+     - scan test: every clock pin passes its functional clock (see `Clock pins`_). Drive it from
+       the signal that drives the block's ``test_mode_i``, and tie it low in normal use.
    * - ``wso_o``
      - 1
      - out
@@ -1746,6 +1751,8 @@ clock may not reach it.
      - held value removed at once, functional clock from the fifth rising edge at the latest
    * - WRSTN asserted
      - functional clock from its next low phase
+   * - ``test_mode_i`` high
+     - functional clock from its next low phase, whatever the instruction
 
 The switch is free of glitches, and no high or low phase on the pin is shorter than half a
 functional clock period, when you keep to these rules:
@@ -1757,3 +1764,21 @@ functional clock period, when you keep to these rules:
   STOP_PULSES WRCK pulses before the first UpdateWR.
 - Pulses that you generate through the held value last as long as you keep the value, so space
   the UpdateWR pulses at least half a functional clock period apart.
+
+With ``test_mode_i`` high, for scan test of the chip, the pin equals the functional clock input
+(``core_cell2_o[k]`` equals ``func_cell2_i[k]``) whatever the instruction, the held value and the
+state of a switch. The clock gate is held open and the held value is kept off the pin. The path
+holds no flop, only the clock gate and the merging gate, so the pin follows the clock with no more
+than their delay (none in RTL simulation). When ``test_mode_i`` rises while the functional clock is
+high and the gate is closed, the pin stays low until the clock falls and follows it from then on.
+
+Test mode changes nothing else in the wrapper. The WIR, the WBY and the WBR shift, capture, transfer
+and update as usual. The outputs of every other cell, two-bit cells without CLOCK_CELL2 among them,
+follow the table of wrapper instructions. The clock pin's switch and its count of WRCK pulses keep
+running underneath, so the pin takes the state that they have reached as soon as ``test_mode_i``
+falls.
+
+``test_mode_i`` is static. You must change it only while ``wrstn_i`` is low, or under WS_BYPASS once
+the switch back to the functional clock has completed (five functional clock periods after the WIR
+update). The pin then carries the functional clock on both sides of the change, so the change makes
+no glitch. A change at any other time can cut a phase on the pin short.

@@ -413,7 +413,8 @@ ASAP7, so that a change of any one input gives at most one edge.
      - ``func_sel`` from the WIR, reset to 1
    * - ``gate_en_q``
      - functional
-     - ``select_sync`` one edge later, reset to 1, the enable of ``ctm_clock_gate``
+     - ``select_sync`` one edge later, reset to 1, the enable of ``ctm_clock_gate``, whose test
+       enable is ``test_mode_i``
    * - ``level_on_q``
      - functional
      - ``!gate_en_q & !select_sync``, reset to 0, so it rises one edge after the gate enable fell
@@ -423,10 +424,10 @@ ASAP7, so that a change of any one input gives at most one edge.
        flag set at the STOP_PULSES-th of them and cleared by ``func_sel``
    * - ``clk_enable``
      - mixed
-     - ``func_sel | !stopped_q``
+     - ``test_mode | func_sel | !stopped_q``
    * - ``level_enable``
      - mixed
-     - ``!func_sel & (level_on_q | stopped_q)``
+     - ``!test_mode & !func_sel & (level_on_q | stopped_q)``
 
 ``level_on_q`` is high only after ``gate_en_q`` has been low at the previous edge, so the latch of
 the clock gate holds 0 whenever the level path is on (assertion ``level_after_close``). Every
@@ -436,6 +437,12 @@ at pulses with SelectWIR and the update low, which never move ``func_sel`` or ``
 ``func_sel`` clears its effect at once on the return to WS_BYPASS, because WRCK may not pulse again
 for a long time. The cases that remain, where ``level_on_q`` changes together with ``func_sel`` or
 ``level``, are excluded by the rules of the interface specification (Core wrapper, Clock pins).
+
+``test_mode_i`` acts only on the gate's test enable and the two merge enables, so the pin is the
+gated clock with the gate held open, and nothing on the functional clock or WRCK sees it. The
+assertion ``test_mode_follows`` checks the pin against ``cell_i`` at every WRCK edge once the
+functional clock has had a low phase in test mode. With ``test_mode_i`` low every term above is
+unchanged, and the wrapper proof ties it low.
 
 Ring writer
 -----------

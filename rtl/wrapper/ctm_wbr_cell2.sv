@@ -9,6 +9,7 @@ module ctm_wbr_cell2 #(
 ) (
     input logic wrck_i,
     input logic wrstn_i,
+    input logic test_mode_i,
 
     input logic select_wir_i,
     input logic shift_i,
@@ -104,7 +105,7 @@ module ctm_wbr_cell2 #(
     ctm_clock_gate u_func_gate (
         .clk_i        (cell_i),
         .enable_i     (gate_en_q),
-        .test_enable_i(1'b0),
+        .test_enable_i(test_mode_i),
         .clk_o        (func_gated)
     );
 
@@ -128,8 +129,10 @@ module ctm_wbr_cell2 #(
     // Merge the two paths
     // func_sel_i drops the level path at once when the WIR returns to WS_BYPASS. The functional
     // path opens only after the select has crossed over, several functional edges later.
-    assign clk_enable   = func_sel_i || !stopped_q;
-    assign level_enable = !func_sel_i && (level_on_q || stopped_q);
+    // test_mode_i keeps the functional path open and the level path off whatever the instruction,
+    // while the switch logic and the pulse count run on underneath it.
+    assign clk_enable   = test_mode_i || func_sel_i || !stopped_q;
+    assign level_enable = !test_mode_i && !func_sel_i && (level_on_q || stopped_q);
 
     ctm_clock_merge u_merge (
         .clk_i         (func_gated),
@@ -139,12 +142,34 @@ module ctm_wbr_cell2 #(
         .clk_o         (cell_o)
     );
 
+`ifndef SYNTHESIS
+    // Note when test mode last rose and the functional clock last fell
+    // The gate latch takes the test enable only while the clock is low, so the pin follows the
+    // clock from the first falling edge after test mode rose.
+    realtime test_rise_time;
+    realtime clock_fall_time;
+    logic test_open;
+
+    always_ff @(posedge test_mode_i) begin
+      test_rise_time <= $realtime;
+    end
+
+    always_ff @(negedge cell_i) begin
+      clock_fall_time <= $realtime;
+    end
+
+    assign test_open = test_mode_i && clock_fall_time > test_rise_time;
+`endif
+
     `CTM_ASSERT(level_after_close, cell_i, wrstn_i, !(level_on_q && gate_en_q))
     `CTM_ASSERT(one_path_on_wrck, wrck_i, wrstn_i, !(level_enable && clk_enable && func_gated))
+    `CTM_ASSERT_ASYNC(test_mode_follows, wrck_i, test_open |-> cell_o == cell_i)
   end else begin : g_plain
     logic unused_select;
+    logic unused_test_mode;
 
     assign unused_select = select_wir_i;
+    assign unused_test_mode = test_mode_i;
     assign cell_o = func_sel_i ? cell_i : (safe_sel_i ? SAFE_VALUE : update_q);
   end
 

@@ -16,6 +16,7 @@ module ctm_wrapper
 ) (
     input logic wrck_i,
     input logic wrstn_i,
+    input logic test_mode_i,
 
     input  logic select_wir_i,
     input  logic shift_wr_i,
@@ -140,6 +141,7 @@ module ctm_wrapper
     ) u_cell (
         .wrck_i      (wrck_i),
         .wrstn_i     (wrstn_i),
+        .test_mode_i (test_mode_i),
         .select_wir_i(select_wir_i),
         .shift_i     (wbr_shift),
         .capture_i   (wbr_capture),
