@@ -9,6 +9,7 @@ module ctm_tb_endpoints #(
     localparam int unsigned               NUM_EP       = NUM_BRANCHES * HOPS
 ) (
            ctm_tb_if                          tbif,
+    input  logic                              test_mode_i,
     input  logic     [NUM_EP-1:0]             scan_en_i,
     input  logic     [NUM_EP-1:0]             scan_clk_i,
     input  logic     [NUM_EP-1:0][15:0]       scan_in_i,
@@ -189,6 +190,7 @@ module ctm_tb_endpoints #(
       ) u_wrapped (
           .core_clk_i   (tbif.core_clk[e]),
           .core_rst_ni  (tbif.core_rst_n[e]),
+          .test_mode_i  (test_mode_i),
           .check_i      (tbif.assertions_on),
           .wrck_i       (wrck_i[e]),
           .wrstn_i      (wrstn_i[e]),

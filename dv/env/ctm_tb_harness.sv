@@ -32,6 +32,10 @@ module ctm_tb_harness #(
   logic [NUM_EP-1:0]             wsi;
   logic [NUM_EP-1:0]             wso;
   logic [NUM_EP-1:0]             core_ready;
+  logic                          test_mode;
+
+  // Keep the block and its core wrappers in functional mode
+  assign test_mode = 1'b0;
 
   // Hold design assertions off until every reset has fallen and every clock has run
   initial begin
@@ -68,7 +72,7 @@ module ctm_tb_harness #(
       .NUM_BRANCHES(NUM_BRANCHES),
       .HOPS        (HOPS)
   ) u_dut (
-      .test_mode_i   (1'b0),
+      .test_mode_i   (test_mode),
       .tck_i         (tbif.tck),
       .trst_ni       (tbif.trst_n),
       .tms_i         (tbif.tms),
@@ -113,6 +117,7 @@ module ctm_tb_harness #(
       .WRAPPERS    (WRAPPERS)
   ) u_endpoints (
       .tbif         (tbif),
+      .test_mode_i  (test_mode),
       .scan_en_i    (scan_en),
       .scan_clk_i   (scan_clk),
       .scan_in_i    (scan_in),

@@ -38,6 +38,7 @@ module ctm_tb_harness_mem #(
   logic [    NUM_EP-1:0]             wsi;
   logic [    NUM_EP-1:0]             wso;
   logic [    NUM_EP-1:0]             core_ready;
+  logic                              test_mode;
 
   // AXI between the host and the memory model
   logic                              arvalid;
@@ -70,6 +71,9 @@ module ctm_tb_harness_mem #(
   logic [           1:0]             bresp;
   logic [    AxiIdW-1:0]             bid;
 
+  // Keep the block and its core wrappers in functional mode
+  assign test_mode = 1'b0;
+
   // Hold design assertions off until every reset has fallen and every clock has run
   initial begin
     $assertoff;
@@ -97,7 +101,7 @@ module ctm_tb_harness_mem #(
       .NUM_BRANCHES(NUM_BRANCHES),
       .HOPS        (HOPS)
   ) u_dut (
-      .test_mode_i  (1'b0),
+      .test_mode_i  (test_mode),
       .net_clk_i    (tbif.net_clk),
       .net_rst_ni   (tbif.net_rst_n),
       .axi_rst_ni   (hif.axi_rst_n),
@@ -238,6 +242,7 @@ module ctm_tb_harness_mem #(
       .WRAPPERS    (WRAPPERS)
   ) u_endpoints (
       .tbif         (tbif),
+      .test_mode_i  (test_mode),
       .scan_en_i    (scan_en),
       .scan_clk_i   (scan_clk),
       .scan_in_i    (scan_in),

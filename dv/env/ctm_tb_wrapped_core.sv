@@ -5,6 +5,7 @@ module ctm_tb_wrapped_core #(
 ) (
     input  logic        core_clk_i,
     input  logic        core_rst_ni,
+    input  logic        test_mode_i,
     input  logic        check_i,
     input  logic        wrck_i,
     input  logic        wrstn_i,
@@ -61,6 +62,7 @@ module ctm_tb_wrapped_core #(
   ) u_wrapper (
       .wrck_i       (wrck_i),
       .wrstn_i      (wrapper_rst_n),
+      .test_mode_i  (test_mode_i),
       .select_wir_i (select_wir_i),
       .shift_wr_i   (shift_wr_i),
       .capture_wr_i (capture_wr_i),

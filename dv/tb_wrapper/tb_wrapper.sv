@@ -64,6 +64,9 @@ module tb_wrapper;
   logic transfer_dr = 1'b0;
   logic wsi = 1'b0;
 
+  // Scan test of the block, shared by both wrappers
+  logic test_mode = 1'b0;
+
   // General wrapper pins
   logic [NUM_IN-1:0] func_in_a = '0;
   logic [NUM_IN-1:0] core_in_a;
@@ -133,6 +136,7 @@ module tb_wrapper;
   ) dut_a (
       .wrck_i       (wrck),
       .wrstn_i      (wrstn),
+      .test_mode_i  (test_mode),
       .select_wir_i (select_wir),
       .shift_wr_i   (shift_wr),
       .capture_wr_i (capture_wr),
@@ -160,6 +164,7 @@ module tb_wrapper;
   ) dut_b (
       .wrck_i       (wrck),
       .wrstn_i      (wrstn),
+      .test_mode_i  (test_mode),
       .select_wir_i (select_wir),
       .shift_wr_i   (shift_wr),
       .capture_wr_i (capture_wr),

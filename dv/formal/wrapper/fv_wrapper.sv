@@ -51,6 +51,7 @@ module fv_wrapper
   logic [  CELLS-1:0] updates_q;
   logic [  CELLS-1:0] watched_q;
 
+  // Tie test mode low, because every property here is one of functional mode
   ctm_wrapper #(
       .NUM_IN     (1),
       .NUM_OUT    (1),
@@ -63,6 +64,7 @@ module fv_wrapper
   ) u_dut (
       .wrck_i       (wrck_i),
       .wrstn_i      (rst_ni),
+      .test_mode_i  (1'b0),
       .select_wir_i (select_wir_i),
       .shift_wr_i   (shift_wr_i),
       .capture_wr_i (capture_wr_i),
