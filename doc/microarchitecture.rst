@@ -439,10 +439,12 @@ for a long time. The cases that remain, where ``level_on_q`` changes together wi
 ``level``, are excluded by the rules of the interface specification (Core wrapper, Clock pins).
 
 ``test_mode_i`` acts only on the gate's test enable and the two merge enables, so the pin is the
-gated clock with the gate held open, and nothing on the functional clock or WRCK sees it. The
-assertion ``test_mode_follows`` checks the pin against ``cell_i`` at every WRCK edge once the
-functional clock has had a low phase in test mode. With ``test_mode_i`` low every term above is
-unchanged, and the wrapper proof ties it low.
+gated clock with the gate held open, and no flop sees it. The
+assertions ``test_mode_low_phase`` and ``test_mode_high_phase`` compare the pin with ``cell_i`` at
+each rising and falling edge of the functional clock, from the first falling edge after
+``test_mode_i`` rose. They are clocked by ``cell_i`` because a WRCK edge that coincides with a
+functional rising edge would only ever sample the low phase. With ``test_mode_i`` low every term
+above is unchanged, and the wrapper proof ties it low.
 
 Ring writer
 -----------

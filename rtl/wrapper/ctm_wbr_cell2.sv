@@ -149,6 +149,7 @@ module ctm_wbr_cell2 #(
     realtime test_rise_time;
     realtime clock_fall_time;
     logic test_open;
+    logic clock_low;
 
     always_ff @(posedge test_mode_i) begin
       test_rise_time <= $realtime;
@@ -159,11 +160,17 @@ module ctm_wbr_cell2 #(
     end
 
     assign test_open = test_mode_i && clock_fall_time > test_rise_time;
+    assign clock_low = !cell_i;
 `endif
 
     `CTM_ASSERT(level_after_close, cell_i, wrstn_i, !(level_on_q && gate_en_q))
     `CTM_ASSERT(one_path_on_wrck, wrck_i, wrstn_i, !(level_enable && clk_enable && func_gated))
-    `CTM_ASSERT_ASYNC(test_mode_follows, wrck_i, test_open |-> cell_o == cell_i)
+
+    // Check the pin in test mode at both clock edges
+    // Each check sees the values from just before its edge, so the rise checks the low phase and
+    // the fall checks the high phase.
+    `CTM_ASSERT_ASYNC(test_mode_low_phase, cell_i, test_open |-> cell_o == cell_i)
+    `CTM_ASSERT_ASYNC(test_mode_high_phase, clock_low, test_open |-> cell_o == cell_i)
   end else begin : g_plain
     logic unused_select;
     logic unused_test_mode;
