@@ -1765,9 +1765,9 @@ functional clock period, when you keep to these rules:
 - Pulses that you generate through the held value last as long as you keep the value, so space
   the UpdateWR pulses at least half a functional clock period apart.
 
-With ``test_mode_i`` high, for scan test of the chip, the pin equals the functional clock input
-(``core_cell2_o[k]`` equals ``func_cell2_i[k]``) whatever the instruction, the held value and the
-state of a switch. The clock gate is held open and the held value is kept off the pin. The path
+With ``test_mode_i`` high, in scan test, the pin equals the functional clock input
+(``core_cell2_o[k]`` equals ``func_cell2_i[k]``) whatever the instruction, the held value, the state
+of a switch and ``wrstn_i``. The clock gate is held open and the held value is kept off the pin. The path
 holds no flop, only the clock gate and the merging gate, so the pin follows the clock with no more
 than their delay (none in RTL simulation). When ``test_mode_i`` rises while the functional clock is
 high and the gate is closed, the pin stays low until the clock falls and follows it from then on.
