@@ -62,6 +62,10 @@ module ctm_tb_endpoints #(
   assign tbif.wrap_any[NUM_EP-1:0] = wrck_i | select_wir_i | shift_wr_i | capture_wr_i |
       update_wr_i | transfer_dr_i | wsi_i;
 
+  // Test mode reaches only the wrapped cores, which a harness without wrappers leaves out
+  logic unused_test_mode;
+  assign unused_test_mode = test_mode_i;
+
   for (genvar e = 0; e < NUM_EP; e++) begin : g_ep
     logic        capture;
     logic        capture_last;
