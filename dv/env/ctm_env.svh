@@ -10,6 +10,7 @@ class ctm_env_cfg;
   real core_period_ns[MaxEp];
   longint watchdog_cycles;
   bit wrappers;
+  bit lifo_clock;
 
   function new(string name, int num_branches, int hops);
     this.name = name;
@@ -78,6 +79,9 @@ class ctm_env;
     for (int e = 0; e < MaxEp; e++) ate.core_period_ns[e] = cfg.core_period_ns[e];
     model = new(cfg.num_branches, cfg.hops, patterns, cfg.chains, cfg.lengths);
     if (cfg.wrappers) model.set_wrappers();
+    if (cfg.wrappers && cfg.lifo_clock) begin
+      model.ep[cfg.num_ep-cfg.num_branches].wrap.run_func_clock();
+    end
     for (int e = 0; e < cfg.num_ep; e++) begin
       model.ep[e].chain_known = 0;
     end

@@ -40,6 +40,8 @@ localparam int unsigned LifoDepth = 10;
 localparam bit [LifoIn-1:0] LifoSafeIn = 10'h05A;
 localparam bit [LifoOut-1:0] LifoSafeOut = 10'h2C3;
 localparam bit [LifoIn-1:0] LifoFuncIn = 10'h1E7;
+// Push and pop low, so that a running functional clock leaves the LIFO as it is
+localparam bit [LifoIn-1:0] LifoFuncInStill = 10'h0E7;
 localparam int unsigned RegIn = 8;
 localparam int unsigned RegOut = 8;
 localparam bit [RegIn-1:0] RegSafeIn = 8'hA5;

@@ -6,6 +6,7 @@ module ctm_tb_endpoints #(
     parameter  logic        [135:0][ 4:0] EP_CHAINS    = '{default: 5'd1},
     parameter  logic        [135:0][11:0] EP_LENGTH    = '{default: 12'd1},
     parameter  bit                        WRAPPERS     = 1'b0,
+    parameter  int unsigned               LIFO_CLK_PS  = 0,
     localparam int unsigned               NUM_EP       = NUM_BRANCHES * HOPS
 ) (
            ctm_tb_if                          tbif,
@@ -185,7 +186,8 @@ module ctm_tb_endpoints #(
       int unsigned core_errors;
 
       ctm_tb_wrapped_core #(
-          .LIFO(e == NUM_EP - NUM_BRANCHES)
+          .LIFO         (e == NUM_EP - NUM_BRANCHES),
+          .FUNC_CLOCK_PS(e == NUM_EP - NUM_BRANCHES ? LIFO_CLK_PS : 0)
       ) u_wrapped (
           .core_clk_i   (tbif.core_clk[e]),
           .core_rst_ni  (tbif.core_rst_n[e]),

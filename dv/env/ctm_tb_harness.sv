@@ -6,6 +6,7 @@ module ctm_tb_harness #(
     parameter  logic        [135:0][ 4:0] EP_CHAINS    = '{default: 5'd1},
     parameter  logic        [135:0][11:0] EP_LENGTH    = '{default: 12'd1},
     parameter  bit                        WRAPPERS     = 1'b0,
+    parameter  int unsigned               LIFO_CLK_PS  = 0,
     localparam int unsigned               NUM_EP       = NUM_BRANCHES * HOPS
 ) (
     ctm_tb_if tbif
@@ -110,7 +111,8 @@ module ctm_tb_harness #(
       .HOPS        (HOPS),
       .EP_CHAINS   (EP_CHAINS),
       .EP_LENGTH   (EP_LENGTH),
-      .WRAPPERS    (WRAPPERS)
+      .WRAPPERS    (WRAPPERS),
+      .LIFO_CLK_PS (LIFO_CLK_PS)
   ) u_endpoints (
       .tbif         (tbif),
       .scan_en_i    (scan_en),

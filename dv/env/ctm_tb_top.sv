@@ -11,7 +11,8 @@ module ctm_tb_top #(
     parameter longint      WATCHDOG     = 0,
     parameter string       PROGRAM      = "smoke.tam",
     parameter bit          CHECK_JTAG   = 1'b0,
-    parameter bit          TIME_BCAST   = 1'b0
+    parameter bit          TIME_BCAST   = 1'b0,
+    parameter int unsigned LIFO_CLK_PS  = 0
 );
   timeunit 1ps; timeprecision 1ps;
   import ctm_env_pkg::*;
@@ -25,7 +26,8 @@ ctm_tb_if tbif ();
       .HOPS        (HOPS),
       .EP_CHAINS   (Chains),
       .EP_LENGTH   (Lengths),
-      .WRAPPERS    (WRAPPERS)
+      .WRAPPERS    (WRAPPERS),
+      .LIFO_CLK_PS (LIFO_CLK_PS)
   ) u_harness (
       .tbif(tbif)
   );
@@ -55,8 +57,12 @@ ctm_tb_if tbif ();
 
   initial begin
     ctm_env env;
-    string  program_file;
-    env = new(tbif, new_cfg());
+    ctm_env_cfg cfg;
+    string program_file;
+    string programs[$];
+    cfg = new_cfg();
+    cfg.lifo_clock = LIFO_CLK_PS != 0;
+    env = new(tbif, cfg);
     env.start();
     env.power_on();
 
@@ -66,7 +72,10 @@ ctm_tb_if tbif ();
 
     program_file = PROGRAM;
     void'($value$plusargs("program=%s", program_file));
-    env.run_file(program_file);
+
+    // Run each program of a comma-separated list in turn
+    split(program_file, ",", programs);
+    foreach (programs[i]) env.run_file(programs[i]);
     env.end_test();
   end
 endmodule

@@ -1,7 +1,8 @@
 // Wrapped core model with its pin monitor
 
 module ctm_tb_wrapped_core #(
-    parameter bit LIFO = 1'b0
+    parameter bit LIFO = 1'b0,
+    parameter int unsigned FUNC_CLOCK_PS = 0
 ) (
     input  logic        core_clk_i,
     input  logic        core_rst_ni,
@@ -42,13 +43,31 @@ module ctm_tb_wrapped_core #(
       LIFO ? NumIn'(ctm_env_pkg::LifoSafeIn) : NumIn'(ctm_env_pkg::RegSafeIn);
   localparam bit [NumOut-1:0] SafeOut =
       LIFO ? NumOut'(ctm_env_pkg::LifoSafeOut) : NumOut'(ctm_env_pkg::RegSafeOut);
-  localparam bit [NumIn-1:0] FuncIn =
-      LIFO ? NumIn'(ctm_env_pkg::LifoFuncIn) : NumIn'(ctm_env_pkg::RegFuncIn);
+  localparam bit [NumIn-1:0] LifoFunc =
+      FUNC_CLOCK_PS != 0 ? NumIn'(ctm_env_pkg::LifoFuncInStill) : NumIn'(ctm_env_pkg::LifoFuncIn);
+  localparam bit [NumIn-1:0] FuncIn = LIFO ? LifoFunc : NumIn'(ctm_env_pkg::RegFuncIn);
 
   logic [ NumIn-1:0] core_in;
   logic [NumOut-1:0] core_out;
   logic [NumOut-1:0] func_out;
   logic [       0:0] core_clock;
+  logic              func_clock;
+
+  // Run the functional clock of the clock pin at a random phase, or tie it low. It starts high
+  // and falls at 1 ps like the other clocks, so a clock gate latch that starts random opens once.
+  if (FUNC_CLOCK_PS != 0) begin : g_func_clock
+    initial begin
+      func_clock = 1'b1;
+      #1 func_clock = 1'b0;
+      #($urandom % FUNC_CLOCK_PS);
+      forever begin
+        #(FUNC_CLOCK_PS / 2) func_clock = 1'b1;
+        #(FUNC_CLOCK_PS - FUNC_CLOCK_PS / 2) func_clock = 1'b0;
+      end
+    end
+  end else begin : g_func_tied
+    assign func_clock = 1'b0;
+  end
 
   ctm_wrapper #(
       .NUM_IN     (NumIn),
@@ -72,7 +91,7 @@ module ctm_tb_wrapped_core #(
       .core_in_o    (core_in),
       .core_out_i   (core_out),
       .func_out_o   (func_out),
-      .func_cell2_i (1'b0),
+      .func_cell2_i (func_clock),
       .core_cell2_o (core_clock)
   );
 
@@ -104,12 +123,13 @@ module ctm_tb_wrapped_core #(
   end
 
   ctm_wrap_monitor #(
-      .NUM_IN    (NumIn),
-      .NUM_OUT   (NumOut),
-      .NUM_CELL2 (1),
-      .SAFE_IN   (SafeIn),
-      .SAFE_OUT  (SafeOut),
-      .SAFE_CELL2(1'b0)
+      .NUM_IN      (NumIn),
+      .NUM_OUT     (NumOut),
+      .NUM_CELL2   (1),
+      .SAFE_IN     (SafeIn),
+      .SAFE_OUT    (SafeOut),
+      .SAFE_CELL2  (1'b0),
+      .FUNC_HALF_PS(FUNC_CLOCK_PS / 2)
   ) u_monitor (
       .core_clk_i   (core_clk_i),
       .check_i      (check_i),
@@ -126,7 +146,7 @@ module ctm_tb_wrapped_core #(
       .core_in_i    (core_in),
       .core_out_i   (core_out),
       .func_out_i   (func_out),
-      .func_cell2_i (1'b0),
+      .func_cell2_i (func_clock),
       .core_cell2_i (core_clock),
       .errors_o     (errors_o),
       .held_o       (held_o)

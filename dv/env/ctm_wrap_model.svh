@@ -16,6 +16,7 @@ class ctm_wrap_model;
   bit [63:0] safe_cell2;
   bit [63:0] func_in;
   bit [63:0] func_cell2;
+  bit func_clock;
 
   // Wrapper registers, cleared by WRSTN
   bit [3:0] wir_shift;
@@ -49,6 +50,7 @@ class ctm_wrap_model;
     safe_cell2 = 0;
     func_in = 0;
     func_cell2 = 0;
+    func_clock = 0;
     case (core)
       CoreLifo: begin
         num_in = LifoIn;
@@ -77,6 +79,8 @@ class ctm_wrap_model;
   function ctm_wrap_model copy();
     ctm_wrap_model other;
     other = new(core);
+    other.func_in = func_in;
+    other.func_clock = func_clock;
     other.wir_shift = wir_shift;
     other.wir = wir;
     other.wby = wby;
@@ -108,6 +112,13 @@ class ctm_wrap_model;
     core_known = saved.core_known;
   endfunction
 
+  // Run a functional clock on the pin of two-bit cell 0. The LIFO then takes functional inputs that
+  // keep it still, because the number of edges it sees in WS_BYPASS is not known.
+  function void run_func_clock();
+    func_clock = 1;
+    if (core == CoreLifo) func_in = 64'(LifoFuncInStill);
+  endfunction
+
   function int length();
     return num_in + num_out + 2 * num_cell2;
   endfunction
@@ -125,6 +136,7 @@ class ctm_wrap_model;
     update = 0;
     wrstn = 0;
     wrstn_known = 1;
+    free_edges();
   endfunction
 
   function void reset_core();
@@ -215,6 +227,15 @@ class ctm_wrap_model;
     endcase
   endfunction
 
+  // A running functional clock reaches the core an unknown number of times in WS_BYPASS and while
+  // the pin switches, so the core state is lost unless its inputs keep it still.
+  function void free_edges();
+    bit [63:0] inputs;
+    if (!func_clock) return;
+    inputs = core_in_pins();
+    if (core != CoreLifo || inputs[8] != inputs[9]) core_known = 0;
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
   // Operations
 
@@ -246,16 +267,25 @@ class ctm_wrap_model;
   function void do_update(bit select_wir);
     bit [63:0] in_before;
     bit [63:0] clock_before;
+    bit was_bypass;
+    bit clock_known;
     in_before = core_in_pins();
     clock_before = cell2_pins();
+    was_bypass = bypass();
+    clock_known = 1;
     // Unlisted codes are held as WS_BYPASS
     if (select_wir) begin
       wir = wir_shift <= WsClamp ? wir_shift : WsBypass;
     end else if (boundary()) begin
       for (int i = 0; i < num_in + num_out; i++) update[i] = wbr[i];
       for (int k = 0; k < num_cell2; k++) update[primary(k)] = wbr[primary(k)];
+      if (func_clock) clock_known = wbr_known[primary(0)];
     end
     core_edge(in_before, clock_before);
+
+    // Lose the core on a captured clock level or a switch of a running clock
+    if (!clock_known) core_known = 0;
+    if (bypass() != was_bypass) free_edges();
   endfunction
 
   function void do_capture(bit select_wir);
@@ -270,6 +300,7 @@ class ctm_wrap_model;
         wbr_known[num_in+j] = core_known;
       end
       for (int k = 0; k < num_cell2; k++) wbr[primary(k)] = func_cell2[k];
+      if (func_clock) wbr_known[primary(0)] = 0;
     end else begin
       wby = 0;
     end
