@@ -22,6 +22,8 @@ module tb_wrapper;
   localparam int unsigned CLOCK_ROUNDS = 240;
   localparam int unsigned MIN_HALF_PS = 2000;
   localparam int unsigned MAX_HALF_PS = 10000;
+  localparam int unsigned TEST_MODE_ROUNDS = 60;
+  localparam real PIN_SETTLE = 0.001;
 
   // General wrapper, with two two-bit cells and safe values that differ from reset
   localparam int unsigned NUM_IN = 8;
@@ -125,6 +127,15 @@ module tb_wrapper;
   longint pin_shortest_ps = 0;
   int unsigned pin_phases = 0;
   int unsigned pin_errors = 0;
+
+  // Clock pin monitor of the test mode phase
+  bit test_mode_settled = 1'b0;
+  bit test_pin_check = 1'b0;
+  int unsigned test_func_edges = 0;
+  int unsigned test_pin_edges = 0;
+  int unsigned test_pin_errors = 0;
+  int unsigned test_held_edges = 0;
+  int unsigned test_intest_edges = 0;
 
   ctm_wrapper #(
       .NUM_IN    (NUM_IN),
@@ -241,6 +252,39 @@ module tb_wrapper;
         end
       end
       pin_last_ps = now_ps;
+    end
+  end
+
+  // Test mode reaches the pin once the functional clock has been low
+  always @(test_mode or negedge func_cell2_b[0]) begin
+    if (!test_mode) test_mode_settled = 1'b0;
+    else if (!func_cell2_b[0]) test_mode_settled = 1'b1;
+  end
+
+  // Test mode pin monitor
+  // The LIFO clock pin must take every edge of its functional clock and move at no other time.
+  function automatic void test_pin_error(input string what);
+    test_pin_errors++;
+    if (test_pin_errors <= REPORT_LIMIT)
+      $display("[wrapper] %s: %s at %t", test_name, what, $realtime);
+  endfunction
+
+  always @(func_cell2_b[0]) begin
+    if (test_pin_check) begin
+      test_func_edges++;
+      if (model_b.instr != CODE_BYPASS) test_held_edges++;
+      if (model_b.instr == CODE_INTEST) test_intest_edges++;
+      #(PIN_SETTLE);
+      if (core_cell2_b[0] !== func_cell2_b[0]) test_pin_error("clock pin missed a functional edge");
+    end
+  end
+
+  always @(core_cell2_b[0]) begin
+    if (test_pin_check) begin
+      test_pin_edges++;
+      if (func_edge_ps != longint'($realtime * 1000.0)) begin
+        test_pin_error("clock pin moved without its functional clock");
+      end
     end
   end
 
@@ -405,7 +449,11 @@ module tb_wrapper;
     compare("LIFO func_out_o", MAX_PINS'(func_out_b), model_b.func_out(out_b));
     // A functional clock edge in the same step as the sample can be seen before or after the pin
     clock_edge_now = func_edge_ps == longint'($realtime * 1000.0);
-    if (!model_b.cell2_matches(pins_t'(core_cell2_b), cell2_b) && !clock_edge_now) begin
+    if (test_mode) begin
+      if (test_mode_settled && !clock_edge_now) begin
+        compare("LIFO core_cell2_o in test mode", MAX_PINS'(core_cell2_b), cell2_b);
+      end
+    end else if (!model_b.cell2_matches(pins_t'(core_cell2_b), cell2_b) && !clock_edge_now) begin
       compare("LIFO core_cell2_o", MAX_PINS'(core_cell2_b), model_b.core_cell2(cell2_b));
     end
 
@@ -1198,6 +1246,154 @@ module tb_wrapper;
     finish_test(errors_before);
   endtask
 
+  // Pulse WRSTN and set test mode while it is low
+  task automatic reset_to_test_mode(input bit mode);
+    @(posedge wrck);
+    #(RESET_DELAY);
+    wrstn = 1'b0;
+    @(negedge wrck);
+    test_mode = mode;
+    @(negedge wrck);
+    #(RELEASE_DELAY);
+    wrstn = 1'b1;
+  endtask
+
+  function automatic int unsigned random_half();
+    return MIN_HALF_PS + rand32() % (MAX_HALF_PS - MIN_HALF_PS + 1);
+  endfunction
+
+  // Drive WIR codes and WBR loads with push and pop low, the clock running or stopped
+  task automatic wrapper_round(input bit [3:0] code, input bit may_stop,
+                               inout int unsigned restarts);
+    bits_t data;
+    bits_t out_a;
+    bits_t out_b;
+    if (may_stop && rand32() % 4 == 0) begin
+      park_clock(rand32() % 2 == 1);
+    end else begin
+      if (!func_clock_run) restarts++;
+      run_clock(random_half());
+    end
+    load_instr(code);
+    if (selects_wbr(code)) begin
+      repeat (1 + rand32() % 3) begin
+        data = rand_bits();
+        data[IN_PUSH] = 1'b0;
+        data[IN_POP] = 1'b0;
+        load(data);
+        update(1'b0);
+        if (rand32() % 2 == 0) begin
+          transfer();
+          update(1'b0);
+        end
+      end
+    end else begin
+      shift(1'b0, rand_bits(), STOP_PULSES + rand32() % 8, out_a, out_b);
+    end
+    repeat (rand32() % 4) @(negedge wrck);
+  endtask
+
+  function automatic void start_test_pins();
+    test_func_edges = 0;
+    test_pin_edges = 0;
+    test_pin_errors = 0;
+    test_held_edges = 0;
+    test_intest_edges = 0;
+    test_pin_check = 1'b1;
+  endfunction
+
+  // Test mode: the LIFO clock pin carries its functional clock whatever the wrapper does
+  task automatic test_test_mode();
+    int unsigned errors_before = model_errors;
+    int unsigned restarts = 0;
+    int unsigned unused = 0;
+    bit [3:0] codes[6] = '{
+        CODE_BYPASS,
+        CODE_EXTEST,
+        CODE_INTEST,
+        CODE_INTEST,
+        CODE_SAFE,
+        CODE_CLAMP
+    };
+    string what;
+    start_test("test_mode");
+    pin_last_ps = -1;
+    pin_shortest_ps = 0;
+    pin_phases = 0;
+    pin_errors = 0;
+
+    // Enter test mode with WRSTN low and the clock stopped high
+    park_clock(1'b1);
+    reset_to_test_mode(1'b1);
+    run_clock(random_half());
+    wait (test_mode_settled);
+    pin_monitor_on = 1'b1;
+    start_test_pins();
+
+    // Instructions, held values and clock stops in test mode
+    for (int unsigned round = 0; round < TEST_MODE_ROUNDS; round++) begin
+      wrapper_round(codes[rand32()%6], 1'b1, restarts);
+      if (round % 20 == 19) begin
+        $display("[wrapper] test_mode: %0d rounds, %0d functional edges, %0d pin edges", round + 1,
+                 test_func_edges, test_pin_edges);
+      end
+    end
+
+    // Leave test mode under WS_BYPASS once the switch back has completed
+    run_clock(random_half());
+    load_instr(CODE_BYPASS);
+    repeat (OPEN_RISES + 1) @(posedge func_cell2_b[0]);
+    @(negedge wrck);
+    test_pin_check = 1'b0;
+    test_mode = 1'b0;
+    what = $sformatf(
+        "the clock pin took all %0d functional edges and moved %0d times",
+        test_func_edges,
+        test_pin_edges
+    );
+    check(test_pin_errors == 0 && test_pin_edges == test_func_edges && test_func_edges > 0, what);
+    what = $sformatf(
+        "edges with a held value %0d, under WS_INTEST %0d, clock restarts %0d",
+        test_held_edges,
+        test_intest_edges,
+        restarts
+    );
+    check(test_held_edges > 0 && test_intest_edges > 0 && restarts > 0, what);
+
+    // Switch the pin off and onto its clock with test mode clear
+    for (int unsigned round = 0; round < TEST_MODE_ROUNDS / 2; round++) begin
+      wrapper_round(round % 2 == 0 ? codes[1+rand32()%5] : CODE_BYPASS, 1'b0, unused);
+    end
+    check(model_errors == errors_before,
+          "with test mode clear again the clock pin switches as before");
+
+    // Enter and leave test mode with WRSTN low and the clock running
+    reset_to_test_mode(1'b1);
+    wait (test_mode_settled);
+    start_test_pins();
+    for (int unsigned round = 0; round < TEST_MODE_ROUNDS / 4; round++) begin
+      wrapper_round(round % 2 == 0 ? CODE_INTEST : codes[rand32()%6], 1'b0, unused);
+    end
+    test_pin_check = 1'b0;
+    reset_to_test_mode(1'b0);
+    what = $sformatf("entered under WRSTN, the clock pin took all %0d functional edges",
+                     test_func_edges);
+    check(test_pin_errors == 0 && test_pin_edges == test_func_edges && test_intest_edges > 0, what);
+    for (int unsigned round = 0; round < TEST_MODE_ROUNDS / 4; round++) begin
+      wrapper_round(round % 2 == 0 ? CODE_INTEST : CODE_BYPASS, 1'b0, unused);
+    end
+    pin_monitor_on = 1'b0;
+    park_clock(1'b0);
+
+    what = $sformatf(
+        "no clock pin phase under half a functional period (%0d phases, shortest %0d ps)",
+        pin_phases,
+        pin_shortest_ps
+    );
+    check(pin_errors == 0 && pin_phases > TEST_MODE_ROUNDS, what);
+    finish_test(errors_before);
+  endtask
+
   initial begin
     $display("[wrapper] general wrapper WBR %0d bits, LIFO wrapper WBR %0d bits", WBR_A, WBR_B);
     model_b.set_clock_pins(pins_t'(1), STOP_PULSES);
@@ -1217,6 +1413,7 @@ module tb_wrapper;
     test_safe_clamp();
     test_precedence();
     test_reset_in_shift();
+    test_test_mode();
     test_lifo();
     test_random();
     test_clock_pin();
