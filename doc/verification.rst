@@ -68,6 +68,17 @@ XORed with ``8'h96``. The functional inputs of the wrappers are constants and th
 pins are tied low, so the core clocks only through the WBR. The safe values and the constants are
 defined in ``ctm_env_util.svh``.
 
+The parameter ``LIFO_CLK_PS`` of ``ctm_tb_top`` runs a functional clock of that period in ps on the
+LIFO's clock pin, at a random phase and asynchronous to the core clock. The default of 0 ties the pin
+low. With the clock running, the LIFO's functional inputs hold push and pop low
+(``LifoFuncInStill``), so the functional edges that reach it in WS_BYPASS and during a switch leave
+it as it is. The reference model treats the core as unknown if a switch of a running clock happens
+while the core inputs would push or pop, and it treats a captured clock bit as unknown. The pin
+monitor then leaves the pin out of its level and shift checks under WS_BYPASS and until five
+functional clock rises after each switch. Instead it checks that the pin takes every functional
+clock edge and no other under WS_BYPASS, and that no high or low phase on the pin is shorter than
+half a functional clock period.
+
 The harness checks these cores on the pins, apart from the design's own assertions. A monitor
 follows each wrapper's WIR, WBY and WBR on WRCK from the specification and compares
 ``core_in_o``, ``func_out_o``, ``core_cell2_o`` and ``wso_i`` with its own values at every falling
@@ -334,7 +345,12 @@ Testbenches
        10-byte LIFO behind a clock pin cell, 100,000 random cycles with resets, and 240 rounds of
        WIR updates on and off the LIFO clock pin with the functional clock running at random
        periods of 4 to 20 ns or stopped high or low, under a pin monitor that fails on any high or
-       low phase shorter than half a functional clock period
+       low phase shorter than half a functional clock period. A test mode phase sets ``test_mode``
+       while WRSTN is low and runs WIR codes, WBR loads with update and transfer, and clock stops
+       and restarts. The LIFO clock pin must take every functional clock edge and no other, also
+       while it holds a value and under WS_INTEST, and every other output must match the model.
+       Test mode is cleared under WS_BYPASS after the switch back has completed, the pin switches
+       again with the model's checks, and test mode is set and cleared once more with WRSTN low
    * - ``tb_top_smoke``
      - 2 x 3
      - IDCODE, Capture-IR, BYPASS on used and unused codes, TAM_CTRL read-back, enable through
@@ -379,6 +395,14 @@ Testbenches
        WS_INTEST loaded and read back, 31h and then A8h pushed by update, transfer, update, then two
        pops with capture that return A8h and then 31h in WRAP_DATA, once with one packet per
        vector and once with the whole sequence in the requirements' one-line form
+   * - ``tb_top_lifo_clock``
+     - 2 x 3, wrapped
+     - ``lifo.tam``, ``wrap.tam`` and ``lifo_clock.tam`` in turn with the LIFO's functional clock
+       running at 7318 ps. Five periods fit within the 16 WRCK pulses that a switch may take with
+       the core at 600 MHz, and half a period within the four core cycles between the UpdateWR
+       pulses of update, transfer, update. ``lifo_clock.tam`` pushes and pops across switches to
+       and from WS_BYPASS, holds WS_SAFE through a 300-bit shift, captures the running clock
+       under WS_EXTEST and returns to it through a RESET operation
    * - ``tb_top_wrap``
      - 2 x 3, wrapped
      - every instruction read back through the WIR, an unlisted code read back as WS_BYPASS, WBY under WS_BYPASS and
@@ -454,7 +478,7 @@ program given in ``args``. ``tb_top_errors`` and ``tb_top_held_reset`` run the s
 
 Each top-level testbench closes with its figures, if any, and one line ``N passed, N failed``. You
 can run any of them on another program with ``+program=FILE``, where a name without a leading
-slash is looked up in ``dv/tests/cases``.
+slash is looked up in ``dv/tests/cases``. A comma-separated list of programs runs them in turn.
 
 The memory-fed testbenches take a comma-separated list with ``+programs=LIST``, where a name ending
 in ``.tam`` is a program and any other name is a directed test of ``tb_mem_host`` (``regs``,
