@@ -1730,8 +1730,10 @@ already shows the new source. A switch between two instructions other than WS_BY
 held value directly, as on any other cell.
 
 The functional clock can be stopped, and the cell then completes the move off it without a clock
-edge. It counts WRCK pulses with SelectWIR and UpdateWR both low from the WIR update. At the
-STOP_PULSES-th such pulse it blocks the functional path and drives the held value, whatever level
+edge. It counts WRCK pulses from the WIR update, leaving out every pulse with SelectWIR high and
+every UpdateWR pulse while the WBR is the selected data register (WS_INTEST and WS_EXTEST), because
+those can move the held value. Under WS_SAFE and WS_CLAMP an UpdateWR pulse is counted. At the
+STOP_PULSES-th counted pulse it blocks the functional path and drives the held value, whatever level
 the clock stopped at. A load of at least STOP_PULSES bits through the WBR or the WBY after the WIR
 update is therefore enough for the held value to reach the pin. For a clock that is still running
 this comes after the gate has closed and changes nothing. On a return to WS_BYPASS with the clock
@@ -1746,7 +1748,7 @@ clock may not reach it.
    * - WIR update off WS_BYPASS, clock running
      - held value from a rising edge of the functional clock, at most five periods later
    * - WIR update off WS_BYPASS, clock stopped
-     - held value from the STOP_PULSES-th WRCK pulse with SelectWIR and UpdateWR low
+     - held value from the STOP_PULSES-th counted WRCK pulse
    * - WIR update to WS_BYPASS
      - held value removed at once, functional clock from the fifth rising edge at the latest
    * - WRSTN asserted
