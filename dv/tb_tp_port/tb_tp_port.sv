@@ -16,6 +16,8 @@ module tb_tp_port;
   localparam int unsigned RESPONSE_MAX = 8;
   localparam int unsigned WATCHDOG_NET_CYCLES = 3_000_000;
   localparam int unsigned REPORT_LIMIT = 8;
+  localparam int unsigned QUIET_EDGES = 1;
+  localparam int unsigned CUT_OFFSETS = 8;
 
   // Clocks and resets
   logic tp_clk = 1'b0;
@@ -207,12 +209,145 @@ module tb_tp_port;
     in_ready <= $urandom_range(99) < ingress_ready_rate;
   end
 
+  // Tester words under a network reset
+
+  // A network reset moves the words not yet presented to a cut list. Only a prefix of it may be
+  // presented before the quiet edge, and after that the next word must head a new response.
+
+  typedef enum logic [1:0] {
+    CUT_NONE,
+    CUT_OPEN
+  } cut_state_e;
+
+  bit cut_check = 1'b0;
+  cut_state_e cut_state = CUT_NONE;
+  tp_word_t sent_words[$];
+  int unsigned sent_response[$];
+  int unsigned sent_index[$];
+  word_t pending_low = '0;
+  bit pending_half = 1'b0;
+  int unsigned pending_index = 0;
+  tp_word_t cut_words[$];
+  int unsigned cut_response[$];
+  int unsigned cut_edges = 0;
+  int unsigned cut_shown = 0;
+  int unsigned cut_shown_last_edge = 0;
+  int unsigned cut_target = 0;
+  int unsigned cut_target_shown = 0;
+  int unsigned resume_edges = 0;
+  int unsigned cut_errors = 0;
+  int unsigned ready_in_reset = 0;
+  int unsigned words_checked = 0;
+  realtime last_tp_edge = 0.0;
+
+  function automatic void cut_error(input string what);
+    cut_errors++;
+    if (cut_errors <= REPORT_LIMIT) $display("[tp_port] cut: %s at %t", what, $realtime);
+  endfunction
+
+  // Pair accepted words into tester words, padding an odd response with an idle high half
+  function automatic void record_sent(input word_t data, input bit last, input word_t response);
+    if (!pending_half) begin
+      pending_low  = data;
+      pending_half = 1'b1;
+      if (!last) return;
+      data = '0;
+    end
+    sent_words.push_back({data, pending_low});
+    sent_response.push_back(response);
+    sent_index.push_back(pending_index);
+    pending_half  = 1'b0;
+    pending_index = last ? 0 : pending_index + 1;
+  endfunction
+
+  // Move the unseen words to the cut list and drop a lone low half
+  always @(negedge net_rst_n) begin
+    if (cut_check) begin
+      cut_words = sent_words;
+      cut_response = sent_response;
+      sent_words.delete();
+      sent_response.delete();
+      sent_index.delete();
+      pending_half = 1'b0;
+      pending_index = 0;
+      cut_state = CUT_OPEN;
+      cut_edges = 0;
+      cut_shown = 0;
+      cut_shown_last_edge = 0;
+    end
+  end
+
+  always @(posedge net_clk) begin
+    if (!net_rst_n && eg_ready) ready_in_reset++;
+  end
+
+  always @(posedge tp_clk) begin
+    last_tp_edge = $realtime;
+    if (cut_state == CUT_OPEN) cut_edges++;
+  end
+
+  always @(negedge tp_clk) begin
+    if (cut_check && tp_out_valid !== 1'b1 && tp_out_data !== '0) begin
+      cut_error($sformatf("data %h without valid", tp_out_data));
+    end
+    if (cut_check && tp_out_valid === 1'b1) begin
+      words_checked++;
+      if (cut_state == CUT_OPEN && cut_edges < QUIET_EDGES && cut_words.size() != 0 &&
+          tp_out_data == cut_words[0]) begin
+        if (cut_response[0] == cut_target) cut_target_shown++;
+        void'(cut_words.pop_front());
+        void'(cut_response.pop_front());
+        cut_shown++;
+        cut_shown_last_edge = cut_edges;
+      end else if (cut_state == CUT_OPEN) begin
+        if (sent_words.size() != 0 && sent_index[0] == 0 && tp_out_data == sent_words[0]) begin
+          void'(sent_words.pop_front());
+          void'(sent_response.pop_front());
+          void'(sent_index.pop_front());
+          resume_edges = cut_edges;
+          cut_words.delete();
+          cut_response.delete();
+          cut_state = CUT_NONE;
+        end else if (cut_edges >= QUIET_EDGES) begin
+          cut_error($sformatf(
+                    "word %h presented after edge %0d of the reset, before a new header",
+                    tp_out_data,
+                    cut_edges
+                    ));
+        end else begin
+          cut_error($sformatf(
+                    "word %h after edge %0d of the reset is not the next word %h of the cut",
+                    tp_out_data,
+                    cut_edges,
+                    cut_words.size() != 0 ? cut_words[0] : tp_word_t'('x)
+                    ));
+        end
+      end else if (sent_words.size() == 0) begin
+        cut_error($sformatf("word %h presented with no word sent", tp_out_data));
+      end else begin
+        if (sent_response[0] == cut_target) cut_target_shown++;
+        if (tp_out_data != sent_words[0]) begin
+          cut_error($sformatf(
+                    "word %h of response %0d, expected %h",
+                    tp_out_data,
+                    sent_response[0],
+                    sent_words[0]
+                    ));
+        end
+        void'(sent_words.pop_front());
+        void'(sent_response.pop_front());
+        void'(sent_index.pop_front());
+      end
+    end
+  end
+
   // Response source for the egress: header, the response id, more payload, and a closing word
 
   typedef word_t response_t[$];
 
   bit source_on = 1'b0;
   bit even_only = 1'b0;
+  int unsigned fixed_length = 0;
   int unsigned source_rate = 100;
   int unsigned next_response = 1;
   word_t current[$];
@@ -228,6 +363,7 @@ module tb_tp_port;
     length = RESPONSE_MIN + $urandom_range(RESPONSE_MAX - RESPONSE_MIN);
     if (even_only && length % 2 != 0) length++;
     if (length > RESPONSE_MAX) length = RESPONSE_MAX;
+    if (fixed_length != 0) length = fixed_length;
     payload = length - 2;
     current.delete();
     current.push_back(make_hdr(PKT_STATUS_RSP, 4'h0, 16'(payload)));
@@ -250,6 +386,7 @@ module tb_tp_port;
     end else begin
       if (!eg_ready) ready_low_cycles++;
       if (eg_valid && eg_ready) begin
+        if (cut_check) record_sent(eg_data, eg_last, current[1]);
         current_index++;
         if (current_index == current.size()) begin
           expected.push_back(current);
@@ -338,15 +475,17 @@ module tb_tp_port;
   end
 
   always @(negedge tp_clk) begin
-    if (tp_out_valid) begin
-      if (first_after_reset == 1) begin
-        if (!hdr_ok(tp_out_data[31:0])) egress_error("first word after the tester reset");
-        first_after_reset = 2;
+    if (!cut_check) begin
+      if (tp_out_valid) begin
+        if (first_after_reset == 1) begin
+          if (!hdr_ok(tp_out_data[31:0])) egress_error("first word after the tester reset");
+          first_after_reset = 2;
+        end
+        take_half(tp_out_data[31:0], 1'b1);
+        take_half(tp_out_data[63:32], 1'b0);
+      end else if (tp_out_data != '0) begin
+        egress_error("data without valid is not idle");
       end
-      take_half(tp_out_data[31:0], 1'b1);
-      take_half(tp_out_data[63:32], 1'b0);
-    end else if (tp_out_data != '0) begin
-      egress_error("data without valid is not idle");
     end
   end
 
@@ -402,6 +541,50 @@ module tb_tp_port;
     net_rst_n = 1'b1;
     mark_restored();
     probe_after_reset = 1'b1;
+  endtask
+
+  // Wait for the header of a response on the tester output, then reset the network at a time
+  // from that edge given in tester periods
+  task automatic cut_response_at(input int offset, input real delay_periods);
+    realtime header_edge;
+    real period;
+    int unsigned reset_cycles;
+    int unsigned waited;
+    int unsigned length;
+    period = 2.0 * tp_half;
+    length = fixed_length;
+    do begin
+      @(posedge tp_clk);
+      #0.001;
+    end while (!(tp_out_valid === 1'b1 && cut_state == CUT_NONE && sent_words.size() != 0 &&
+                 sent_index[0] == 0 && tp_out_data == sent_words[0]));
+    header_edge = last_tp_edge;
+    cut_target = sent_response[0];
+    cut_target_shown = 0;
+    #(header_edge + delay_periods * period - $realtime);
+
+    net_rst_n = 1'b0;
+    disrupted = 1'b1;
+    reset_cycles = 4 + $urandom_range(12);
+    net_cycles(reset_cycles);
+    #0.05;
+    net_rst_n = 1'b1;
+    mark_restored();
+    probe_after_reset = 1'b1;
+
+    waited = 0;
+    while (cut_state != CUT_NONE && waited < 600) begin
+      @(posedge net_clk);
+      waited++;
+    end
+    $display("[tp_port] cut %0d: reset %0.3f tester periods after the header edge", offset,
+             delay_periods);
+    $display("[tp_port]   %0d of %0d words of response %0d seen, %0d words after the reset",
+             cut_target_shown, (length + 1) / 2, cut_target, cut_shown);
+    if (cut_shown != 0) $display("[tp_port]   last word of the cut after edge %0d", cut_shown_last_edge);
+    $display("[tp_port]   next header after edge %0d", resume_edges);
+    check(cut_state == CUT_NONE, $sformatf("cut %0d: output resumes with a new header", offset));
+    net_cycles(200 + $urandom_range(200));
   endtask
 
   // Watchdog
@@ -565,6 +748,48 @@ module tb_tp_port;
           "egress responses across network resets, the first one held from the first cycle");
     check(lost_count == 16'(accepted - received) && skipped == 0,
           "no response skipped after a network reset, lost count restarts with it");
+
+    // Network reset at eight points of a response on the tester output. Each point sits at its
+    // own phase of tp_clk_i, the first two just after and just before a tester edge.
+    $display("[tp_port] network reset within a response");
+    begin
+      real cut_points[CUT_OFFSETS] = '{0.006, 0.994, 1.25, 1.48, 2.1, 2.75, 3.35, 3.9};
+      drain();
+      expected.delete();
+      parser_reset();
+      tp_half = TP_HALF * 1.013;
+      cut_errors = 0;
+      ready_in_reset = 0;
+      words_checked = 0;
+      cut_check = 1'b1;
+      tester_on = 1'b1;
+      source_on = 1'b1;
+      ingress_ready_rate = 70;
+      source_rate = 100;
+      for (int offset = 0; offset < CUT_OFFSETS; offset++) begin
+        fixed_length = offset < CUT_OFFSETS / 2 ? 8 : 7;
+        net_cycles(300);
+        cut_response_at(offset, cut_points[offset]);
+      end
+      net_cycles(400);
+      drain();
+      check(cut_errors == 0, $sformatf(
+            "%0d tester words checked across %0d network resets, %0d errors",
+            words_checked, CUT_OFFSETS, cut_errors));
+      check(sent_words.size() == 0 && cut_state == CUT_NONE, $sformatf(
+            "every response sent after the last reset reached the tester (%0d words left)",
+            sent_words.size()));
+      check(ready_in_reset == 0, $sformatf(
+            "egress input not ready in any cycle in reset (%0d ready)", ready_in_reset));
+      check(lost_count == 0, $sformatf("no response counted lost (%0d)", lost_count));
+      check(ingress_errors == 0 && overflow_count == 0,
+            "ingress stream and a tester word in the first cycle after every reset");
+      cut_check = 1'b0;
+      fixed_length = 0;
+      expected.delete();
+      accepted = 0;
+      received = 0;
+    end
 
     // Overflow: a tester that ignores tp_stop_o
     $display("[tp_port] overflow");
