@@ -61,6 +61,16 @@ class ctm_env;
   realtime last_cfg_done;
   int cfg_done_count;
 
+  // Tester output under a network reset
+  localparam real TesterPeriodPs = 3333.0;
+  int quiet_edges = 1;
+  bit cut_open;
+  bit cut_counting;
+  int cut_edges;
+  bit cut_header_due;
+  ctm_exp cut_root_q[$];
+  ctm_exp cut_ep_q[MaxEp][$];
+
   function new(virtual ctm_tb_if vif, ctm_env_cfg cfg);
     string path;
     this.vif = vif;
@@ -245,18 +255,157 @@ class ctm_env;
     forever begin
       @(posedge vif.tp_clk);
       if (vif.tp_rst_n !== 1'b1) begin
+        if (rx_q.size() != 0) check_partial("tester reset");
         rx_q.delete();
         continue;
       end
+
+      // Close a network reset's cut once the output must be quiet
+      if (cut_counting) cut_edges++;
+      if (cut_open && cut_counting && cut_edges > quiet_edges) begin
+        close_cut();
+        check(vif.tp_out_valid === 1'b0, $sformatf(
+              "tp_out_valid_o low after edge %0d of the network reset", cut_edges - 1));
+      end
+
       if (vif.tp_out_valid === 1'b1) begin
+        if (cut_header_due) begin
+          check(header_ok(vif.tp_out_data[31:0]) && vif.tp_out_data[31:28] >= RspCfgDone &&
+                  vif.tp_out_data[31:28] <= RspError, $sformatf(
+                "first word after the network reset heads a response (%016h)", vif.tp_out_data));
+          cut_header_due = 0;
+        end
         rx_q.push_back(vif.tp_out_data[31:0]);
         rx_q.push_back(vif.tp_out_data[63:32]);
-        parse_output();
+        if (cut_open) begin
+          swap_cut_queues();
+          parse_output();
+          swap_cut_queues();
+        end else begin
+          parse_output();
+        end
       end else if (vif.tp_out_valid !== 1'b0) begin
         check(0, "tp_out_valid_o is not a known value");
+      end else if (vif.tp_out_data !== '0) begin
+        check(0, $sformatf("tp_out_data_o is %016h while tp_out_valid_o is low", vif.tp_out_data));
       end
     end
   endtask
+
+  // Hold the answers owed before a network reset apart, for the words that can still arrive
+  function void open_cut(bit counting);
+    cut_root_q = model.root_q;
+    model.root_q.delete();
+    for (int e = 0; e < cfg.num_ep; e++) begin
+      cut_ep_q[e] = model.ep_q[e];
+      model.ep_q[e].delete();
+    end
+    cut_open = 1;
+    cut_counting = counting;
+    cut_edges = 0;
+    cut_header_due = 0;
+  endfunction
+
+  function void swap_cut_queues();
+    ctm_exp held[$];
+    held = model.root_q;
+    model.root_q = cut_root_q;
+    cut_root_q = held;
+    for (int e = 0; e < cfg.num_ep; e++) begin
+      held = model.ep_q[e];
+      model.ep_q[e] = cut_ep_q[e];
+      cut_ep_q[e] = held;
+    end
+  endfunction
+
+  // Check the words of a cut response and drop the answers that died with the network
+  function void close_cut();
+    if (rx_q.size() != 0) begin
+      swap_cut_queues();
+      check_partial("network reset");
+      swap_cut_queues();
+    end else begin
+      say($sformatf("network reset: no response open at the tester output"));
+    end
+    rx_q.delete();
+    cut_root_q.delete();
+    for (int e = 0; e < cfg.num_ep; e++) cut_ep_q[e].delete();
+    cut_open = 0;
+    cut_counting = 0;
+    cut_header_due = 1;
+  endfunction
+
+  // Compare the words received of a response that a reset cut with the model's words at the same
+  // positions. The answer stays queued, since the model decides elsewhere what a reset drops.
+  function void check_partial(string cause);
+    bit [31:0] header;
+    bit [7:0] source;
+    bit root;
+    int length;
+    int first;
+    int data_words;
+    ctm_exp expected;
+    header = rx_q[0];
+    source = rx_q[1][7:0];
+    root = source == RootId;
+    length = header[15:0];
+    if (!root && source >= cfg.num_ep) begin
+      check(0, $sformatf("%s cut a response from unknown source %0d", cause, source));
+      return;
+    end
+
+    // Find the answer, passing over optional ones of another type
+    expected = null;
+    if (root) begin
+      foreach (model.root_q[i]) begin
+        if (model.root_q[i].kind == header[31:28]) begin
+          expected = model.root_q[i];
+          break;
+        end
+        if (!model.root_q[i].optional) break;
+      end
+    end else if (model.ep_q[source].size() != 0) begin
+      expected = model.ep_q[source][0];
+    end
+    if (expected == null) begin
+      check(0, $sformatf("%s cut response %08h %08h, none expected", cause, rx_q[0], rx_q[1]));
+      return;
+    end
+    say($sformatf("%s cut %s after %0d of %0d words", cause, expected.what, rx_q.size(),
+                  length + 2));
+
+    // Header and source word
+    check(header_ok(header) && header[31:28] == expected.kind, $sformatf(
+          "%s: header %08h before the %s", expected.what, header, cause));
+    first = 0;
+    if (expected.kind inside {RspUnload, RspWrap}) begin
+      first = 5 * expected.chunks_seen;
+      check(rx_q[1][31:16] == 16'(expected.chunks_seen) && source == expected.source, $sformatf(
+            "%s: source word %08h of chunk %0d before the %s", expected.what, rx_q[1],
+            expected.chunks_seen, cause));
+    end else begin
+      check(length == expected.data.size() + 1 &&
+              rx_q[1] == {expected.sequence_number, expected.code, expected.source}, $sformatf(
+            "%s: header %08h and source word %08h before the %s", expected.what, header, rx_q[1],
+            cause));
+    end
+
+    // Data words before the cut
+    data_words = rx_q.size() - 2;
+    if (data_words > length - 1) data_words = length - 1;
+    for (int i = 0; i < data_words; i++) begin
+      int k;
+      k = first + i;
+      if (k >= expected.data.size()) begin
+        check(0, $sformatf("%s: data word %0d is beyond the model's %0d", expected.what, k,
+                           expected.data.size()));
+      end else if (!(first == 0 && expected.range_word == i)) begin
+        check(((rx_q[2+i] ^ expected.data[k]) & expected.care[k]) == 0, $sformatf(
+              "%s: data word %0d %08h before the %s, model %08h/%08h", expected.what, k,
+              rx_q[2+i], cause, expected.data[k], expected.care[k]));
+      end
+    end
+  endfunction
 
   function void parse_output();
     forever begin
@@ -636,13 +785,19 @@ class ctm_env;
         tap_enable();
       end
       "net_reset": begin
+        open_cut(1);
         vif.net_rst_n = 0;
         net_reset_done();
         #100ns;
         vif.net_rst_n = 1;
       end
+
+      // NET_SRST has asserted by the time the TAM_CTRL access returns, so the quiet edges are
+      // counted from there, which is later than the reset itself
       "srst": begin
+        open_cut(0);
         tap_ctrl(8'h03);
+        cut_counting = 1;
         net_reset_done();
         #100ns;
         tap_ctrl(8'h01);
@@ -1145,6 +1300,7 @@ class ctm_env;
         #500ns;
         link_event(tokens[1]);
       end
+      "output_cut": output_cut(tokens);
       "settle": begin
         #2us;
         model.settle();
@@ -1164,6 +1320,34 @@ class ctm_env;
       default: check(0, {"unknown command: ", text});
     endcase
     if (packets.size() != 0) send_packets(packets, tokens);
+  endtask
+
+  // Reset at a point of the N-th response that starts on the tester output, given in tester
+  // periods from the edge that presents its header
+  task output_cut(const ref string tokens[$]);
+    int wanted;
+    int seen;
+    real at;
+    realtime limit;
+    realtime header_edge;
+    wanted = option(tokens, "rsp", "1").atoi();
+    at = option(tokens, "at", "0").atoreal();
+    drain();
+    seen = 0;
+    limit = $realtime + 50us;
+    while (seen < wanted && $realtime < limit) begin
+      @(posedge vif.tp_clk);
+      header_edge = $realtime;
+      #1ps;
+      if (vif.tp_out_valid === 1'b1 && rx_q.size() == 0 && vif.tp_out_data[31:0] != 0 && !cut_open)
+        seen++;
+    end
+    check(seen == wanted, $sformatf("response %0d started on the tester output", wanted));
+    if (seen != wanted) return;
+    #(header_edge + at * TesterPeriodPs * 1ps - $realtime);
+    say($sformatf("%s %0.3f tester periods after the header of response %0d", tokens[1], at,
+                  wanted));
+    link_event(tokens[1]);
   endtask
 
   // Send compiled packets with any injection, pause or cut that the command asks for
