@@ -30,7 +30,18 @@ while ``tp_stop_o`` is low. After an edge at which ``tp_stop_o`` is high it pres
 words until it sees ``tp_stop_o`` low again. After every reset and cut it presents nothing until it
 has seen ``tp_stop_o`` low, because the skid allowance does not cover a port that has just been
 reset. The monitor on the tester output checks the header check, the zlib CRC, the 64-bit alignment
-and the idle word after an odd response, and hands each response to the scoreboard.
+and the idle word after an odd response, and hands each response to the scoreboard. It also checks
+that ``tp_out_data_o`` is zero while ``tp_out_valid_o`` is low.
+
+A reset can cut a response on the tester output. The monitor then compares the words that it has
+received of that response with the model's words at the same positions and drops the rest. After a
+network reset, by pin or by NET_SRST, it keeps the answers that the model owed before the reset
+apart, so that words still presented are checked against them, and requires ``tp_out_valid_o`` to be
+low after the first tester edge that follows the reset. The first word after that must be the header
+of a whole response. A NET_SRST asserts inside the TAM_CTRL access, so its edges are counted from
+the end of the access. The program command ``output_cut`` asserts a network reset at a chosen point
+of a response: ``output_cut net_reset rsp=N at=F`` waits for the N-th response to start on the
+tester output and resets F tester periods after the edge that presented its header.
 
 The reference model (``ctm_ref_model``) reads the same 32-bit words that the driver presents and
 follows the framer, the sequencer and every endpoint in stream order. It keeps the group registers,
@@ -255,7 +266,12 @@ Testbenches
    * - ``tb_tp_port``
      - unit
      - full rate, tester clock pauses, the stop allowance, tester and network resets, TAM disable, a
-       response cut by a tester reset
+       response cut by a tester reset, and a network reset at eight points of a response, each at
+       its own phase of ``tp_clk_i`` (20 ps before and after an edge among them). Every tester word
+       is checked against the words that the egress took, paired as they must be sent. Only whole
+       words of the cut stream may follow the reset, none after the first tester edge, and the next
+       word must head a response offered from the first cycle after the reset. A tester word is
+       presented in the first cycle after each reset too.
    * - ``tb_tap``
      - unit
      - every instruction, the 32 transitions against a table, Test-Logic-Reset from every state,
@@ -368,6 +384,12 @@ Testbenches
        reset by pin and by NET_SRST during shift, core reset mid-pattern, a status query while a core
        reset is held, a tile clock stopped with its queue full while the others finish, regrouping
        between and during patterns, and an access right after each reset ends
+   * - ``tb_top_egress_reset``
+     - 2 x 3
+     - the simulator of ``tb_top_resets`` on ``egress_reset.tam``: STATUS answers and UNLOAD_DATA
+       chunks cut by a network reset at four points of a response and by NET_SRST, each followed by
+       a status query and a fresh program, with every word received of a cut response checked
+       against the model
    * - ``tb_top_held_reset``
      - 2 x 3
      - the simulator of ``tb_top_resets`` on ``held_reset.tam``: a status query to core 5 while its
@@ -447,8 +469,8 @@ Testbenches
 
 A test folder holds either a module of its own name that sets the parameters of ``ctm_tb_top`` or
 ``ctm_tb_top_mem``, or a file ``build`` that names the folder whose simulator it runs, with its
-program given in ``args``. ``tb_top_errors`` and ``tb_top_held_reset`` run the simulator of
-``tb_top_resets``, ``tb_top_wrap_order`` runs that of ``tb_top_wrap``, ``tb_mem_errors``,
+program given in ``args``. ``tb_top_errors``, ``tb_top_egress_reset`` and ``tb_top_held_reset``
+run the simulator of ``tb_top_resets``, ``tb_top_wrap_order`` runs that of ``tb_top_wrap``, ``tb_mem_errors``,
 ``tb_mem_rate``, ``tb_mem_rate_burst`` and ``tb_mem_ring_rate`` run that of ``tb_mem_host``, and
 ``tb_axi_rate`` and ``tb_axi_rate_burst`` run that of ``tb_axi_host``.
 
