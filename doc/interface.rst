@@ -191,6 +191,8 @@ it is in reset. The table gives the effect of each reset asserted alone.
        domain counts as down until its heartbeat has been seen after the reset. The TAP and
        TAM_CTRL keep their state, TAM_STATUS reads the reset values of its sources, and after
        ``net_rst_ni`` rises the network takes ENABLE from TAM_CTRL again within 8 network cycles.
+       The output queue is emptied, and a response that the tester port is sending is cut off
+       after whole words, as described in `Output`_.
    * - ``core_rst_ni[e]``
      - Endpoint e's core side resets, including its results and common registers, and the domain
        is down as described in `Domain down`_.
@@ -292,8 +294,32 @@ Output
 
 The block sends one 64-bit response word with ``tp_out_valid_o`` high on a rising edge of
 ``tp_clk_i``, low 32 bits first. Every response starts on a 64-bit boundary. A response with an odd
-number of words is followed by one all-zero idle word. A paused tester clock holds the responses in
-the block without losing one. The tester must accept every word that is presented.
+number of words is followed by one all-zero idle word. ``tp_out_data_o`` is zero while
+``tp_out_valid_o`` is low. A paused tester clock holds the responses in the block without losing
+one. The tester must accept every word that is presented.
+
+While responses are waiting, the port sends one word at every ``tp_clk_i`` edge. A word is presented
+at the fourth rising edge of ``tp_clk_i`` after the network clock edge at which the egress completes
+its 64-bit entry, or at the fifth when the write pointer's synchronizer needs one more edge. Two
+edges cross the queue's write pointer into the tester clock, one reads the entry into a holding
+register and one presents it. The holding register keeps every word back for one tester cycle, so a
+word that a network reset could have torn while it was read is never presented.
+
+A network reset (``net_rst_ni`` low, or NET_SRST set) empties the output queue at once. It asserts
+when ``net_rst_ni`` falls, or for NET_SRST at the rising edge of ``tck_i`` at which TAM_CTRL takes
+the value with NET_SRST set. Of a response that was being sent at that moment you receive zero or
+more further 64-bit words, each whole and exactly as it would have been sent without the reset, and
+then no further word of it. Responses still waiting in the block are dropped.
+
+``tp_out_valid_o`` is low after the second rising edge of ``tp_clk_i`` that follows the assertion.
+When the reset asserts more than a setup time before the first of these edges, as it always does in
+a zero-delay simulation, ``tp_out_valid_o`` is already low after the first edge. Otherwise that first
+edge can present one more whole word. ``tp_out_valid_o`` then stays low until the block presents the
+header word of a whole response that the network sent after the reset, in the low half of the first
+word with ``tp_out_valid_o`` high. The tester drives the reset, so it must discard the part of a
+response that it holds when it asserts the reset and start parsing again at that header. A response
+cut by a network reset is not counted as lost, because the lost response count restarts from zero
+with the rest of the network.
 
 Packets
 -------
@@ -1024,6 +1050,9 @@ Where requests meet
        must send nothing further to that endpoint until its unload data has been read
    * - a tester reset during a response
      - that response is lost and counted, and output restarts with a whole response
+   * - a network reset during a response
+     - the tester receives whole words of it up to the cut and none after it, and output restarts
+       with a whole response (see `Output`_). The response is not counted as lost.
 
 Performance
 -----------

@@ -75,12 +75,17 @@ cycle after the reset ends.
      - ``tb_tp_port`` phases "tester reset" and "network reset"
    * - egress queue, network to tester (``ctm_tp_egress``, ``u_fifo``)
      - The network side is not ready, and a response that was partly pushed is discarded and
-       counted lost once the up flag is seen low. The tester side sees no valid, so
-       ``tp_out_valid_o`` falls.
+       counted lost once the up flag is seen low. The tester side sees no valid, and its read
+       pointer and read word change at once. The word read at that edge is not presented, and
+       ``tp_out_valid_o`` falls at the first or second tester edge.
      - ``u_write_up_sync`` takes the up flag on the network side, and ``write_room_q`` takes the
-       up flag and the free count, so ``in_ready_o`` comes from flops. ``tp_out_valid_q`` on the
-       tester side.
-     - ``tb_tp_port`` phases "tester reset" and "network reset"
+       up flag and the free count, so ``in_ready_o`` comes from flops. On the tester side
+       ``hold_valid_q`` and ``hold_entry_q`` take the read valid and word, which move on to
+       ``tp_out_valid_q`` and ``tp_out_data_q`` one edge later only if ``read_up`` is still high
+       then. ``tp_out_valid_q`` is the one flop that takes the up flag, and ``tp_out_data_o`` is
+       gated by it. The delivered count takes ``tp_out_valid_q`` at the edge after presentation.
+     - ``tb_tp_port`` phases "tester reset" and "network reset", and a network reset at 8 offsets
+       within a response. ``tb_top_resets`` with a network reset while a response is sent.
    * - delivered count, tester to network, and the network reset in the tester domain
        (``ctm_tp_egress``, ``u_delivered_sync``, ``u_tp_net_reset_sync``)
      - a tester reset keeps the count, a network reset clears it on both sides
