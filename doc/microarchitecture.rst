@@ -83,7 +83,8 @@ cycle after the reset ends.
        ``hold_valid_q`` and ``hold_entry_q`` take the read valid and word, which move on to
        ``tp_out_valid_q`` and ``tp_out_data_q`` one edge later only if ``read_up`` is still high
        then. ``tp_out_valid_q`` is the one flop that takes the up flag, and ``tp_out_data_o`` is
-       gated by it. The delivered count takes ``tp_out_valid_q`` at the edge after presentation.
+       gated by it. The delivered count takes ``hold_valid_q`` at the presenting edge, and a
+       network reset clears the count at once, so a word cut by that reset is never counted.
      - ``tb_tp_port`` phases "tester reset" and "network reset", and a network reset at 8 offsets
        within a response. ``tb_top_resets`` with a network reset while a response is sent.
    * - delivered count, tester to network, and the network reset in the tester domain

@@ -23,9 +23,12 @@ module ctm_tp_egress
   localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH) + 1;
   localparam int unsigned COUNT_W = 16;
 
-  // Every FIFO entry holds at most one last word, because responses start on an entry, so the
-  // counts of last words pushed and delivered never differ by more than the depth.
-  localparam int unsigned LAST_W = LEVEL_W;
+  // Every FIFO entry holds at most one last word, because responses start on an entry. A last word
+  // is counted delivered one tester edge after it leaves the FIFO, and the pointer and count
+  // synchronizers can differ by one edge, so the counts of last words pushed and delivered differ
+  // by at most the depth plus two.
+  localparam int unsigned LAST_SPAN = FIFO_DEPTH + 2;
+  localparam int unsigned LAST_W = $clog2(LAST_SPAN + 1);
 
   typedef struct packed {
     logic     last;
@@ -62,6 +65,8 @@ module ctm_tp_egress
   logic                   tp_net_rst_n;
   logic     [ LAST_W-1:0] delivered_gray_q;
   logic     [ LAST_W-1:0] delivered_bin;
+  logic                   hold_valid_q;
+  entry_t                 hold_entry_q;
   logic                   tp_out_valid_q;
   tp_word_t               tp_out_data_q;
 
@@ -148,8 +153,47 @@ module ctm_tp_egress
       .rd_up_o   (read_up)
   );
 
-  // Count last words delivered on the tester side. The count belongs to the network reset, so
-  // that it survives a tester reset and tells which responses the flush took.
+  // Hold each word for one tester cycle and present it only if the read side is still up at the
+  // next edge. A network reset moves the read pointer and word at any time, so a word taken at that
+  // edge can be torn, and the up flag stays low for two edges after the reset ends.
+  always_ff @(posedge tp_clk_i or negedge tp_rst_ni) begin
+    if (!tp_rst_ni) begin
+      hold_valid_q <= 1'b0;
+    end else begin
+      hold_valid_q <= read_valid;
+    end
+  end
+
+  always_ff @(posedge tp_clk_i) begin
+    if (read_valid) begin
+      hold_entry_q <= read_entry;
+    end
+  end
+
+  // Present one word per tester clock
+  always_ff @(posedge tp_clk_i or negedge tp_rst_ni) begin
+    if (!tp_rst_ni) begin
+      tp_out_valid_q <= 1'b0;
+    end else begin
+      tp_out_valid_q <= hold_valid_q && read_up;
+    end
+  end
+
+  always_ff @(posedge tp_clk_i or negedge tp_rst_ni) begin
+    if (!tp_rst_ni) begin
+      tp_out_data_q <= '0;
+    end else if (hold_valid_q) begin
+      tp_out_data_q <= hold_entry_q.data;
+    end
+  end
+
+  // Gate the word with the valid flop, the only flop that takes the up flag, so that the data
+  // bits never resolve apart from the valid at a reset edge
+  assign tp_out_valid_o = tp_out_valid_q;
+  assign tp_out_data_o  = tp_out_valid_q ? tp_out_data_q : '0;
+
+  // Count last words as they are presented. The count belongs to the network reset, so that it
+  // survives a tester reset and tells which responses the flush took.
   ctm_reset_sync u_tp_net_reset_sync (
       .clk_i      (tp_clk_i),
       .rst_ni     (net_rst_ni),
@@ -162,24 +206,10 @@ module ctm_tp_egress
   always_ff @(posedge tp_clk_i or negedge tp_net_rst_n) begin
     if (!tp_net_rst_n) begin
       delivered_gray_q <= '0;
-    end else if (read_valid && read_entry.last) begin
+    end else if (hold_valid_q && hold_entry_q.last) begin
       delivered_gray_q <= bin_to_gray(delivered_bin + LAST_W'(1'b1));
     end
   end
-
-  // Present one word per tester clock
-  always_ff @(posedge tp_clk_i or negedge tp_rst_ni) begin
-    if (!tp_rst_ni) begin
-      tp_out_valid_q <= 1'b0;
-      tp_out_data_q  <= '0;
-    end else begin
-      tp_out_valid_q <= read_valid;
-      tp_out_data_q  <= read_valid ? read_entry.data : '0;
-    end
-  end
-
-  assign tp_out_valid_o = tp_out_valid_q;
-  assign tp_out_data_o  = tp_out_data_q;
 
   // Bring the delivered count back
   ctm_sync #(
@@ -236,13 +266,18 @@ module ctm_tp_egress
   `CTM_ASSERT(room_only_when_up, net_clk_i, net_rst_ni, write_room_q |-> $past(write_up))
   `CTM_ASSERT(push_only_when_up, net_clk_i, net_rst_ni, write_valid |-> write_up_sync)
   `CTM_ASSERT(no_pair_while_discarding, net_clk_i, net_rst_ni, discard_q |-> !low_valid_q)
-  `CTM_ASSERT(lasts_within_depth, net_clk_i, net_rst_ni,
-              write_up_sync |-> (pushed_lasts_q - delivered_net) <= LAST_W'(FIFO_DEPTH))
+  `CTM_ASSERT(lasts_within_span, net_clk_i, net_rst_ni,
+              write_up_sync |-> (pushed_lasts_q - delivered_net) <= LAST_W'(LAST_SPAN))
   `CTM_ASSERT(free_in_range, net_clk_i, net_rst_ni, write_free <= LEVEL_W'(FIFO_DEPTH))
   `CTM_ASSERT(input_held, net_clk_i, net_rst_ni,
               in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_data_i) && $stable(in_last_i))
   `CTM_ASSERT(fill_matches_valid, tp_clk_i, tp_rst_ni,
               read_up |-> (read_valid == (read_fill != '0)))
   `CTM_ASSERT(lost_count_monotonic, net_clk_i, net_rst_ni, lost_q >= $past(lost_q))
+
+  // Present only a whole entry read while the read side was up, and still up one edge later
+  `CTM_ASSERT(present_entry_read_up, tp_clk_i, tp_rst_ni, tp_out_valid_q |-> $past(read_valid, 2))
+  `CTM_ASSERT(present_when_still_up, tp_clk_i, tp_rst_ni, tp_out_valid_q |-> $past(read_up))
+  `CTM_ASSERT(hold_as_read, tp_clk_i, tp_rst_ni, hold_valid_q |-> hold_entry_q == $past(read_entry))
 
 endmodule
