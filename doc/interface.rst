@@ -298,12 +298,14 @@ number of words is followed by one all-zero idle word. ``tp_out_data_o`` is zero
 ``tp_out_valid_o`` is low. A paused tester clock holds the responses in the block without losing
 one. The tester must accept every word that is presented.
 
-While responses are waiting, the port sends one word at every ``tp_clk_i`` edge. A word is presented
-at the fourth rising edge of ``tp_clk_i`` after the network clock edge at which the egress completes
-its 64-bit entry, or at the fifth when the write pointer's synchronizer needs one more edge. Two
-edges cross the queue's write pointer into the tester clock, one reads the entry into a holding
-register and one presents it. The holding register keeps every word back for one tester cycle, so a
-word that a network reset could have torn while it was read is never presented.
+While responses are waiting, the port sends one word at every ``tp_clk_i`` edge. A word that finds
+the output queue empty is presented at the fourth rising edge of ``tp_clk_i`` after the network
+clock edge that completes its 64-bit entry (the edge that accepts its high half, or the last word
+of a response), or at the fifth when the write pointer's synchronizer needs one more edge. In a
+zero-delay simulation it is always the fourth. Two of these edges cross the queue's write pointer
+into the tester clock, one reads the entry into a holding register and one presents it. The
+holding register keeps every word back for one tester cycle, so that a word that a network reset
+could have torn while it was read is never presented.
 
 A network reset (``net_rst_ni`` low, or NET_SRST set) empties the output queue at once. It asserts
 when ``net_rst_ni`` falls, or for NET_SRST at the rising edge of ``tck_i`` at which TAM_CTRL takes
