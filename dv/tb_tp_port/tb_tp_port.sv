@@ -579,9 +579,11 @@ module tb_tp_port;
     end
     $display("[tp_port] cut %0d: reset %0.3f tester periods after the header edge", offset,
              delay_periods);
-    $display("[tp_port]   %0d of %0d words of response %0d seen, %0d words after the reset",
+    $display("[tp_port]   %0d of %0d words of response %0d seen, %0d sampled after the reset",
              cut_target_shown, (length + 1) / 2, cut_target, cut_shown);
-    if (cut_shown != 0) $display("[tp_port]   last word of the cut after edge %0d", cut_shown_last_edge);
+    if (cut_shown != 0) begin
+      $display("[tp_port]   last word of the cut after edge %0d", cut_shown_last_edge);
+    end
     $display("[tp_port]   next header after edge %0d", resume_edges);
     check(cut_state == CUT_NONE, $sformatf("cut %0d: output resumes with a new header", offset));
     net_cycles(200 + $urandom_range(200));
