@@ -53,6 +53,13 @@ within one endpoint is checked. Where a result depends on timing that the specif
 open, the model marks the field unknown and the scoreboard ignores it. Examples are the stall count
 outside the target run and the dropped count of a domain that has been down.
 
+A network reset drops the rest of each endpoint's queue, including a LAUNCH that the endpoint has
+not executed yet, and that pattern is then aborted instead of captured. The model takes a launch as
+executed only once an answer from the same endpoint to a later command has arrived, because each
+endpoint executes its commands in order. At a network reset it marks the aborts of every endpoint
+with an unconfirmed launch unknown, and the capture count checked at the end may fall short of the
+model's by the number of captures that such resets could have dropped.
+
 The model counts every word that the driver presents as a word accepted by the framer. Because the
 root can form its STATUS_RSP after a few more words have arrived, word 4 of that response is checked
 against a range. The range starts at the count up to the STATUS packet's CRC word and ends at that

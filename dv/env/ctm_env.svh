@@ -599,7 +599,7 @@ class ctm_env;
 
   function void pop(bit root, int source);
     if (root) void'(model.root_q.pop_front());
-    else void'(model.ep_q[source].pop_front());
+    else model.answered(source, model.ep_q[source].pop_front());
   endfunction
 
   // Wait until every predicted response has arrived
@@ -862,14 +862,17 @@ class ctm_env;
         check(vif.shift_pulses[e] == s.pulses, $sformatf(
               "endpoint %0d fired %0d scan pulses, model %0d", e, vif.shift_pulses[e], s.pulses));
       end
-      check(vif.captures[e] == s.captures, $sformatf(
-            "endpoint %0d ran %0d captures, model %0d", e, vif.captures[e], s.captures));
+      check(vif.captures[e] <= s.captures && vif.captures[e] + s.captures_slack >= s.captures,
+            $sformatf("endpoint %0d ran %0d captures, model %0d less up to %0d dropped by resets",
+                      e, vif.captures[e], s.captures, s.captures_slack));
       if (s.ctl_written) begin
-        check(vif.captures_at_ctl[e] == s.captures_at_ctl, $sformatf(
-              "endpoint %0d TILE_CTL changed after %0d captures, model %0d",
+        check(vif.captures_at_ctl[e] <= s.captures_at_ctl &&
+                  vif.captures_at_ctl[e] + s.ctl_slack >= s.captures_at_ctl, $sformatf(
+              "endpoint %0d TILE_CTL changed after %0d captures, model %0d less up to %0d",
               e,
               vif.captures_at_ctl[e],
-              s.captures_at_ctl
+              s.captures_at_ctl,
+              s.ctl_slack
               ));
       end
       check(vif.model_errors[e] == 0, $sformatf("endpoint %0d broke the scan or capture protocol", e

@@ -203,6 +203,10 @@ class ctm_exp;
   ctm_wrap_model wrap_before;
   int wrap_serial;
 
+  // Launches and captures that the endpoint had been sent ahead of this answer
+  int launches_ahead;
+  int captures_ahead;
+
   function new(bit [3:0] kind, bit [7:0] source, string what);
     this.kind   = kind;
     this.source = source;

@@ -80,6 +80,14 @@ class ctm_ep_model;
   int captures_at_ctl;
   bit ctl_written;
 
+  // Launches that an answer sent after them has confirmed, and captures that a network reset may
+  // have dropped with a launch still queued
+  int launches;
+  int launches_confirmed;
+  int captures_confirmed;
+  int captures_slack;
+  int ctl_slack;
+
   // Capture fault
   bit fault_en;
   int fault_chain;
@@ -424,6 +432,7 @@ class ctm_ref_model;
           s.common[address] = value;
           if (address == RegTileCtl) begin
             s.captures_at_ctl = s.captures;
+            s.ctl_slack = s.captures_slack;
             s.ctl_written = 1;
           end
         end
@@ -484,6 +493,7 @@ class ctm_ref_model;
     case (s.state)
       PatLoaded: begin
         hit($sformatf("capture with %0d pulses", pulses));
+        s.launches++;
         s.captures++;
         s.chain_valid = 1;
         s.state = PatIdle;
@@ -500,6 +510,7 @@ class ctm_ref_model;
       end
       PatLoading: begin
         note($sformatf("endpoint %0d launched with an incomplete pattern", e));
+        s.launches++;
         s.results_known = 0;
         s.chain_known = 0;
         s.state = PatIdle;
@@ -546,7 +557,7 @@ class ctm_ref_model;
     s.pulses += cycles;
     s.chain_valid = 0;
     s.invalid_cause = "an unload";
-    ep_q[e].push_back(rsp);
+    expect_answer(e, rsp);
   endfunction
 
   function void status_packet();
@@ -558,8 +569,25 @@ class ctm_ref_model;
     root = packet[1][30];
     tag  = packet[1][7:0];
     selection(1, all, selected);
-    for (int e = 0; e < num_ep; e++) if (selected[e]) ep_q[e].push_back(ep_status(e, tag));
+    for (int e = 0; e < num_ep; e++) if (selected[e]) expect_answer(e, ep_status(e, tag));
     if (root) root_q.push_back(root_status(tag));
+  endfunction
+
+  // Queue an endpoint answer behind the launches sent to it so far
+  function void expect_answer(int e, ctm_exp rsp);
+    rsp.launches_ahead = ep[e].launches;
+    rsp.captures_ahead = ep[e].captures;
+    ep_q[e].push_back(rsp);
+  endfunction
+
+  // Confirm the launches ahead of an answer, because the endpoint executes its commands in order
+  function void answered(int e, ctm_exp rsp);
+    ctm_ep_model s;
+    s = ep[e];
+    if (rsp.launches_ahead > s.launches_confirmed) begin
+      s.launches_confirmed = rsp.launches_ahead;
+      s.captures_confirmed = rsp.captures_ahead;
+    end
   endfunction
 
   function ctm_exp ep_status(int e, bit [7:0] tag);
@@ -660,7 +688,7 @@ class ctm_ref_model;
       rsp.down_only = 1;
       s.dropped_known = 0;
       w.outstanding++;
-      ep_q[e].push_back(rsp);
+      expect_answer(e, rsp);
       return;
     end
     if (s.maybe_down) begin
@@ -748,7 +776,7 @@ class ctm_ref_model;
     w.outstanding++;
     w.serial++;
     rsp.wrap_serial = w.serial;
-    ep_q[e].push_back(rsp);
+    expect_answer(e, rsp);
   endfunction
 
   // Record a run of WRCK pulses with the scan pulses ordered ahead of it
@@ -982,6 +1010,16 @@ class ctm_ref_model;
         s.aborts = saturate16(s.aborts + 1);
         s.state  = PatSkip;
       end
+
+      // An endpoint may still hold a launch that no answer has confirmed. The reset then drops it
+      // with the queue, so that pattern is aborted instead of captured.
+      if (!s.down && s.launches != s.launches_confirmed) begin
+        hit("network reset behind an unconfirmed launch");
+        s.aborts_known = 0;
+        s.captures_slack += s.captures - s.captures_confirmed;
+      end
+      s.launches_confirmed = s.launches;
+      s.captures_confirmed = s.captures;
       s.clear_pending();
       s.chain_valid  = 0;
       s.invalid_cause = "a reset";
@@ -1043,7 +1081,10 @@ class ctm_ref_model;
     ctm_ep_model s;
     s = ep[e];
     domain_down(e, 1);
-    if (s.common[RegTileCtl] != 0) s.captures_at_ctl = s.captures;
+    if (s.common[RegTileCtl] != 0) begin
+      s.captures_at_ctl = s.captures;
+      s.ctl_slack = s.captures_slack;
+    end
     s.reset_core();
     s.wrap.reset_core();
     s.aborts_known = 0;
