@@ -83,10 +83,11 @@ cycle after the reset ends.
        ``hold_valid_q`` and ``hold_entry_q`` take the read valid and word, which move on to
        ``tp_out_valid_q`` and ``tp_out_data_q`` one edge later only if ``read_up`` is still high
        then. ``tp_out_valid_q`` is the one flop that takes the up flag, and ``tp_out_data_o`` is
-       gated by it. The delivered count takes ``hold_valid_q`` at the presenting edge, and a
-       network reset clears the count at once, so a word cut by that reset is never counted.
-     - ``tb_tp_port`` phases "tester reset" and "network reset", and a network reset at 8 offsets
-       within a response. ``tb_top_resets`` with a network reset while a response is sent.
+       gated by it. The delivered count takes ``hold_valid_q`` at the presenting edge. A tester
+       reset clears ``hold_valid_q``, so a last word that it keeps from the port is charged as
+       lost, and a network reset clears the count itself.
+     - ``tb_tp_port`` phases "tester reset", "network reset" and "network reset within a
+       response" (8 offsets), and ``tb_top_egress_reset``
    * - delivered count, tester to network, and the network reset in the tester domain
        (``ctm_tp_egress``, ``u_delivered_sync``, ``u_tp_net_reset_sync``)
      - a tester reset keeps the count, a network reset clears it on both sides
