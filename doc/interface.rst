@@ -1054,7 +1054,7 @@ Where requests meet
      - that response is lost and counted, and output restarts with a whole response
    * - a network reset during a response
      - the tester receives whole words of it up to the cut and none after it, and output restarts
-       with a whole response (see `Output`_). The response is not counted as lost.
+       with a whole response (see `Output`_)
 
 Performance
 -----------
