@@ -755,7 +755,7 @@ module tb_tp_port;
     // own phase of tp_clk_i, the first two just after and just before a tester edge.
     $display("[tp_port] network reset within a response");
     begin
-      real cut_points[CUT_OFFSETS] = '{0.006, 0.994, 1.25, 1.48, 2.1, 2.75, 3.35, 3.9};
+      static real cut_points[CUT_OFFSETS] = '{0.006, 0.994, 1.25, 1.48, 2.1, 2.75, 3.35, 3.9};
       drain();
       expected.delete();
       parser_reset();
