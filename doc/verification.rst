@@ -426,7 +426,9 @@ Testbenches
        a 64-byte ring and no response lost, four queued descriptors and a refused fifth, ENABLE
        cleared in mid-descriptor, and each of ``net_rst_ni``, NET_SRST, ``axi_rst_ni`` and one
        ``core_rst_ni`` alone with eight reads and a write in flight, each followed by an APB access
-       in the first cycle after and a new descriptor
+       in the first cycle after and a new descriptor, and ``axi_rst_ni`` asserted in each of the
+       eight cycles from four before to three after the one in which the egress offers a
+       response's last word (``axi_reset_cut``, described below)
    * - ``tb_mem_ring_rate``
      - 2 x 3, memory-fed
      - ``tb_mem_host`` with ``ring_rate``: every endpoint unloading at once at 600 MHz into a 16 KB
@@ -459,8 +461,8 @@ slash is looked up in ``dv/tests/cases``.
 The memory-fed testbenches take a comma-separated list with ``+programs=LIST``, where a name ending
 in ``.tam`` is a program and any other name is a directed test of ``tb_mem_host`` (``regs``,
 ``stream``, ``stream_burst``, ``ring_rate``, ``read_error``, ``write_error``, ``ring_full``,
-``desc_full``, ``enable_cut``, ``net_reset``, ``srst``, ``axi_reset`` and ``core_reset``). For
-example:
+``desc_full``, ``enable_cut``, ``net_reset``, ``srst``, ``axi_reset``, ``core_reset`` and
+``axi_reset_cut``). For example:
 
 .. code-block:: sh
 
@@ -484,6 +486,27 @@ words with strobes that the memory takes on W while a quarter to three quarters 
 words pass, first at the shortest write latency and then with BVALID 500 cycles after the AW
 handshake (``+ring_latency=N`` sets N + 1). It prints both rates and expects the second to reach,
 within 0.02 words per cycle, the lower of the first and the specification's ``512 / (L + 3)``.
+
+``axi_reset_cut`` asserts ``axi_rst_ni`` against the last word of a response at the ring writer's
+input. A monitor bound into ``ctm_host`` (``ctm_ring_input_monitor``) records each word that the
+egress offers to the writer and the cycle in which it is taken. The program has two root queries,
+which land first, an idle SHIFT and two STATUS packets to every endpoint, whose twelve answers back
+up in the return path after the framer has taken the whole program. A run without a reset gives the
+pace of the ninth answer. In each later run the reset is asserted 1 ps after the edge that starts
+the chosen cycle, counted from that answer's header, and released 40 cycles later. A run in which
+the answer lost its pace before the reset is repeated, up to three times.
+
+After the release, RING_WPTR is read through APB from the first cycle after the pin rises, and the
+egress must offer a word in that cycle and at the first edge at which the writer may take one. The
+writer must start no response from the third edge of the reset to the fourth edge after its
+internal release. Every answer that the egress offered is compared with the model and its CRC with
+zlib. The ring from offset 0 up to RING_WPTR must hold these answers word for word and in their
+order with one run missing. The missing run contains the cut answer. It ends with that answer when
+the reset came before the last word was taken (offsets -4 to 0), and at most one answer later
+otherwise. The answers ahead of the run must end at the RING_WPTR read after the reset. A restart by
+RING_BASE then follows, and STATUS and CFG packets must land whole from offset 0 through the ring
+reader. The specification does not say whether an AXI reset cuts the link when no descriptor is
+being read, so the root's link error count is not compared after the first reset.
 
 The design of ``tb_top_targets`` is always built at full size. Its default run is the reduced one
 that CI uses: the broadcast latency and ``targets_ci.tam``, which loads two tile patterns against

@@ -14,6 +14,7 @@ package ctm_host_env_pkg;
     return axi_store_handle;
   endfunction
 
+  `include "ctm_ring_input_log.svh"
   `include "ctm_apb_driver.svh"
   `include "ctm_env_mem.svh"
   `include "ctm_host_tests.svh"

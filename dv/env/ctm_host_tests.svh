@@ -39,6 +39,7 @@ class ctm_host_tests extends ctm_env_mem;
       "srst": test_reset_burst("srst");
       "axi_reset": test_reset_burst("axi_reset");
       "core_reset": test_reset_burst("core_reset");
+      "axi_reset_cut": test_axi_reset_cut();
       default: super.directed(name);
     endcase
     if (failed != previous_failed) host_dump({"after ", name});
@@ -914,5 +915,483 @@ class ctm_host_tests extends ctm_env_mem;
   task settle_all();
     #2us;
     model.settle();
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // AXI reset in each cycle around the last word of a response
+
+  localparam int CutPublished = 2;
+  localparam int CutQueries = 2;
+  localparam int CutResponse = 8;
+  localparam int CutFirstOffset = -4;
+  localparam int CutLastOffset = 3;
+  localparam int CutResetCycles = 40;
+  localparam int CutAttempts = 3;
+  localparam longint unsigned CutBase = DirectBase + 64'h10_0000;
+
+  ctm_ring_input_log ring_log;
+  bit link_errors_free;
+  int cut_programs;
+  longint cut_pace[$];
+
+  // Two root queries that land early, a gap, then queries of every endpoint, whose answers back
+  // up in the return path while the framer has already taken the whole program
+  function void cut_program(ref bit [31:0] words[$], ref ctm_exp expected[$]);
+    int empty[$];
+    int root_queued;
+    int ep_queued[MaxEp];
+    words.delete();
+    expected.delete();
+    sync_words(words);
+    repeat (CutPublished) packet_words(ate.status(0, 1, empty), words);
+    idle_shift(200, words);
+    repeat (CutQueries) packet_words(ate.status(1, 0, empty), words);
+
+    // Take the answers out of the model's queues, because this phase reads the ring itself
+    root_queued = model.root_q.size();
+    for (int e = 0; e < cfg.num_ep; e++) ep_queued[e] = model.ep_q[e].size();
+    feed_model(words, 0, words.size());
+    while (model.root_q.size() > root_queued) expected.push_back(model.root_q.pop_back());
+    for (int e = 0; e < cfg.num_ep; e++)
+    while (model.ep_q[e].size() > ep_queued[e]) expected.push_back(model.ep_q[e].pop_back());
+    if (link_errors_free)
+      foreach (expected[i]) if (expected[i].source == RootId) expected[i].care[0][31:16] = 16'h0;
+  endfunction
+
+  function bit cut_agrees(ctm_exp expected, ctm_rsp rsp);
+    if (expected.range_word >= 0) begin
+      longint later;
+      later = words_sent - expected.range_stream - 1;
+      expected.range_high = expected.range_low + (later > 0 ? later : 0);
+    end
+    return expected.agrees(rsp);
+  endfunction
+
+  function ctm_rsp cut_response(const ref bit [31:0] words[$]);
+    ctm_rsp rsp;
+    rsp = new();
+    rsp.kind = words[0][31:28];
+    rsp.sequence_number = words[1][31:16];
+    rsp.code = words[1][15:8];
+    rsp.source = words[1][7:0];
+    for (int i = 2; i + 1 < words.size(); i++) rsp.data.push_back(words[i]);
+    return rsp;
+  endfunction
+
+  // Read whole responses from ring offset 0 up to the pointer. The lanes after a CRC word must
+  // still hold what the ring held when the writer came back, or the fill below the pointer.
+  function void cut_read_ring(int wptr, int kept, ref bit [31:0] prior[int], ref int starts[$],
+                              ref int ends[$]);
+    int offset;
+    offset = 0;
+    while (offset < wptr) begin
+      bit [31:0] header;
+      bit [31:0] words[$];
+      int length;
+      int beats;
+      header = mem.read_word(ring_base + offset);
+      length = header[15:0];
+      if (!header_ok(
+              header
+          ) || header[31:28] < RspCfgDone || header[31:28] > RspError || length < 1 ||
+              length > 6) begin
+        check(0, $sformatf("a response header starts ring offset 'h%0h (%08h)", offset, header));
+        return;
+      end
+      beats = (length + 2 + 3) / 4;
+      if (offset + 16 * beats > wptr) begin
+        check(0, $sformatf("response at ring offset 'h%0h ends past RING_WPTR ('h%0h)", offset, wptr
+              ));
+        return;
+      end
+      for (int i = 0; i < 4 * beats; i++)
+      words.push_back(mem.read_word(ring_base + offset + 4 * i));
+      check(packet_crc(words, length + 1) == words[length+1], $sformatf(
+            "zlib CRC of the response at ring offset 'h%0h", offset));
+      for (int i = length + 2; i < 4 * beats; i++) begin
+        int lane;
+        bit [31:0] old;
+        lane = offset + 4 * i;
+        old  = ring_fill | 32'(lane);
+        if (lane >= kept && prior.exists(lane)) old = prior[lane];
+        check(words[i] == old, $sformatf(
+              "lane after the CRC word left unwritten (ring offset 'h%0h holds %08h, not %08h)",
+              lane,
+              words[i],
+              old
+              ));
+      end
+      starts.push_back(offset);
+      offset += 16 * beats;
+      ends.push_back(offset);
+    end
+  endfunction
+
+  // Check every answer that the egress offered against the model, then match the ring against
+  // the egress order. After a reset one run of answers is missing, it holds the cut answer, and
+  // every answer after it has landed.
+  function void cut_judge(ref ctm_exp expected[$], ref int starts[$], ref int ends[$],
+                          input bit reset, input int offset, input int kept, input string label);
+    int first[$];
+    int count[$];
+    bit used[$];
+    bit present[$];
+    int next;
+    int missing;
+    int resumed;
+    int prefix_end;
+    int start;
+
+    // Split the record into answers
+    start = 0;
+    foreach (ring_log.last[i]) begin
+      if (ring_log.last[i]) begin
+        first.push_back(start);
+        count.push_back(i + 1 - start);
+        start = i + 1;
+      end
+    end
+    check(first.size() == expected.size(), $sformatf(
+          "%s: the egress offers all %0d answers (%0d)", label, expected.size(), first.size()));
+    foreach (expected[i]) used.push_back(1'b0);
+    foreach (first[a]) begin
+      bit [31:0] words[$];
+      ctm_rsp rsp;
+      int match;
+      for (int i = 0; i < count[a]; i++) words.push_back(ring_log.data[first[a]+i]);
+      check(words.size() >= 3 && packet_crc(words, words.size() - 1) == words[words.size()-1],
+            $sformatf("%s: zlib CRC of egress answer %0d", label, a));
+      if (words.size() < 3) continue;
+      rsp   = cut_response(words);
+      match = -1;
+      foreach (expected[i])
+      if (match < 0 && !used[i] && expected[i].source == rsp.source &&
+          expected[i].sequence_number == rsp.sequence_number)
+        match = i;
+      if (match < 0) begin
+        check(0, $sformatf("%s: egress answer %0d expected by the model: %s", label, a, rsp.image()
+              ));
+        continue;
+      end
+      used[match] = 1'b1;
+      check(cut_agrees(expected[match], rsp), $sformatf(
+            "%s: egress answer %0d, %s\n    expected %s\n    received %s",
+            label,
+            a,
+            expected[match].what,
+            expected[match].image(),
+            rsp.image()
+            ));
+    end
+
+    // Match the ring word for word against the egress answers in order
+    foreach (first[a]) present.push_back(1'b0);
+    next = 0;
+    foreach (starts[r]) begin
+      int match;
+      match = -1;
+      for (int a = next; a < first.size() && match < 0; a++) begin
+        bit same;
+        same = ends[r] - starts[r] == 16 * ((count[a] + 3) / 4);
+        for (int i = 0; same && i < count[a]; i++)
+        same = mem.read_word(ring_base + starts[r] + 4 * i) == ring_log.data[first[a]+i];
+        if (same) match = a;
+      end
+      if (match < 0) begin
+        bit [31:0] header;
+        header = mem.read_word(ring_base + starts[r]);
+        check(0, $sformatf(
+              "%s: ring response at offset 'h%0h equals a later egress answer (header %08h)",
+              label,
+              starts[r],
+              header
+              ));
+        return;
+      end
+      present[match] = 1'b1;
+      next = match + 1;
+    end
+
+    // Find the missing run
+    missing = first.size();
+    foreach (present[a]) if (!present[a] && missing == first.size()) missing = a;
+    resumed = first.size();
+    for (int a = missing; a < first.size(); a++)
+    if (present[a] && resumed == first.size()) resumed = a;
+    for (int a = resumed; a < first.size(); a++)
+    check(present[a], $sformatf("%s: answer %0d after the missing run has landed", label, a));
+    if (!reset) begin
+      check(missing == first.size(), $sformatf(
+            "%s: every answer lands whole and in order (%0d of %0d)",
+            label,
+            starts.size(),
+            first.size()
+            ));
+      return;
+    end
+    prefix_end = missing == 0 ? 0 : ends[missing-1];
+    check(!present[CutResponse], $sformatf(
+          "%s: the cut answer %0d is not in the ring", label, CutResponse));
+    check(resumed < first.size(), $sformatf(
+          "%s: answers resume after the cut (from answer %0d)", label, resumed));
+    if (offset <= 0) begin
+      check(resumed == CutResponse + 1, $sformatf(
+            "%s: the answer after the cut one lands whole (resumed at %0d)", label, resumed));
+    end else begin
+      check(resumed <= CutResponse + 2, $sformatf(
+            "%s: at most the answer being taken after the cut one is dropped (resumed at %0d)",
+            label,
+            resumed
+            ));
+    end
+    check(prefix_end == kept, $sformatf(
+          "%s: RING_WPTR after the reset ('h%0h) ends the answers published before it ('h%0h)",
+          label,
+          kept,
+          prefix_end
+          ));
+    say($sformatf(
+        "  %s: answers 0 to %0d published before the reset, %0d to %0d lost, %0d to %0d after it",
+        label,
+        missing - 1,
+        missing,
+        resumed - 1,
+        resumed,
+        first.size() - 1
+        ));
+  endfunction
+
+  // Restart the ring at offset 0 with nothing in flight
+  task cut_ring_restart();
+    ring_hold = 1;
+    ring_epoch++;
+    fill_ring();
+    reg_set(RegRingBase, 32'(ring_base));
+    ring_rptr = 0;
+  endtask
+
+  // One run of the cut program. With a reset, the reset is asserted just after the edge that
+  // starts the cycle offset cycles from the one in which the egress offers the cut answer's last
+  // word, timed from its header at the pace of the run without a reset.
+  task cut_run(bit reset, int offset, output bit on_target);
+    bit [31:0] words[$];
+    bit [31:0] prior[int];
+    bit [31:0] wptr;
+    bit [31:0] value;
+    ctm_exp expected[$];
+    int starts[$];
+    int ends[$];
+    int first;
+    int last_word;
+    int answers;
+    bit accepted;
+    longint header;
+    longint target;
+    longint release_edge;
+    longint framer_start;
+    int started;
+    string label;
+    realtime limit;
+    label = reset ? $sformatf("offset %0d", offset) : "no reset";
+    on_target = 0;
+    quiet();
+    mem.calm();
+    cut_ring_restart();
+    cut_program(words, expected);
+    ring_log.clear();
+    ring_log.recording = 1;
+    framer_start = hif.framer_words;
+    push_at(CutBase, words, 1'b0, 1'b0, accepted);
+    check(accepted, {label, ": cut program pushed"});
+    wptr = 0;
+    if (reset) begin
+      limit = $realtime + 20us;
+      first = -1;
+      while (first < 0 && $realtime < limit) begin
+        @(posedge hif.clk);
+        #1ps;
+        first = ring_log.response_start(CutResponse);
+      end
+      check(first >= 0, $sformatf("%s: header of answer %0d offered", label, CutResponse));
+      if (first < 0) begin
+        ring_log.recording = 0;
+        return;
+      end
+      header = ring_log.offered[first];
+      target = header + cut_pace[cut_pace.size()-1] + offset;
+      while (ring_log.edges < target - 1) begin
+        @(posedge hif.clk);
+        #1ps;
+      end
+      check(ring_log.edges == target - 1, $sformatf(
+            "%s: AXI reset asserted in cycle %0d (now %0d)", label, target, ring_log.edges + 1));
+      check(hif.framer_words - framer_start == words.size(), $sformatf(
+            "%s: the framer has taken the whole program before the reset (%0d of %0d words)",
+            label,
+            hif.framer_words - framer_start,
+            words.size()
+            ));
+      hif.axi_rst_n = 1'b0;
+      link_errors_free = 1;
+      repeat (CutResetCycles) @(posedge hif.clk);
+      #1ps;
+      for (int lane = 0; lane < ring_size; lane += 4) prior[lane] = mem.read_word(ring_base + lane);
+      hif.axi_rst_n = 1'b1;
+      release_edge  = ring_log.edges;
+
+      // Read RING_WPTR from the first cycle after the release, before the writer can take a word
+      apb.idle_max  = 0;
+      reg_read(RegRingWptr, wptr);
+      reg_read(RegRingWptr, value);
+      apb.idle_max = 2;
+      check(value == wptr, $sformatf(
+            "%s: RING_WPTR holds 'h%0h after the reset ('h%0h)", label, wptr, value));
+      check(ring_log.offering.exists(release_edge + 1), $sformatf(
+            "%s: egress offers a word in the first cycle after the release", label));
+
+      // The words of the cut answer ahead of the reset must have kept the pace
+      on_target = 1;
+      for (int i = 0; i < cut_pace.size() && header + cut_pace[i] < target; i++) begin
+        if (first + i >= ring_log.offered.size() || ring_log.offered[first+i] != header + cut_pace[i])
+          on_target = 0;
+      end
+    end
+
+    // Wait until every answer has been taken and its burst has returned
+    limit = $realtime + 30us;
+    do begin
+      repeat (50) @(posedge hif.clk);
+      answers = 0;
+      foreach (ring_log.last[i]) if (ring_log.last[i] && ring_log.taken[i] >= 0) answers++;
+    end while ((answers < expected.size() || ring_log.pending) && $realtime < limit);
+    check(answers == expected.size(), $sformatf(
+          "%s: the writer takes all %0d answers (%0d)", label, expected.size(), answers));
+    repeat (400) @(posedge hif.clk);
+    reg_read(RegRingWptr, value);
+    ring_log.recording = 0;
+
+    // Check that no answer starts from the third edge of the reset to the fourth after its release
+    if (reset) begin
+      longint first_take;
+      last_word = ring_log.response_end(CutResponse);
+      say($sformatf(
+          "%s: header of answer %0d in cycle %0d, AXI reset in cycle %0d, last word offered in cycle %0d and taken in cycle %0d",
+          label,
+          CutResponse,
+          header,
+          target,
+          ring_log.offered[last_word],
+          ring_log.taken[last_word]
+          ));
+      started = 0;
+      first_take = -1;
+      foreach (ring_log.taken[i]) begin
+        bit header_word;
+        header_word = i == 0 || ring_log.last[i-1];
+        if (header_word && ring_log.taken[i] >= target + 2 && ring_log.taken[i] <= release_edge + 6)
+          started++;
+        if (first_take < 0 && ring_log.taken[i] > release_edge) first_take = ring_log.taken[i];
+      end
+      check(started == 0, $sformatf(
+            "%s: writer starts no answer from edge %0d to edge %0d (%0d started)",
+            label,
+            target + 2,
+            release_edge + 6,
+            started
+            ));
+      check(first_take < 0 || first_take > release_edge + 6, $sformatf(
+            "%s: no word taken at the first four edges after the release (first at edge %0d, pin rose after edge %0d)",
+            label,
+            first_take,
+            release_edge
+            ));
+      check(ring_log.offering.exists(release_edge + 7), $sformatf(
+            "%s: egress offers a word at the first edge at which the writer may take one", label));
+    end
+
+    // Keep the pace of the cut answer from the run without a reset
+    if (!reset) begin
+      first = ring_log.response_start(CutResponse);
+      last_word = ring_log.response_end(CutResponse);
+      check(first >= 0 && last_word >= first, {label, ": cut answer seen at the writer's input"});
+      cut_pace.delete();
+      for (int i = first; first >= 0 && i <= last_word; i++)
+      cut_pace.push_back(ring_log.offered[i] - ring_log.offered[first]);
+      if (cut_pace.size() == 0) cut_pace.push_back(0);
+    end
+
+    // Check the ring against the egress and the model
+    cut_read_ring(value, wptr, prior, starts, ends);
+    cut_judge(expected, starts, ends, reset, offset, wptr, label);
+  endtask
+
+  // Restart the ring, then run queries and writes whose answers must all land whole
+  task cut_followup(string label);
+    bit [31:0] value;
+    int responses_before;
+    int owed;
+    cut_ring_restart();
+    reg_read(RegRingWptr, value);
+    check(value == 0, $sformatf("RING_WPTR 0 after the restart ('h%0h)", value));
+    refresh_counts();
+    pushed = 0;
+    completed_base = desc_done + desc_error;
+    responses_before = ring_responses;
+    cut_programs++;
+    run({
+        "sync\n",
+        "status root\n",
+        $sformatf("cfg bcast dom=all reg=COMMON1 val='h%0h\n", 16'h1000 + cut_programs),
+        $sformatf("status ep=0..%0d root\n", cfg.num_ep - 1),
+        $sformatf(
+            "cfg dom=%0d reg=COMMON2 val='h%0h\n",
+            cut_programs % cfg.num_ep,
+            16'h2000 + cut_programs
+        ),
+        "status root"
+        });
+
+    // The specification does not say whether an AXI reset with no descriptor being read cuts the
+    // link, so the root's link error count is not compared
+    foreach (model.root_q[i])
+      if (model.root_q[i].kind == RspStatus) model.root_q[i].care[0][31:16] = 0;
+    owed = model.outstanding();
+    ring_hold = 0;
+    host_hold = 0;
+    wait_idle();
+    check(ring_responses - responses_before == owed, $sformatf(
+          "%s: %0d answers of the next program land from ring offset 0 (%0d)",
+          label,
+          owed,
+          ring_responses - responses_before
+          ));
+  endtask
+
+  task test_axi_reset_cut();
+    bit covered[int];
+    bit on_target;
+    ring_log = ring_input();
+    check(ring_log.present, "ring writer input monitor bound into ctm_host");
+    if (!ring_log.present) return;
+
+    // Time the cut answer on a run without a reset
+    cut_run(0, 0, on_target);
+    say($sformatf(
+        "no reset: answer %0d offered over %0d cycles", CutResponse, cut_pace[cut_pace.size()-1] + 1
+        ));
+    cut_followup("no reset");
+
+    for (int offset = CutFirstOffset; offset <= CutLastOffset; offset++) begin
+      for (int attempt = 0; attempt < CutAttempts && !covered.exists(offset); attempt++) begin
+        say($sformatf("AXI reset %0d cycles from the last word of an answer", offset));
+        cut_run(1, offset, on_target);
+        if (on_target) covered[offset] = 1;
+        else say("  the cut answer lost its pace before the reset, so the offset is run again");
+        cut_followup($sformatf("offset %0d", offset));
+      end
+    end
+    for (int offset = CutFirstOffset; offset <= CutLastOffset; offset++)
+      check(covered.exists(offset), $sformatf("AXI reset placed at offset %0d", offset));
+    resume();
   endtask
 endclass
