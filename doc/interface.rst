@@ -1478,15 +1478,24 @@ then write RING_BASE or RING_SIZE, which returns both pointers to 0. A network r
 it, and an interconnect reset does not.
 
 The writer takes a word from the egress only while the ring has room for the beat that the word
-belongs to, the buffer and a queue of four closed bursts have room, the ring is not stopped and
-neither side is in reset. A full ring holds every later word in the egress, so no response is lost.
+belongs to, the buffer and a queue of four closed bursts have room, the ring is not stopped and the
+writer is not flushing. A full ring holds every later word in the egress, so no response is lost.
+
+The writer flushes while the network side is in reset or has not yet seen the AXI side up, and in
+the cycle after a write to RING_BASE or RING_SIZE takes effect. During a flush it accepts the
+remaining words of a response whose first word it had taken, up to and including the last, and drops
+them. Every other word is refused and waits in the egress. A stopped ring refuses even these words,
+so the rest of a response stays in the egress until the ring restarts and then is dropped. The input
+is a network-side port, and its ready comes from flops on ``net_clk_i``, so the writer and the
+egress always agree on which words were taken, whenever ``axi_rst_ni`` asserts.
 
 Resets
 ^^^^^^
 
 The reader and writer take no descriptor and no word at the first four edges after either reset is
-released. The AXI channel registers, the outstanding counts and the buffer pointers that follow
-them are reset by ``axi_rst_ni`` only.
+released, and the writer takes no word at the first six edges after ``axi_rst_ni`` is released
+inside the block. The AXI channel registers, the outstanding counts and the buffer pointers that
+follow them are reset by ``axi_rst_ni`` only.
 
 .. list-table::
    :header-rows: 1
@@ -1510,11 +1519,21 @@ them are reset by ``axi_rst_ni`` only.
    * - ``axi_rst_ni``
      - The descriptor being read is aborted as for a read error, with a cut and an error report, and
        DESC_ERROR counts it. The next descriptor is read normally.
-     - Bursts in flight are lost with the interconnect. Closed bursts not yet offered, the buffer
-       and the beat being collected are discarded. RING_WPTR keeps its value and writing resumes
-       there. The responses that had not been published are lost, the rest of the response that
-       was being taken when the reset came is dropped, and the next whole response is written. A
-       stopped ring stays stopped.
+     - Number the rising edges of ``net_clk_i`` from the assertion, the first edge after it being
+       edge 1 (a reset that asserts at an edge can take that edge as edge 1). The writer sees the
+       reset through a two-flop synchronizer, so words offered at edges 1 and 2 are taken by the
+       usual rules. At edge 3 it discards the closed bursts not yet offered, the buffer and the beat
+       being collected, those words included, and bursts in flight are lost with the interconnect.
+       From edge 3 on it accepts and drops the remaining words of the response in progress, up to
+       and including its last word, and then refuses words until both sides are up. RING_WPTR does
+       not move after the assertion, keeps its value through the reset, and writing resumes there.
+       So a response is lost when RING_WPTR does not cover it at the assertion and one of its words
+       is taken at or before edge 2. Every response whose first word is offered later is written
+       whole, and the first of them is taken at the seventh edge after the release at the earliest.
+       For example, a reset that asserts in the cycle whose closing edge takes a response's last
+       word loses that response and also the next one if its first word is taken at the following
+       edge. A reset that asserts one cycle earlier loses only the first. A stopped ring stays
+       stopped and takes no word.
 
 Where AXI transfers meet
 ^^^^^^^^^^^^^^^^^^^^^^^^

@@ -133,11 +133,22 @@ cycle after the reset ends.
        traffic"
    * - host reader and writer, network reset and AXI reset on ``net_clk_i`` (``ctm_axi_alive``,
        ``u_net_alive_sync``, ``u_axi_alive_sync``)
-     - each side clears its state while the other is down, and neither takes a descriptor or a
-       word at the first four edges after either reset is released
-     - the two synchronizers, and ``desc_ready_q`` for the descriptor ready of ``ctm_axi_reader``,
-       while ``axi_alive_o`` also goes straight to the input ready of ``ctm_axi_writer``
-     - ``tb_mem_host`` directed tests ``net_reset``, ``srst`` and ``axi_reset``
+     - The AXI side sees the network side down through ``u_net_alive_sync``. It finishes an
+       offered burst with no strobes, and its write responses publish nothing. The network side
+       sees the AXI side down through ``u_axi_alive_sync`` from the second edge after the
+       assertion. It then flushes the buffer, the burst queue and the words taken in those two
+       edges, accepts and drops the rest of the response in progress, and refuses words until
+       both sides are up. Neither side takes a descriptor or a word at the first four edges after
+       either reset is released.
+     - the two synchronizers, and ``desc_ready_q`` for the descriptor ready of
+       ``ctm_axi_reader``. The input ready of ``ctm_axi_writer`` comes only from flops on the
+       network reset (``net_alive``, ``u_axi_alive_sync``, ``mid_response_q``, ``skip_q``,
+       ``stopped_q`` and the room counts). Of these, ``buffer_count_q`` and ``queue_count_q`` also
+       take the row frees and burst issues of the channel half, which an AXI reset changes at any
+       time. The flush clears both counts before any word is kept again.
+     - ``tb_mem_host`` directed tests ``net_reset``, ``srst`` and ``axi_reset``, and the AXI reset
+       around a response's last word. ``tb_axi_host`` scenarios "writer AXI reset mid-packet" and
+       "writer AXI reset around a response's last word".
    * - domain resets (``ctm_reset_sync`` in ``ctm_top_pin``, ``ctm_top_mem`` and ``ctm_endpoint``)
      - assertion at once, release two edges of the domain's clock after the pin rises, and the
        pin itself in test mode
@@ -455,6 +466,10 @@ The write pointer and the stop flag sit in the network half, so an interconnect 
    * - ``pack_q``, ``pack_count_q``
      - network
      - the words of the beat being packed, and their count
+   * - ``mid_response_q``, ``skip_q``
+     - network
+     - whether the egress is inside a response, counting the words that were dropped, and whether
+       the rest of that response is dropped after a flush
    * - ``alloc_ptr_q``, ``alloc_addr_q``
      - network
      - ring offset and address of the next beat. Both are reloaded from RING_WPTR (or 0 at a ring

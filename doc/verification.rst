@@ -285,8 +285,10 @@ Testbenches
        full, write errors that stop the ring and its restart, a write error with four later bursts
        outstanding, the early close of a lone response and of a paused one at the specified cycle,
        4 KB and ring-end splits, a ring restart and each reset with bursts in flight followed by
-       traffic in the first cycle after, and the ring rate at 500 cycles from AW to B with the
-       egress streaming unload data back to back and with one idle cycle after each response.
+       traffic in the first cycle after, an interconnect reset 0 to 5 edges before a response's
+       last word and one in a pause inside a response, each with the exact responses lost, and the
+       ring rate at 500 cycles from AW to B with the egress streaming unload data back to back and
+       with one idle cycle after each response.
        ``+rate`` and ``+rate_burst`` run only the reader rate at 500 cycles to the first beat or to
        RLAST (``tb_axi_rate`` and ``tb_axi_rate_burst``), and ``+write_rate`` with
        ``+write_latency=N`` only the ring rate.

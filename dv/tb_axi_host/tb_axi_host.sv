@@ -241,6 +241,11 @@ module tb_axi_host;
   burst_record_t   bursts             [$];
   longint unsigned aw_offered;
   bit              aw_seen;
+  bit              egress_mid;
+  int unsigned     axi_low_edges;
+  int unsigned     axi_high_edges;
+  bit              axi_window;
+  longint unsigned axi_reset_time;
 
   function automatic void error(string message);
     errors++;
@@ -342,9 +347,11 @@ module tb_axi_host;
       if (packet_done) packets_published++;
       if (write_error) write_errors++;
       if (ring_full) full_cycles++;
-      if (ring_full && in_ready) error("words taken while the ring is full");
+      if (ring_full && in_ready && !axi_window && !ring_init) begin
+        error("words taken while the ring is full");
+      end
     end
-    if ((!rst_n || !axi_rst_n) && in_ready) error("writer takes words in reset");
+    if (!rst_n && in_ready) error("writer takes words in network reset");
     if (!axi_rst_n && desc_ready) error("reader takes a descriptor in interconnect reset");
   end
 
@@ -366,6 +373,29 @@ module tb_axi_host;
       if (in_last) last_word_taken = now();
     end
     if (rst_n && axi_rst_n && in_valid && !in_ready) held_cycles++;
+
+    // Count the edges since the interconnect reset asserted or was released
+    if (!axi_rst_n) begin
+      axi_low_edges++;
+      axi_high_edges = 0;
+    end else begin
+      axi_low_edges = 0;
+      if (axi_high_edges < 1000) axi_high_edges++;
+    end
+
+    // From the third edge of the reset to the sixth after its release, only the rest of the
+    // response in progress is taken, and it is taken at once
+    axi_window = (axi_low_edges != 0) || (axi_high_edges <= 6);
+    if (rst_n && ((axi_low_edges >= 3) || (axi_rst_n && (axi_high_edges <= 6)))) begin
+      if (in_valid && in_ready && !egress_mid) begin
+        error("first word of a response taken while the AXI side is down");
+      end
+      if (in_valid && !in_ready && egress_mid) begin
+        error("rest of the dropped response held while the AXI side is down");
+      end
+    end
+    if (!rst_n) egress_mid = 1'b0;
+    else if (in_valid && in_ready) egress_mid = !in_last;
     if (!axi_rst_n) begin
       aw_seen = 1'b0;
     end else begin
@@ -503,6 +533,7 @@ module tb_axi_host;
                               int unsigned pause = 0);
     for (int unsigned p = 0; p < count; p++) begin
       packet item;
+      longint unsigned first_taken;
       item = new(rng, length, kind);
       for (int w = 0; w < item.words.size(); w++) begin
         bit taken;
@@ -515,7 +546,8 @@ module tb_axi_host;
           #1;
           if (in_ready) begin
             @(posedge clk);
-            taken = rst_n && axi_rst_n;
+            taken = rst_n;
+            if (w == 0) first_taken = $time;
           end
           @(negedge clk);
         end
@@ -525,7 +557,8 @@ module tb_axi_host;
           repeat (pause) @(negedge clk);
         end
       end
-      item.may_drop  = drop_next_push;
+      // A response with a word taken in the first two edges of an interconnect reset is lost
+      item.may_drop  = drop_next_push || (first_taken < axi_reset_time + 20);
       drop_next_push = 1'b0;
       sent.push_back(item);
       ring_fill += (item.words.size() + WORDS_PER_BEAT - 1) / WORDS_PER_BEAT;
@@ -566,6 +599,7 @@ module tb_axi_host;
   task automatic axi_reset();
     #2;
     axi_rst_n = 1'b0;
+    axi_reset_time = $time;
     repeat (RESET_CYCLES) @(negedge clk);
     axi_rst_n = 1'b1;
   endtask
@@ -1104,6 +1138,59 @@ module tb_axi_host;
     end_scenario();
   endtask
 
+  // Interconnect reset d edges before the handshake of a response's last word. The response is
+  // always lost, and the next one only when its first word is taken at edge 1 or 2.
+  task automatic run_writer_axi_reset_last_word();
+    localparam int unsigned LENGTH = RSP_MAX - 2;
+    int unsigned base;
+    int unsigned wptr_before;
+    int unsigned dropped_before;
+    int unsigned expected;
+    begin_scenario("writer AXI reset around a response's last word", 19);
+    software_on  = 1'b1;
+    strobe_check = 1'b0;
+    for (int unsigned d = 0; d <= 5; d++) begin
+      base = words_in;
+      dropped_before = packets_dropped;
+      fork
+        drive_egress(3, LENGTH);
+      join_none
+
+      // Assert the reset in the cycle that offers word LENGTH + 2 - d of the stream
+      while (words_in < base + LENGTH + 2 - d) @(negedge clk);
+      wptr_before = ring_wptr;
+      foreach (sent[i]) sent[i].may_drop = 1'b1;
+      drop_next_push = 1'b1;
+      axi_reset();
+      if (ring_wptr != wptr_before) error("write pointer moved by the interconnect reset");
+      wait fork;
+      wait_ring_drained();
+      expected = (d <= 1) ? 2 : 1;
+      $display("[%0d] %s: last word at edge %0d, %0d responses lost, %0d expected", cycle,
+               scenario, d, packets_dropped - dropped_before, expected);
+      if (packets_dropped - dropped_before != expected) error("wrong responses lost");
+      if (sent.size() != 0) error("responses after the reset missing");
+    end
+
+    // Reset while the egress pauses inside a response, whose rest then comes after the flush
+    base = words_in;
+    dropped_before = packets_dropped;
+    fork
+      drive_egress(3, LENGTH, PKT_STATUS_RSP, 3, 30);
+    join_none
+    while (words_in < base + 4) @(negedge clk);
+    foreach (sent[i]) sent[i].may_drop = 1'b1;
+    drop_next_push = 1'b1;
+    axi_reset();
+    wait fork;
+    wait_ring_drained();
+    $display("[%0d] %s: reset in a pause, %0d responses lost", cycle, scenario,
+             packets_dropped - dropped_before);
+    if (packets_dropped - dropped_before != 1) error("wrong responses lost after a pause");
+    if (sent.size() != 0) error("responses after the reset missing");
+    end_scenario();
+  endtask
+
   // Ring registers rewritten between packets with writes in flight
   task automatic run_writer_ring_restart();
     int unsigned writes_in_flight;
@@ -1159,6 +1246,10 @@ module tb_axi_host;
     ring_rptr = 0;
     ring_init = 1'b0;
     job_active = 1'b0;
+    egress_mid = 1'b0;
+    axi_low_edges = 0;
+    axi_high_edges = 0;
+    axi_reset_time = 0;
     #1;
     rst_n = 1'b0;
     axi_rst_n = 1'b0;
@@ -1184,6 +1275,7 @@ module tb_axi_host;
       run_writer_full();
       run_writer_error();
       run_writer_axi_reset();
+      run_writer_axi_reset_last_word();
       run_writer_ring_restart();
       run_network_reset_both();
       run_writer_error_outstanding();

@@ -97,7 +97,9 @@ module ctm_axi_writer
   word_t [WORDS_PER_BEAT-1:0] pack_q;
   logic [WORD_IDX_W-1:0] pack_count_q;
   logic mid_response_q;
+  logic mid_response_d;
   logic skip_q;
+  logic discard;
   logic in_accept;
   logic take;
   logic beat_done;
@@ -204,15 +206,21 @@ module ctm_axi_writer
   // Discard everything not yet published when the ring restarts or either side is down
   assign flush = ring_init_i || !net_alive || !axi_alive_sync;
 
-  // Accept words while the beat has a ring slot and the buffer and queue have room. After a
-  // flush, the rest of a response that was partly taken is accepted and dropped.
+  // Accept words while the beat has a ring slot and the buffer and queue have room. The ready
+  // uses network flops only, because an AXI reset can assert at any time and the egress must see
+  // the same handshake. Words taken before axi_alive_sync falls are discarded by the flush.
   assign queue_room = queue_count_q != QUEUE_COUNT_W'(QUEUE_BURSTS);
   assign buffer_room = buffer_count_q != ROW_COUNT_W'(BUFFER_BEATS);
-  assign in_ready_o = net_alive && axi_alive && axi_alive_sync && !ring_init_i && !stopped_q &&
-      (skip_q || (ring_room && buffer_room && queue_room));
+  assign discard = flush || skip_q;
+  assign in_ready_o = net_alive && !stopped_q &&
+      (discard ? mid_response_q : (ring_room && buffer_room && queue_room));
   assign in_accept = in_valid_i && in_ready_o;
-  assign take = in_accept && !skip_q;
+  assign take = in_accept && !discard;
   assign beat_done = take && (in_last_i || (pack_count_q == WORD_IDX_W'(WORDS_PER_BEAT - 1)));
+
+  // Follow the response boundaries of the egress stream, dropped words included. A flush drops
+  // the rest of the response in progress, up to its last word, and then refuses words.
+  assign mid_response_d = in_accept ? !in_last_i : mid_response_q;
 
   always_ff @(posedge net_clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -223,22 +231,15 @@ module ctm_axi_writer
       row_write_addr_q <= '0;
       row_last_word_q  <= '0;
     end else begin
+      mid_response_q   <= mid_response_d;
+      skip_q           <= discard && mid_response_d;
       row_write_q      <= beat_done;
       row_write_addr_q <= buffer_write_q;
       row_last_word_q  <= pack_count_q;
       if (flush) begin
-        pack_count_q   <= '0;
-        mid_response_q <= 1'b0;
-        skip_q         <= skip_q || mid_response_q;
-        row_write_q    <= 1'b0;
-      end else begin
-        if (take) begin
-          pack_count_q   <= beat_done ? '0 : pack_count_q + 1'b1;
-          mid_response_q <= !in_last_i;
-        end
-        if (in_accept && skip_q && in_last_i) begin
-          skip_q <= 1'b0;
-        end
+        pack_count_q <= '0;
+      end else if (take) begin
+        pack_count_q <= beat_done ? '0 : pack_count_q + 1'b1;
       end
     end
   end
@@ -618,6 +619,21 @@ module ctm_axi_writer
               b_accept |-> outstanding_q > OUTSTANDING_W'(bvalid_q))
   `CTM_ASSERT(b_own_id, net_clk_i, axi_rst_ni, m_bvalid_i |-> m_bid_i == WRITE_ID)
 
+`ifndef SYNTHESIS
+  // Track the buffer's response boundaries for the checks
+  logic buffer_mid_q;
+
+  always_ff @(posedge net_clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buffer_mid_q <= 1'b0;
+    end else if (flush) begin
+      buffer_mid_q <= 1'b0;
+    end else if (take) begin
+      buffer_mid_q <= !in_last_i;
+    end
+  end
+`endif
+
   // Check the buffer, the burst queue and the ring
   `CTM_ASSERT(next_slot_follows, net_clk_i, rst_ni,
               !flush |-> alloc_next_q == ((alloc_ptr_q == size_last_q) ? '0 : alloc_ptr_q + 1'b1))
@@ -629,8 +645,14 @@ module ctm_axi_writer
   `CTM_ASSERT(queue_no_overflow, net_clk_i, rst_ni, queue_push |-> queue_room)
   `CTM_ASSERT(open_burst_short, net_clk_i, rst_ni,
               open_q |-> open_len_q < BURST_LEN_W'(BURST_BEATS - 1))
-  `CTM_ASSERT(no_input_when_full, net_clk_i, rst_ni, full_o && !skip_q |-> !in_ready_o)
+  `CTM_ASSERT(no_input_when_full, net_clk_i, rst_ni, full_o && !discard |-> !in_ready_o)
   `CTM_ASSERT(no_input_when_stopped, net_clk_i, rst_ni, stopped_q |-> !in_ready_o)
-  `CTM_ASSERT_ASYNC(no_input_in_reset, net_clk_i, !rst_ni || !axi_rst_ni |-> !in_ready_o)
+  `CTM_ASSERT_ASYNC(no_input_in_reset, net_clk_i, !rst_ni |-> !in_ready_o)
+  `CTM_ASSERT(axi_down_drops_input, net_clk_i, rst_ni,
+              !axi_alive_sync && in_accept |-> !take && mid_response_q)
+  `CTM_ASSERT(flush_word_not_buffered, net_clk_i, rst_ni,
+              flush && in_accept |-> !take ##1 !row_write_q)
+  `CTM_ASSERT(buffer_starts_at_first_word, net_clk_i, rst_ni,
+              take && !buffer_mid_q |-> !mid_response_q && hdr_ok(in_data_i))
 
 endmodule
