@@ -916,6 +916,10 @@ Both copies get the same inputs and start in reset. You can run one proof alone,
      - ``ctm_ep_slicer``
      - k-induction of depth 3 with a written invariant
      - every output, and ``queue_cmd_o`` while ``queue_valid_o`` is high
+   * - M045
+     - ``ctm_axi_writer`` with the clock free (``multiclock on``)
+     - k-induction of depth 3 with a written invariant
+     - every output
 
 The M014 proof stops at the FIFO write port, because the tester side of both copies is the same
 logic fed by the same writes. The slicer proofs assume that the flops without a reset power up the
@@ -926,6 +930,13 @@ the pipeline flops that copy it, and only while no shift can read them. It also 
 position inside the accumulator, because an unreachable position would read undefined bits. Each
 miter was also run once on a fault that changes behavior (the M014 load enable inverted, the chain
 count not loaded at a pattern start), and both runs failed.
+
+The M045 miter assumes the same power-up contents in both copies for the flops and buffer rows
+without a reset. Its invariant names every other flop of the writer, its buffer rows and the flops
+of ``ctm_axi_alive``, and lets the tail-end flags differ only while the network side is not yet up
+and no burst is open, because the flush that holds until then clears the flag. On a shared machine
+it took 349 s. With the reset value of the open-burst flag changed instead, the same miter fails in
+its base case.
 
 What was run
 ------------
