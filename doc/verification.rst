@@ -498,17 +498,18 @@ pace of the ninth answer. In each later run the reset is asserted 1 ps after the
 the chosen cycle, counted from that answer's header, and released 40 cycles later. A run in which
 the answer lost its pace before the reset is repeated, up to three times.
 
-After the release, RING_WPTR is read through APB from the first cycle after the pin rises, and the
-egress must offer a word in that cycle and at the first edge at which the writer may take one. The
-writer must start no response from the third edge of the reset to the fourth edge after its
-internal release. Every answer that the egress offered is compared with the model and its CRC with
-zlib. The ring from offset 0 up to RING_WPTR must hold these answers word for word and in their
-order with one run missing. The missing run contains the cut answer. It ends with that answer when
-the reset came before the last word was taken (offsets -4 to 0), and at most one answer later
-otherwise. The answers ahead of the run must end at the RING_WPTR read after the reset. A restart by
-RING_BASE then follows, and STATUS and CFG packets must land whole from offset 0 through the ring
-reader. The specification does not say whether an AXI reset cuts the link when no descriptor is
-being read, so the root's link error count is not compared after the first reset.
+RING_WPTR is read through APB at edge 2 of the reset and from the first cycle after the pin rises,
+and must not change. The egress must offer a word in that first cycle and at the first edge at which
+the writer may take one. The writer must take the words offered at edges 1 and 2 as it took the
+earlier ones, take the rest of the answer in progress as each word is offered, and start no answer
+from edge 3 to the sixth edge after the internal release. Every answer that the egress offered is
+compared with the model and its CRC with zlib. The ring from offset 0 up to RING_WPTR must hold these
+answers word for word and in their order, and the answers ahead of the first missing one must end at
+the RING_WPTR read after the reset. Of the later answers, exactly those with a word taken at or
+before edge 2 must be missing, which always includes the cut answer. A restart by RING_BASE then
+follows, and STATUS and CFG packets must land whole from offset 0 through the ring reader. The
+specification does not say whether an AXI reset cuts the link when no descriptor is being read, so
+the root's link error count is not compared after the first reset.
 
 The design of ``tb_top_targets`` is always built at full size. Its default run is the reduced one
 that CI uses: the broadcast latency and ``targets_ci.tam``, which loads two tile patterns against

@@ -1028,19 +1028,22 @@ class ctm_host_tests extends ctm_env_mem;
   endfunction
 
   // Check every answer that the egress offered against the model, then match the ring against
-  // the egress order. After a reset one run of answers is missing, it holds the cut answer, and
-  // every answer after it has landed.
+  // the egress order. After a reset an answer beyond RING_WPTR is lost exactly when one of its
+  // words was taken at or before edge 2 of the reset, the first edge after the assertion being
+  // edge 1, and every other answer lands whole.
   function void cut_judge(ref ctm_exp expected[$], ref int starts[$], ref int ends[$],
-                          input bit reset, input int offset, input int kept, input string label);
+                          input bit reset, input longint edge_one, input int kept,
+                          input string label);
     int first[$];
     int count[$];
     bit used[$];
     bit present[$];
+    int ring_end[$];
     int next;
-    int missing;
-    int resumed;
+    int published;
     int prefix_end;
     int start;
+    string lost_list;
 
     // Split the record into answers
     start = 0;
@@ -1085,7 +1088,10 @@ class ctm_host_tests extends ctm_env_mem;
     end
 
     // Match the ring word for word against the egress answers in order
-    foreach (first[a]) present.push_back(1'b0);
+    foreach (first[a]) begin
+      present.push_back(1'b0);
+      ring_end.push_back(-1);
+    end
     next = 0;
     foreach (starts[r]) begin
       int match;
@@ -1109,57 +1115,55 @@ class ctm_host_tests extends ctm_env_mem;
         return;
       end
       present[match] = 1'b1;
+      ring_end[match] = ends[r];
       next = match + 1;
     end
-
-    // Find the missing run
-    missing = first.size();
-    foreach (present[a]) if (!present[a] && missing == first.size()) missing = a;
-    resumed = first.size();
-    for (int a = missing; a < first.size(); a++)
-    if (present[a] && resumed == first.size()) resumed = a;
-    for (int a = resumed; a < first.size(); a++)
-    check(present[a], $sformatf("%s: answer %0d after the missing run has landed", label, a));
     if (!reset) begin
-      check(missing == first.size(), $sformatf(
-            "%s: every answer lands whole and in order (%0d of %0d)",
-            label,
-            starts.size(),
-            first.size()
-            ));
+      foreach (present[a]) check(present[a], $sformatf("%s: answer %0d lands whole", label, a));
       return;
     end
-    prefix_end = missing == 0 ? 0 : ends[missing-1];
-    check(!present[CutResponse], $sformatf(
-          "%s: the cut answer %0d is not in the ring", label, CutResponse));
-    check(resumed < first.size(), $sformatf(
-          "%s: answers resume after the cut (from answer %0d)", label, resumed));
-    if (offset <= 0) begin
-      check(resumed == CutResponse + 1, $sformatf(
-            "%s: the answer after the cut one lands whole (resumed at %0d)", label, resumed));
-    end else begin
-      check(resumed <= CutResponse + 2, $sformatf(
-            "%s: at most the answer being taken after the cut one is dropped (resumed at %0d)",
-            label,
-            resumed
-            ));
-    end
+
+    // Answers that RING_WPTR covers must be a leading run
+    published = 0;
+    while (published < first.size() && present[published] && ring_end[published] <= kept)
+    published++;
+    prefix_end = published == 0 ? 0 : ring_end[published-1];
     check(prefix_end == kept, $sformatf(
           "%s: RING_WPTR after the reset ('h%0h) ends the answers published before it ('h%0h)",
           label,
           kept,
           prefix_end
           ));
+
+    // Lose exactly the later answers that the writer had started by edge 2
+    lost_list = "";
+    for (int a = published; a < first.size(); a++) begin
+      bit lost;
+      lost = 0;
+      for (int i = 0; i < count[a]; i++) begin
+        longint taken;
+        taken = ring_log.taken[first[a]+i];
+        if (taken >= 0 && taken <= edge_one + 1) lost = 1;
+      end
+      if (lost) lost_list = {lost_list, $sformatf(" %0d", a)};
+      check(present[a] == !lost, $sformatf(
+            "%s: answer %0d %s",
+            label,
+            a,
+            lost ? "is lost, since a word of it was taken by edge 2" :
+                "lands whole, since no word of it was taken by edge 2"
+            ));
+    end
+    check(!present[CutResponse], $sformatf(
+          "%s: the cut answer %0d is not in the ring", label, CutResponse));
     say($sformatf(
-        "  %s: answers 0 to %0d published before the reset, %0d to %0d lost, %0d to %0d after it",
+        "  %s: answers 0 to %0d published before the reset, lost:%s, the rest written after it",
         label,
-        missing - 1,
-        missing,
-        resumed - 1,
-        resumed,
-        first.size() - 1
+        published - 1,
+        lost_list
         ));
   endfunction
+
 
   // Restart the ring at offset 0 with nothing in flight
   task cut_ring_restart();
@@ -1189,7 +1193,7 @@ class ctm_host_tests extends ctm_env_mem;
     longint target;
     longint release_edge;
     longint framer_start;
-    int started;
+    bit [31:0] wptr_reset;
     string label;
     realtime limit;
     label = reset ? $sformatf("offset %0d", offset) : "no reset";
@@ -1233,19 +1237,27 @@ class ctm_host_tests extends ctm_env_mem;
             ));
       hif.axi_rst_n = 1'b0;
       link_errors_free = 1;
-      repeat (CutResetCycles) @(posedge hif.clk);
+
+      // Read RING_WPTR at edge 2 of the reset, then release it
+      apb.idle_max = 0;
+      reg_read(RegRingWptr, wptr_reset);
+      while (ring_log.edges < target - 1 + CutResetCycles) @(posedge hif.clk);
       #1ps;
       for (int lane = 0; lane < ring_size; lane += 4) prior[lane] = mem.read_word(ring_base + lane);
       hif.axi_rst_n = 1'b1;
       release_edge  = ring_log.edges;
 
       // Read RING_WPTR from the first cycle after the release, before the writer can take a word
-      apb.idle_max  = 0;
       reg_read(RegRingWptr, wptr);
       reg_read(RegRingWptr, value);
       apb.idle_max = 2;
-      check(value == wptr, $sformatf(
-            "%s: RING_WPTR holds 'h%0h after the reset ('h%0h)", label, wptr, value));
+      check(wptr == wptr_reset && value == wptr, $sformatf(
+            "%s: RING_WPTR holds 'h%0h from the assertion through the reset ('h%0h, 'h%0h)",
+            label,
+            wptr_reset,
+            wptr,
+            value
+            ));
       check(ring_log.offering.exists(release_edge + 1), $sformatf(
             "%s: egress offers a word in the first cycle after the release", label));
 
@@ -1270,12 +1282,18 @@ class ctm_host_tests extends ctm_env_mem;
     reg_read(RegRingWptr, value);
     ring_log.recording = 0;
 
-    // Check that no answer starts from the third edge of the reset to the fourth after its release
+    // Check the handshakes against the flush. The writer finishes the answer that it had
+    // started by edge 2, taking each word as it is offered, then starts no answer until the
+    // seventh edge after the release inside the block, two edges after the pin.
     if (reset) begin
       longint first_take;
+      int started;
+      int late;
+      bit prompt;
+      bit progress;
       last_word = ring_log.response_end(CutResponse);
       say($sformatf(
-          "%s: header of answer %0d in cycle %0d, AXI reset in cycle %0d, last word offered in cycle %0d and taken in cycle %0d",
+          "%s: header of answer %0d in cycle %0d, reset in cycle %0d, last word offered in cycle %0d and taken in cycle %0d",
           label,
           CutResponse,
           header,
@@ -1284,28 +1302,43 @@ class ctm_host_tests extends ctm_env_mem;
           ring_log.taken[last_word]
           ));
       started = 0;
+      late = 0;
+      prompt = 1;
+      progress = 0;
       first_take = -1;
       foreach (ring_log.taken[i]) begin
         bit header_word;
+        longint offered;
+        longint taken;
+        offered = ring_log.offered[i];
+        taken = ring_log.taken[i];
         header_word = i == 0 || ring_log.last[i-1];
-        if (header_word && ring_log.taken[i] >= target + 2 && ring_log.taken[i] <= release_edge + 6)
-          started++;
-        if (first_take < 0 && ring_log.taken[i] > release_edge) first_take = ring_log.taken[i];
+        if (header_word) progress = taken >= 0 && taken <= target + 1;
+
+        // Edges 1 and 2 follow the usual rules, which took every earlier word as it was offered
+        if (offered < target && taken != offered) prompt = 0;
+        if (offered >= target && offered <= target + 1 && prompt && taken != offered) late++;
+        if (progress && offered >= target + 2 && taken != offered) late++;
+        if (header_word && taken >= target + 2 && taken <= release_edge + 8) started++;
+        if (first_take < 0 && taken > release_edge) first_take = taken;
       end
       check(started == 0, $sformatf(
-            "%s: writer starts no answer from edge %0d to edge %0d (%0d started)",
+            "%s: writer starts no answer from edge 3 of the reset to the sixth edge after the release (%0d started)",
             label,
-            target + 2,
-            release_edge + 6,
             started
             ));
-      check(first_take < 0 || first_take > release_edge + 6, $sformatf(
-            "%s: no word taken at the first four edges after the release (first at edge %0d, pin rose after edge %0d)",
+      check(late == 0, $sformatf(
+            "%s: writer takes the words offered at edges 1 and 2 and the rest of the answer in progress as they are offered (%0d held)",
+            label,
+            late
+            ));
+      check(first_take < 0 || first_take > release_edge + 8, $sformatf(
+            "%s: no word taken at the six edges after the release (first at edge %0d, released at edge %0d)",
             label,
             first_take,
-            release_edge
+            release_edge + 2
             ));
-      check(ring_log.offering.exists(release_edge + 7), $sformatf(
+      check(ring_log.offering.exists(release_edge + 9), $sformatf(
             "%s: egress offers a word at the first edge at which the writer may take one", label));
     end
 
@@ -1322,7 +1355,7 @@ class ctm_host_tests extends ctm_env_mem;
 
     // Check the ring against the egress and the model
     cut_read_ring(value, wptr, prior, starts, ends);
-    cut_judge(expected, starts, ends, reset, offset, wptr, label);
+    cut_judge(expected, starts, ends, reset, target, wptr, label);
   endtask
 
   // Restart the ring, then run queries and writes whose answers must all land whole
