@@ -1123,7 +1123,7 @@ class ctm_host_tests extends ctm_env_mem;
       return;
     end
 
-    // Answers that RING_WPTR covers must be a leading run
+    // Find the leading answers that RING_WPTR covers
     published = 0;
     while (published < first.size() && present[published] && ring_end[published] <= kept)
     published++;
@@ -1261,7 +1261,7 @@ class ctm_host_tests extends ctm_env_mem;
       check(ring_log.offering.exists(release_edge + 1), $sformatf(
             "%s: egress offers a word in the first cycle after the release", label));
 
-      // The words of the cut answer ahead of the reset must have kept the pace
+      // Check that the cut answer kept its pace ahead of the reset
       on_target = 1;
       for (int i = 0; i < cut_pace.size() && header + cut_pace[i] < target; i++) begin
         if (first + i >= ring_log.offered.size() || ring_log.offered[first+i] != header + cut_pace[i])

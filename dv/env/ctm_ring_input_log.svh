@@ -24,7 +24,7 @@ class ctm_ring_input_log;
     pending = 0;
   endfunction
 
-  // Sample the handshake at the edge that ends cycle number edges
+  // Record the handshake at each edge, numbering the cycle by the edge that ends it
   function void observe(bit valid, bit ready, bit [31:0] word, bit is_last);
     edges++;
     if (!recording) return;
@@ -44,7 +44,7 @@ class ctm_ring_input_log;
     end
   endfunction
 
-  // Index of the first word of response r, counted from the start of the record
+  // Find the first and last words of response r in the record
   function int response_start(int r);
     int count;
     count = 0;
