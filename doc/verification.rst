@@ -319,8 +319,10 @@ Testbenches
        full, write errors that stop the ring and its restart, a write error with four later bursts
        outstanding, the early close of a lone response and of a paused one at the specified cycle,
        4 KB and ring-end splits, a ring restart and each reset with bursts in flight followed by
-       traffic in the first cycle after, and the ring rate at 500 cycles from AW to B with the
-       egress streaming unload data back to back and with one idle cycle after each response.
+       traffic in the first cycle after, an interconnect reset 0 to 5 edges before a response's
+       last word and one in a pause inside a response, each with the exact responses lost, and the
+       ring rate at 500 cycles from AW to B with the egress streaming unload data back to back and
+       with one idle cycle after each response.
        ``+rate`` and ``+rate_burst`` run only the reader rate at 500 cycles to the first beat or to
        RLAST (``tb_axi_rate`` and ``tb_axi_rate_burst``), and ``+write_rate`` with
        ``+write_latency=N`` only the ring rate.
@@ -479,7 +481,9 @@ Testbenches
        a 64-byte ring and no response lost, four queued descriptors and a refused fifth, ENABLE
        cleared in mid-descriptor, and each of ``net_rst_ni``, NET_SRST, ``axi_rst_ni`` and one
        ``core_rst_ni`` alone with eight reads and a write in flight, each followed by an APB access
-       in the first cycle after and a new descriptor
+       in the first cycle after and a new descriptor, and ``axi_rst_ni`` asserted in each of the
+       eight cycles from four before to three after the one in which the egress offers a
+       response's last word (``axi_reset_cut``, described below)
    * - ``tb_mem_ring_rate``
      - 2 x 3, memory-fed
      - ``tb_mem_host`` with ``ring_rate``: every endpoint unloading at once at 600 MHz into a 16 KB
@@ -512,8 +516,8 @@ slash is looked up in ``dv/tests/cases``. A comma-separated list of programs run
 The memory-fed testbenches take a comma-separated list with ``+programs=LIST``, where a name ending
 in ``.tam`` is a program and any other name is a directed test of ``tb_mem_host`` (``regs``,
 ``stream``, ``stream_burst``, ``ring_rate``, ``read_error``, ``write_error``, ``ring_full``,
-``desc_full``, ``enable_cut``, ``net_reset``, ``srst``, ``axi_reset`` and ``core_reset``). For
-example:
+``desc_full``, ``enable_cut``, ``net_reset``, ``srst``, ``axi_reset``, ``core_reset`` and
+``axi_reset_cut``). For example:
 
 .. code-block:: sh
 
@@ -537,6 +541,28 @@ words with strobes that the memory takes on W while a quarter to three quarters 
 words pass, first at the shortest write latency and then with BVALID 500 cycles after the AW
 handshake (``+ring_latency=N`` sets N + 1). It prints both rates and expects the second to reach,
 within 0.02 words per cycle, the lower of the first and the specification's ``512 / (L + 3)``.
+
+``axi_reset_cut`` asserts ``axi_rst_ni`` against the last word of a response at the ring writer's
+input. A monitor bound into ``ctm_host`` (``ctm_ring_input_monitor``) records each word that the
+egress offers to the writer and the cycle in which it is taken. The program has two root queries,
+which land first, an idle SHIFT and two STATUS packets to every endpoint, whose twelve answers back
+up in the return path after the framer has taken the whole program. A run without a reset gives the
+pace of the ninth answer. In each later run the reset is asserted 1 ps after the edge that starts
+the chosen cycle, counted from that answer's header, and released 40 cycles later. A run in which
+the answer lost its pace before the reset is repeated, up to three times.
+
+RING_WPTR is read through APB at edge 2 of the reset and from the first cycle after the pin rises,
+and must not change. The egress must offer a word in that first cycle and at the first edge at which
+the writer may take one. The writer must take the words offered at edges 1 and 2 as it took the
+earlier ones, take the rest of the answer in progress as each word is offered, and start no answer
+from edge 3 to the sixth edge after the internal release. Every answer that the egress offered is
+compared with the model and its CRC with zlib. The ring from offset 0 up to RING_WPTR must hold these
+answers word for word and in their order, and the answers ahead of the first missing one must end at
+the RING_WPTR read after the reset. Of the later answers, exactly those with a word taken at or
+before edge 2 must be missing, which always includes the cut answer. A restart by RING_BASE then
+follows, and STATUS and CFG packets must land whole from offset 0 through the ring reader. The
+specification does not say whether an AXI reset cuts the link when no descriptor is being read, so
+the root's link error count is not compared after the first reset.
 
 The design of ``tb_top_targets`` is always built at full size. Its default run is the reduced one
 that CI uses: the broadcast latency and ``targets_ci.tam``, which loads two tile patterns against
@@ -967,6 +993,10 @@ Both copies get the same inputs and start in reset. You can run one proof alone,
      - ``ctm_ep_slicer``
      - k-induction of depth 3 with a written invariant
      - every output, and ``queue_cmd_o`` while ``queue_valid_o`` is high
+   * - M045
+     - ``ctm_axi_writer`` with the clock free (``multiclock on``)
+     - k-induction of depth 3 with a written invariant
+     - every output
 
 The M014 proof stops at the FIFO write port, because the tester side of both copies is the same
 logic fed by the same writes. The slicer proofs assume that the flops without a reset power up the
@@ -977,6 +1007,13 @@ the pipeline flops that copy it, and only while no shift can read them. It also 
 position inside the accumulator, because an unreachable position would read undefined bits. Each
 miter was also run once on a fault that changes behavior (the M014 load enable inverted, the chain
 count not loaded at a pattern start), and both runs failed.
+
+The M045 miter assumes the same power-up contents in both copies for the flops and buffer rows
+without a reset. Its invariant names every other flop of the writer, its buffer rows and the flops
+of ``ctm_axi_alive``, and lets the tail-end flags differ only while the network side is not yet up
+and no burst is open, because the flush that holds until then clears the flag. On a shared machine
+it took 349 s. With the reset value of the open-burst flag changed instead, the same miter fails in
+its base case.
 
 What was run
 ------------
