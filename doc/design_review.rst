@@ -344,3 +344,54 @@ reading of the RTL against the specification, the full-size target run and the m
        ready is left as it is and listed.
      - ``tb_tp_port``, ``tb_endpoint``, ``tb_axi_host``, ``tb_mem_errors``, and the assertions that
        state each invariant. Zero-delay simulation cannot provoke these races.
+   * - 40
+     - ``axi_rst_ni`` asserts in the cycle in which the egress offers a response's last word. The
+       ring writer's input ready came straight from the AXI side's alive flag, which the reset
+       clears at once, so the writer and the egress could disagree on whether that word was taken,
+       and a word offered again could start a response in the ring.
+     - moderate
+     - The input ready comes from network flops only. The writer learns of the AXI reset through
+       its two-flop synchronizer, discards the words taken in those cycles, and takes and drops the
+       rest of the response in progress up to its last word. The interface specification gives the
+       rule edge by edge.
+     - ``tb_mem_host`` (AXI reset at each of 8 cycles around a response's last word, ring
+       restart, then a program checked against the reference model), ``tb_axi_host``, and the
+       assertions ``axi_down_drops_input``, ``flush_word_not_buffered`` and
+       ``buffer_starts_at_first_word``
+   * - 41
+     - A network reset lands just before a ``tp_clk_i`` edge while a response is being sent. The
+       egress queue's read pointer and word change at once, so the tester-side output register could
+       take a 64-bit word made partly of the old entry and partly of another, with valid high.
+     - minor
+     - Each word waits one tester cycle in a holding register and is presented only if the queue's
+       read side is still up at the next edge. The data output is gated by that valid flop. The
+       interface specification states what the tester sees when a network reset cuts a response.
+       Latency rises by one tester cycle and the rate is unchanged.
+     - ``tb_tp_port`` (network reset at 8 offsets within a response), ``tb_top_egress_reset``, and
+       the assertions ``present_entry_read_up``, ``present_when_still_up`` and ``hold_as_read``
+   * - 42
+     - Scan test of the block with a wrapper instruction other than WS_BYPASS. The functional
+       clock gate of a clock pin cell had its test enable tied low and the pin could carry the held
+       value, so the core behind it got no scan clock.
+     - moderate
+     - ``ctm_wrapper`` has a ``test_mode_i`` input that opens every clock pin gate and keeps the held
+       value off the pin. The switch logic runs on underneath.
+     - ``tb_wrapper`` (test-mode phase), and the assertions ``test_mode_low_phase`` and
+       ``test_mode_high_phase``
+   * - 43
+     - The top-level harness tied the LIFO core's functional clock low, so the top-level tests
+       reached only the stopped-clock path of the clock pin cell.
+     - minor
+     - A harness parameter runs a functional clock on the LIFO's clock pin, with functional inputs
+       that neither push nor pop, and the pin monitor checks every switch, edge and phase width.
+     - ``tb_top_lifo_clock``
+   * - 44
+     - A pattern is shifted and launched on four tiles, three STATUS queries follow, and a network
+       reset lands while the tiles are still shifting. The reference model took the launch as
+       executed when it read the packet and expected no abort, while the endpoint rightly dropped
+       the queued launch and counted an abort.
+     - minor
+     - The model takes a launch as executed only once a later answer of that endpoint has arrived,
+       and otherwise leaves the endpoint's abort count open at a network reset. The program that cuts
+       responses confirms each launch with a status answer first, so its checks stay exact.
+     - ``tb_top_egress_reset``, ``tb_top_resets``
