@@ -97,9 +97,22 @@ Weaknesses
      - keep the plain output mux, so a clock pin left on such a cell can still glitch at a WIR
        update.
    * - clock pin at the top level
-     - the top-level harness ties the LIFO's functional clock low, so the top-level tests exercise
-       only the stopped-clock path of the clock pin cell. The running-clock switch and the pin
-       monitor are checked in ``tb_wrapper`` and in the wrapper proof only.
+     - ``tb_top_lifo_clock`` runs the LIFO's functional clock at one period (7318 ps) and never stops
+       it, and the other top-level tests tie it low. Stopping and restarting a running clock is
+       checked in ``tb_wrapper`` and in the wrapper proof only.
+   * - capture on a clock pin
+     - a ``CLOCK_CELL2`` cell captures its functional clock into the primary flop like any two-bit
+       cell. With the clock running this is an unsynchronized sample, so the captured bit is random
+       and the WRCK flop can go metastable. The tests capture a clock pin only with the clock
+       stopped, or treat the captured bit as unknown.
+   * - wrapper cells in test mode
+     - ``test_mode_i`` forces only the clock pins. Input, output and mode pin cells still follow the
+       WIR, so their outputs can change when a scan load of the block changes the wrapper's own
+       flops.
+   * - ``one_path_on_wrck`` sampling
+     - this assertion of the clock pin cell samples at WRCK edges, so where WRCK rises together with
+       the functional clock it sees only the low phase and cannot fail. The test-mode assertions are
+       clocked by the functional clock for this reason.
    * - clock merge cell
      - that one AO22 cell gives at most one output edge when one input changes is a property of the
        cell. No gate-level simulation checks it.
@@ -132,14 +145,10 @@ Weaknesses
    * - FIFO outputs under a one-sided reset
      - every consumer of a FIFO output that the other side's reset can change takes it through a
        flop of its own, or confirms it at the next edge, as the crossing table of the
-       microarchitecture document lists. Two exceptions remain. The input ready of
-       ``ctm_axi_writer`` still uses the AXI side's alive flag directly, so an AXI reset that lands
-       at the edge where the egress offers a response's last word can leave the writer and the
-       egress disagreeing on that word. The tester-side output register of ``ctm_tp_egress`` can
-       present one torn word of a response that a network reset cuts anyway. Each changed flag is
-       taken by a single flop, which relies on that flop settling within one period. The races cannot be
+       microarchitecture document lists. Each changed flag is taken by a single flop, which relies on that flop settling within one period. The races cannot be
        provoked in zero-delay simulation, so the fixes rest on reading and on the assertions that
-       state each invariant, and no CDC or RDC tool has checked them.
+       state each invariant, and no CDC or RDC tool has checked them. ``tb_mem_host`` asserts the AXI
+       reset 1 ps after an edge, so a reset that lands on the edge itself is not simulated.
    * - storage of the endpoint
      - the command queue keeps 32 entries of 52 bits in flops, now written through one clock gate per
        row instead of a per-bit enable mux, and is still the largest part of the endpoint. The slicer
@@ -163,9 +172,6 @@ Weaknesses
    * - read timing of the macro model
      - the 218 ps read clock-to-output time of the register file macros is checked by static timing
        only, not by the simulation model in ``dv/models``.
-   * - test enable of the clock pin gate
-     - the functional clock gate of a ``CLOCK_CELL2`` cell has its test enable tied low, because the
-       wrapper has no test-mode input.
    * - bounded and narrowed proofs
      - ``make formal`` proves the hop inside a branch only to 20 steps and the broadcast root at eight
        branches only to 12 cycles. The unbounded hop proof compares bit 0 of each word, the
@@ -188,12 +194,7 @@ Weaknesses
        outputs, which the same writes feed. The M027 and M028 miters assume that flops without a
        reset power up alike in both copies and that the network side never sends a SHIFT request,
        and their invariant names every slicer flop, so a renamed flop makes them fail until it is
-       updated.
-   * - surviving mutant M045
-     - the reset value of the ring writer's tail-end flag (``dv/mutants/mutants.tsv``) survives
-       ``tb_axi_host``. The flush that holds for several cycles after every reset clears the flag
-       before the first beat, so the row is believed equivalent, but no proof has been written. It
-       is listed as open in ``dv/mutants/survivors.tsv`` and does not fail ``make mutants``.
+       updated. The M045 invariant names every flop of the ring writer in the same way.
    * - coverage of the full-size test
      - ``tb_top_targets`` is built without coverage (``dv/tb_top_targets/no_coverage``), so the
        coverage figure comes from the smaller tests alone.
