@@ -1052,6 +1052,11 @@ Where requests meet
        must send nothing further to that endpoint until its unload data has been read
    * - a tester reset during a response
      - that response is lost and counted, and output restarts with a whole response
+   * - a network reset while an endpoint still holds shift data or a LAUNCH in its queue
+     - the queued commands are dropped, and the open pattern is aborted, counted and not captured.
+       An answer from that endpoint to a command sent after the LAUNCH tells you that the launch
+       has executed. A capture handshake under way when the reset reaches the core side is cut off,
+       and its pulses may or may not have fired.
    * - a network reset during a response
      - the tester receives whole words of it up to the cut and none after it, and output restarts
        with a whole response (see `Output`_)
