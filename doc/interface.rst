@@ -1439,8 +1439,9 @@ the parts of two. It is closed, and waits to be written, when one of these holds
 * the egress has offered no word for 16 consecutive cycles
 
 A burst is closed at the end of the cycle in which its condition holds. The last two conditions
-close a burst only in a cycle in which fewer than four bursts are outstanding and no closed burst
-waits. Under load the burst keeps gathering instead, and it is closed by them once the count has
+close a burst only in a cycle in which fewer than four bursts were outstanding two cycles earlier,
+and every burst closed before it has had ``m_awvalid_o`` rise in the third cycle before or
+earlier. Under load the burst keeps gathering instead, and it is closed by them once the count has
 fallen, so gaps between responses do not fill the eight slots with short bursts. In the last two
 cases the beat of a response that is still being collected stays behind and starts the next burst.
 So the last response of a program is written without waiting for further responses. For example,
@@ -1463,15 +1464,18 @@ words, so the writer takes one word per cycle while L is at most 509 cycles, and
 ``512 / (L + 3)`` words per cycle above that. Gaps in the egress stream lower the rate only by the
 cycles that they take.
 
-Write responses return in order. A write response of OKAY moves RING_WPTR, in the second cycle after
-its handshake, to the end of the last response whose last beat is in that burst. A burst that holds
+Write responses return in order. A write response of OKAY moves RING_WPTR, in the fifth cycle after
+its handshake, to the end of the last response whose last beat is in that burst, and the RESPONSE event occurs in
+that cycle. A burst that holds
 no response end leaves RING_WPTR where it is. So RING_WPTR moves in whole responses and in ring
 order, and every byte before it has landed.
 
-A write response of SLVERR or DECERR is counted in WRITE_ERROR and raises the WRITE_ERROR interrupt.
+A write response of SLVERR or DECERR is counted in WRITE_ERROR and raises the WRITE_ERROR interrupt
+in the fifth cycle after its handshake.
 It also stops the ring. RING_WPTR stays at the end of the last response that landed before the
-failed burst, and no response of that burst or of any later one is published. The writer offers no
-further burst and takes no further word, so later responses wait in the network. Bursts that were
+failed burst, and no response of that burst or of any later one is published. From the fifth cycle
+after the failing handshake the writer offers no further burst and takes no further word, so later
+responses wait in the network. Bursts that were
 already outstanding complete as usual, and each that fails is counted too. Responses that the writer
 had taken but not published are lost. To restart the ring, read the responses up to RING_WPTR and
 then write RING_BASE or RING_SIZE, which returns both pointers to 0. A network reset also restarts
@@ -1479,7 +1483,9 @@ it, and an interconnect reset does not.
 
 The writer takes a word from the egress only while the ring has room for the beat that the word
 belongs to, the buffer and a queue of four closed bursts have room, the ring is not stopped and the
-writer is not flushing. A full ring holds every later word in the egress, so no response is lost.
+writer is not flushing. A beat leaves the buffer count, and a burst the queue count, in the third
+cycle after the beat or the burst's address is first offered. A full ring holds every later word in
+the egress, so no response is lost.
 
 The writer flushes while the network side is in reset or has not yet seen the AXI side up, and in
 the cycle after a write to RING_BASE or RING_SIZE takes effect. During a flush it accepts the
@@ -1525,10 +1531,12 @@ follow them are reset by ``axi_rst_ni`` only.
        usual rules. At edge 3 it discards the closed bursts not yet offered, the buffer and the beat
        being collected, those words included, and bursts in flight are lost with the interconnect.
        From edge 3 on it accepts and drops the remaining words of the response in progress, up to
-       and including its last word, and then refuses words until both sides are up. RING_WPTR does
-       not move after the assertion, keeps its value through the reset, and writing resumes there.
-       So a response is lost when RING_WPTR does not cover it at the assertion and one of its words
-       is taken at or before edge 2. Every response whose first word is offered later is written
+       and including its last word, and then refuses words until both sides are up. Edge 0 is the
+       last edge before the assertion. A write response handshaked at edge -2 or earlier moves
+       RING_WPTR as usual, at edge 2 at the latest. One handshaked at edge -1 or 0 publishes nothing,
+       stops nothing and is not counted, because the reset may have torn what it carried. RING_WPTR does not move from edge 3 on,
+       keeps its value through the reset, and writing resumes there. So a response is lost when
+       RING_WPTR does not cover it after edge 2 and one of its words is taken at or before edge 2. Every response whose first word is offered later is written
        whole, and the first of them is taken at the seventh edge after the release at the earliest.
        For example, a reset that asserts in the cycle whose closing edge takes a response's last
        word loses that response and also the next one if its first word is taken at the following

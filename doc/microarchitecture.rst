@@ -140,15 +140,21 @@ cycle after the reset ends.
        edges, accepts and drops the rest of the response in progress, and refuses words until
        both sides are up. Neither side takes a descriptor or a word at the first four edges after
        either reset is released.
-     - the two synchronizers, and ``desc_ready_q`` for the descriptor ready of
-       ``ctm_axi_reader``. The input ready of ``ctm_axi_writer`` comes only from flops on the
-       network reset (``net_alive``, ``u_axi_alive_sync``, ``mid_response_q``, ``skip_q``,
-       ``stopped_q`` and the room counts). Of these, ``buffer_count_q`` and ``queue_count_q`` also
-       take the row frees and burst issues of the channel half, which an AXI reset changes at any
-       time. The flush clears both counts before any word is kept again.
+     - the two synchronizers, ``desc_ready_q`` for the descriptor ready of ``ctm_axi_reader``,
+       and the ``settle_*_q`` stages and ``u_light_sync`` of ``ctm_axi_writer``. Every
+       network-side flop that the input ready, software or an interrupt sees (``wptr_q``,
+       ``stopped_q``, ``packet_q``, ``error_q``, ``buffer_count_q``, ``queue_count_q``) takes the
+       channel half's publishes, failures, row frees and burst issues only after three settle
+       stages, and a publish or failure is applied only while ``axi_alive_sync`` is high. An AXI
+       reset that asserts at the capture edge shows in ``axi_alive_sync`` by the third edge, so a
+       capture that it may have torn is dropped, and the flush clears the stages and the counts.
+       Only ``queue_read_q`` takes the burst issue at once, because it addresses the queue head,
+       and the flush clears it before the channel half is up again.
      - ``tb_mem_host`` directed tests ``net_reset``, ``srst`` and ``axi_reset``, and the AXI reset
-       around a response's last word. ``tb_axi_host`` scenarios "writer AXI reset mid-packet" and
-       "writer AXI reset around a response's last word".
+       around a response's last word. ``tb_axi_host`` scenarios "writer AXI reset mid-packet",
+       "writer AXI reset around a response's last word" and "writer AXI reset around a
+       publishing write response". Assertions ``wptr_from_whole_publish`` and
+       ``wptr_still_while_axi_down``.
    * - domain resets (``ctm_reset_sync`` in ``ctm_top_pin``, ``ctm_top_mem`` and ``ctm_endpoint``)
      - assertion at once, release two edges of the domain's clock after the pin rises, and the
        pin itself in test mode
@@ -490,12 +496,17 @@ The write pointer and the stop flag sit in the network half, so an interconnect 
    * - ``pending_*_q``, ``outstanding_q``
      - AXI
      - per outstanding burst, whether it belongs to the current ring and where RING_WPTR moves on OKAY
+   * - ``settle_*_q``
+     - network
+     - three stages for each publish with its response end, failure, write error, row free and
+       burst issue of the channel half, on its way to the network half
    * - ``wptr_q``, ``stopped_q``
      - network
      - RING_WPTR in beats, and the stop after a write error
 
 A beat's row is written one cycle after its last word arrives, from ``pack_q``, and a row is freed
-when its beat is loaded into the W register. The network half frees rows only for bursts that are
-not void, and it empties the buffer and the queue itself on a flush, so the two halves never have to
-agree on a row count after a reset. Every handshake of the channels has a concurrent assertion, as
+when its beat is loaded into the W register. The network half counts the free three edges later,
+for bursts that are not void, and it empties the buffer and the queue itself on a flush, so the two
+halves never have to agree on a row count after a reset. The queue pointers carry a wrap bit, so the
+channel half sees a waiting burst from the pointers while the count still holds the issued one. Every handshake of the channels has a concurrent assertion, as
 do the 4 KB and ring-end limits of each burst, the outstanding count and the buffer and queue limits.

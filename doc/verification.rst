@@ -286,8 +286,10 @@ Testbenches
        outstanding, the early close of a lone response and of a paused one at the specified cycle,
        4 KB and ring-end splits, a ring restart and each reset with bursts in flight followed by
        traffic in the first cycle after, an interconnect reset 0 to 5 edges before a response's
-       last word and one in a pause inside a response, each with the exact responses lost, and the
-       ring rate at 500 cycles from AW to B with the egress streaming unload data back to back and
+       last word and one in a pause inside a response, each with the exact responses lost, an
+       interconnect reset at each edge from 3 before to 4 after a publishing write response, with
+       RING_WPTR checked against the old and the whole new value and every beat it covers checked
+       as landed, and the ring rate at 500 cycles from AW to B with the egress streaming unload data back to back and
        with one idle cycle after each response.
        ``+rate`` and ``+rate_burst`` run only the reader rate at 500 cycles to the first beat or to
        RLAST (``tb_axi_rate`` and ``tb_axi_rate_burst``), and ``+write_rate`` with

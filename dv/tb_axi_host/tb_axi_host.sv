@@ -246,6 +246,11 @@ module tb_axi_host;
   int unsigned     axi_high_edges;
   bit              axi_window;
   longint unsigned axi_reset_time;
+  int unsigned     axi_reset_wptr;
+  int unsigned     wptr_seen;
+  bit              landed_check;
+  int unsigned     b_handshakes;
+  longint unsigned b_time;
 
   function automatic void error(string message);
     errors++;
@@ -352,6 +357,21 @@ module tb_axi_host;
       end
     end
     if (!rst_n && in_ready) error("writer takes words in network reset");
+
+    // RING_WPTR may still move at the first two edges of an interconnect reset, and not later
+    if (rst_n && !ring_init && (axi_low_edges >= 3) && (ring_wptr != wptr_seen)) begin
+      error($sformatf("write pointer moved at edge %0d of the interconnect reset", axi_low_edges));
+    end
+
+    // Check that every beat newly covered by RING_WPTR has landed, before software frees it
+    if (landed_check && rst_n && (ring_wptr != wptr_seen)) begin
+      for (int unsigned b = wptr_seen; b != ring_wptr; b = (b + BEAT_BYTES) % ring_size) begin
+        if (u_memory.peek((ring_base + b) / BEAT_BYTES) [31:0] == POISON) begin
+          error($sformatf("write pointer %0h covers beat %0h, which never landed", ring_wptr, b));
+        end
+      end
+    end
+    wptr_seen = ring_wptr;
     if (!axi_rst_n && desc_ready) error("reader takes a descriptor in interconnect reset");
   end
 
@@ -396,6 +416,10 @@ module tb_axi_host;
     end
     if (!rst_n) egress_mid = 1'b0;
     else if (in_valid && in_ready) egress_mid = !in_last;
+    if (axi_rst_n && bvalid && bready) begin
+      b_handshakes++;
+      b_time = $time;
+    end
     if (!axi_rst_n) begin
       aw_seen = 1'b0;
     end else begin
@@ -596,11 +620,14 @@ module tb_axi_host;
     rst_n = 1'b1;
   endtask
 
+  // Note the write pointer after the second edge of the reset, from which it must hold
   task automatic axi_reset();
     #2;
     axi_rst_n = 1'b0;
     axi_reset_time = $time;
-    repeat (RESET_CYCLES) @(negedge clk);
+    repeat (2) @(negedge clk);
+    axi_reset_wptr = ring_wptr;
+    repeat (RESET_CYCLES - 2) @(negedge clk);
     axi_rst_n = 1'b1;
   endtask
 
@@ -1112,7 +1139,6 @@ module tb_axi_host;
 
   // Interconnect reset alone with writes in flight, after which the ring continues at its pointer
   task automatic run_writer_axi_reset();
-    int unsigned wptr_before;
     int unsigned writes_in_flight;
     begin_scenario("writer AXI reset mid-packet", 10);
     set_memory(1, 1, 50, 300, 15);
@@ -1124,12 +1150,11 @@ module tb_axi_host;
     join_none
     wait ((packets_read > 20) && (u_memory.writes_outstanding >= 2));
     @(negedge clk);
-    wptr_before = ring_wptr;
     writes_in_flight = u_memory.writes_outstanding;
     foreach (sent[i]) sent[i].may_drop = 1'b1;
     drop_next_push = 1'b1;
     axi_reset();
-    if (ring_wptr != wptr_before) error("write pointer moved by the interconnect reset");
+    if (ring_wptr != axi_reset_wptr) error("write pointer moved by the interconnect reset");
     wait fork;
     wait_ring_drained();
     $display("[%0d] %s: %0d writes in flight, %0d packets read, %0d lost", cycle, scenario,
@@ -1162,7 +1187,8 @@ module tb_axi_host;
       foreach (sent[i]) sent[i].may_drop = 1'b1;
       drop_next_push = 1'b1;
       axi_reset();
-      if (ring_wptr != wptr_before) error("write pointer moved by the interconnect reset");
+      if (axi_reset_wptr != wptr_before) error("write pointer moved with no write outstanding");
+      if (ring_wptr != axi_reset_wptr) error("write pointer moved by the interconnect reset");
       wait fork;
       wait_ring_drained();
       expected = (d <= 1) ? 2 : 1;
@@ -1188,6 +1214,79 @@ module tb_axi_host;
              packets_dropped - dropped_before);
     if (packets_dropped - dropped_before != 1) error("wrong responses lost after a pause");
     if (sent.size() != 0) error("responses after the reset missing");
+    end_scenario();
+  endtask
+
+  // Interconnect reset whose last edge before the assertion is k edges after the write response
+  // of a lone one-beat response. The response is published only when k is 2 or more.
+  task automatic run_writer_axi_reset_publish();
+    localparam int unsigned LENGTH = 2;
+    localparam int unsigned LATENCY = 40;
+    int unsigned     base;
+    int unsigned     wptr_before;
+    int unsigned     wptr_want;
+    int unsigned     dropped_before;
+    int unsigned     b_before;
+    int unsigned     b_delay;
+    int              b_edge;
+    longint unsigned first_time;
+    bit              published;
+    begin_scenario("writer AXI reset around a publishing write response", 29);
+    set_memory(1, 1, LATENCY, LATENCY, 0);
+    software_on = 1'b1;
+    strobe_check = 1'b0;
+
+    // Measure the edges from the first word to the write response
+    base = words_in;
+    b_before = b_handshakes;
+    fork
+      drive_egress(1, LENGTH);
+    join_none
+    while (words_in == base) @(negedge clk);
+    first_time = $time;
+    while (b_handshakes == b_before) @(negedge clk);
+    b_delay = int'((b_time - first_time + 5) / 10);
+    wait fork;
+    wait_ring_drained();
+    $display("[%0d] %s: write response %0d edges after the first word", cycle, scenario, b_delay);
+
+    landed_check = 1'b1;
+    for (int k = -3; k <= 4; k++) begin
+      base = words_in;
+      b_before = b_handshakes;
+      dropped_before = packets_dropped;
+      wptr_before = ring_wptr;
+      fork
+        drive_egress(1, LENGTH);
+      join_none
+
+      // Assert the reset k cycles after the calibrated write response edge
+      while (words_in == base) @(negedge clk);
+      repeat (int'(b_delay) + k) @(negedge clk);
+      foreach (sent[i]) sent[i].may_drop = 1'b1;
+      axi_reset();
+      wait fork;
+      repeat (20) @(negedge clk);
+
+      // Locate the write response against the assertion, edge 0 being the last one before it
+      b_edge = (b_handshakes == b_before) ? 1 : -int'((axi_reset_time - b_time) / 10);
+      if ((k >= 0) && (b_edge != -k)) error("write response not at the calibrated edge");
+      published = b_edge <= -2;
+      wptr_want = published ? (wptr_before + BEAT_BYTES) % ring_size : wptr_before;
+      $display("[%0d] %s: write response at edge %0d, write pointer %0h, %0h expected", cycle,
+               scenario, b_edge, ring_wptr, wptr_want);
+      if ((ring_wptr != wptr_before) && (ring_wptr != (wptr_before + BEAT_BYTES) % ring_size)) begin
+        error("write pointer neither the old value nor the response end");
+      end
+      if (ring_wptr != wptr_want) error("write pointer differs from the specified outcome");
+
+      // Send one more response, so a lost one is found and counted by the software
+      drive_egress(1, LENGTH);
+      wait_ring_drained();
+      if (packets_dropped - dropped_before != int'(!published)) error("wrong responses lost");
+      if (sent.size() != 0) error("responses after the reset missing");
+    end
+    landed_check = 1'b0;
     end_scenario();
   endtask
 
@@ -1250,6 +1349,11 @@ module tb_axi_host;
     axi_low_edges = 0;
     axi_high_edges = 0;
     axi_reset_time = 0;
+    axi_reset_wptr = 0;
+    wptr_seen = 0;
+    landed_check = 1'b0;
+    b_handshakes = 0;
+    b_time = 0;
     #1;
     rst_n = 1'b0;
     axi_rst_n = 1'b0;
@@ -1276,6 +1380,7 @@ module tb_axi_host;
       run_writer_error();
       run_writer_axi_reset();
       run_writer_axi_reset_last_word();
+      run_writer_axi_reset_publish();
       run_writer_ring_restart();
       run_network_reset_both();
       run_writer_error_outstanding();

@@ -73,6 +73,7 @@ module ctm_axi_writer
   localparam int unsigned EARLY_OUTSTANDING = MAX_OUTSTANDING / 2;
   localparam int unsigned IDLE_W = $clog2(CLOSE_IDLE);
   localparam int unsigned ALIVE_DELAY = 4;
+  localparam int unsigned SETTLE_EDGES = 3;
   localparam logic [AXI_ADDR_W-1:0] BEAT_ADDR_STEP = STRB_W;
   localparam logic [AXI_ID_W-1:0] WRITE_ID = '0;
   localparam logic [2:0] SIZE_BEAT = 3'(BEAT_SHIFT);
@@ -144,10 +145,12 @@ module ctm_axi_writer
 
   // Closed bursts waiting for the address channel
   burst_t [QUEUE_BURSTS-1:0] queue_q;
-  logic [QUEUE_IDX_W-1:0] queue_write_q;
-  logic [QUEUE_IDX_W-1:0] queue_read_q;
+  logic [QUEUE_COUNT_W-1:0] queue_write_q;
+  logic [QUEUE_COUNT_W-1:0] queue_read_q;
   logic [QUEUE_COUNT_W-1:0] queue_count_q;
   logic queue_room;
+  logic queue_waiting;
+  logic light_sync;
   burst_t head;
 
   // Ring state seen by software
@@ -185,9 +188,24 @@ module ctm_axi_writer
   logic b_accept;
   logic bvalid_q;
   logic berror_q;
+  logic [RING_PTR_W-1:0] head_end;
   logic publish;
   logic fail_live;
+  logic halted;
   logic error_q;
+
+  // Channel events on their way to the network side
+  logic [SETTLE_EDGES-1:0] settle_publish_q;
+  logic [SETTLE_EDGES-1:0] settle_fail_q;
+  logic [SETTLE_EDGES-1:0] settle_error_q;
+  logic [SETTLE_EDGES-1:0] settle_issue_q;
+  logic [SETTLE_EDGES-1:0] settle_free_q;
+  logic [SETTLE_EDGES-1:0][RING_PTR_W-1:0] settle_end_q;
+  logic settled_publish;
+  logic settled_fail;
+  logic settled_error;
+  logic settled_issue;
+  logic settled_free;
   logic unused_inputs;
 
   // Bring each side up after its reset, and tell the other side
@@ -297,7 +315,7 @@ module ctm_axi_writer
       if (beat_done) begin
         buffer_write_q <= buffer_write_q + 1'b1;
       end
-      buffer_count_q <= buffer_count_q + ROW_COUNT_W'(beat_done) - ROW_COUNT_W'(w_free);
+      buffer_count_q <= buffer_count_q + ROW_COUNT_W'(beat_done) - ROW_COUNT_W'(settled_free);
     end
   end
 
@@ -337,7 +355,7 @@ module ctm_axi_writer
   // only while fewer than four bursts are outstanding and none waits. Under load the burst keeps
   // gathering instead, so gaps between responses do not fill the eight slots with short bursts.
   assign close_on_append = (appended.len == BURST_LEN_W'(BURST_BEATS - 1)) || ring_end || page_end;
-  assign channel_light = (queue_count_q == '0) && (outstanding_q < OUTSTANDING_W'(EARLY_OUTSTANDING));
+  assign channel_light = (queue_count_q == '0) && light_sync;
   assign close_waiting = open_q && !beat_done && queue_room &&
       ((channel_light && !in_valid_i && (tail_end_q || (idle_q == IDLE_W'(CLOSE_IDLE - 1)))) ||
        !ring_room);
@@ -391,8 +409,18 @@ module ctm_axi_writer
     end
   end
 
-  // Queue closed bursts
-  assign head = queue_q[queue_read_q];
+  // Sample the outstanding count through a synchronizer, because it is reset by axi_rst_ni
+  ctm_sync u_light_sync (
+      .clk_i (net_clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (outstanding_q < OUTSTANDING_W'(EARLY_OUTSTANDING)),
+      .q_o   (light_sync)
+  );
+
+  // Queue closed bursts. The count follows the issues only once they have settled, so the input
+  // ready never depends on a channel flop. The pointers carry a wrap bit for the channel's view.
+  assign head = queue_q[queue_read_q[QUEUE_IDX_W-1:0]];
+  assign queue_waiting = queue_write_q != queue_read_q;
 
   always_ff @(posedge net_clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -410,19 +438,19 @@ module ctm_axi_writer
       if (issue) begin
         queue_read_q <= queue_read_q + 1'b1;
       end
-      queue_count_q <= queue_count_q + QUEUE_COUNT_W'(queue_push) - QUEUE_COUNT_W'(issue);
+      queue_count_q <= queue_count_q + QUEUE_COUNT_W'(queue_push) - QUEUE_COUNT_W'(settled_issue);
     end
   end
 
   always_ff @(posedge net_clk_i) begin
     if (queue_push) begin
-      queue_q[queue_write_q] <= queue_in;
+      queue_q[queue_write_q[QUEUE_IDX_W-1:0]] <= queue_in;
     end
   end
 
   // Offer the next burst once the previous one has finished on both channels
   assign channel_busy = awvalid_q || w_active_q || wvalid_q;
-  assign issue = (queue_count_q != '0) && !channel_busy &&
+  assign issue = queue_waiting && !channel_busy &&
       (outstanding_q < OUTSTANDING_W'(MAX_OUTSTANDING)) && axi_alive && net_alive_sync &&
       !ring_init_i && !stopped_q;
 
@@ -517,11 +545,9 @@ module ctm_axi_writer
     if (!axi_rst_ni) begin
       bvalid_q <= 1'b0;
       berror_q <= 1'b0;
-      error_q  <= 1'b0;
     end else begin
       bvalid_q <= b_accept;
       berror_q <= m_bresp_i[1];
-      error_q  <= bvalid_q && berror_q;
     end
   end
 
@@ -554,11 +580,52 @@ module ctm_axi_writer
     end
   end
 
-  // Publish in ring order on OKAY, and stop the ring on an error
+  // Publish in ring order on OKAY, and stop the ring on an error. A failure still settling holds
+  // back the publishes behind it.
+  assign halted = stopped_q || (|settle_fail_q);
+  assign head_end = pending_end_q[pending_head_q];
   assign publish = bvalid_q && !berror_q && pending_live_q[pending_head_q] &&
-      pending_has_end_q[pending_head_q] && !stopped_q && !ring_init_i && net_alive_sync;
+      pending_has_end_q[pending_head_q] && !halted && !ring_init_i && net_alive_sync;
   assign fail_live = bvalid_q && berror_q && pending_live_q[pending_head_q] && !ring_init_i &&
       net_alive_sync;
+
+  // Settle the channel events before the network side uses them. An axi_rst_ni that asserts at
+  // the capture edge can tear the captured pointer, and it shows in axi_alive_sync by the third
+  // edge, so an event is applied at that edge only while axi_alive_sync is high. These stages are
+  // cleared by the flush, so they are plain flops rather than a synchronizer.
+  always_ff @(posedge net_clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_publish_q <= '0;
+      settle_fail_q    <= '0;
+      settle_error_q   <= '0;
+      settle_issue_q   <= '0;
+      settle_free_q    <= '0;
+    end else begin
+      settle_error_q <= {settle_error_q[SETTLE_EDGES-2:0], bvalid_q && berror_q};
+      if (flush) begin
+        settle_publish_q <= '0;
+        settle_fail_q    <= '0;
+        settle_issue_q   <= '0;
+        settle_free_q    <= '0;
+      end else begin
+        settle_publish_q <= {settle_publish_q[SETTLE_EDGES-2:0], publish};
+        settle_fail_q    <= {settle_fail_q[SETTLE_EDGES-2:0], fail_live};
+        settle_issue_q   <= {settle_issue_q[SETTLE_EDGES-2:0], issue};
+        settle_free_q    <= {settle_free_q[SETTLE_EDGES-2:0], w_free};
+      end
+    end
+  end
+
+  always_ff @(posedge net_clk_i) begin
+    settle_end_q[0] <= head_end;
+    settle_end_q[SETTLE_EDGES-1:1] <= settle_end_q[SETTLE_EDGES-2:0];
+  end
+
+  assign settled_publish = settle_publish_q[SETTLE_EDGES-1] && axi_alive_sync;
+  assign settled_fail = settle_fail_q[SETTLE_EDGES-1] && axi_alive_sync;
+  assign settled_error = settle_error_q[SETTLE_EDGES-1] && axi_alive_sync;
+  assign settled_issue = settle_issue_q[SETTLE_EDGES-1];
+  assign settled_free = settle_free_q[SETTLE_EDGES-1];
 
   // Keep the write pointer and the stop on the network side, so an interconnect reset leaves them
   always_ff @(posedge net_clk_i or negedge rst_ni) begin
@@ -566,17 +633,19 @@ module ctm_axi_writer
       wptr_q    <= '0;
       stopped_q <= 1'b0;
       packet_q  <= 1'b0;
+      error_q   <= 1'b0;
     end else begin
       packet_q <= 1'b0;
+      error_q  <= settled_error;
       if (ring_init_i || !net_alive) begin
         wptr_q    <= '0;
         stopped_q <= 1'b0;
-      end else if (axi_alive_sync) begin
-        if (publish) begin
-          wptr_q   <= pending_end_q[pending_head_q];
+      end else begin
+        if (settled_publish) begin
+          wptr_q   <= settle_end_q[SETTLE_EDGES-1];
           packet_q <= 1'b1;
         end
-        if (fail_live) begin
+        if (settled_fail) begin
           stopped_q <= 1'b1;
         end
       end
@@ -620,8 +689,11 @@ module ctm_axi_writer
   `CTM_ASSERT(b_own_id, net_clk_i, axi_rst_ni, m_bvalid_i |-> m_bid_i == WRITE_ID)
 
 `ifndef SYNTHESIS
-  // Track the buffer's response boundaries for the checks
+  // Track the buffer's response boundaries and the pointer moves for the checks
   logic buffer_mid_q;
+  logic wptr_moves;
+
+  assign wptr_moves = settled_publish && !ring_init_i && net_alive;
 
   always_ff @(posedge net_clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -640,8 +712,11 @@ module ctm_axi_writer
   `CTM_ASSERT(in_held, net_clk_i, rst_ni, in_valid_i && !in_ready_o |=> in_valid_i && $stable
                                           ({in_data_i, in_last_i}))
   `CTM_ASSERT(buffer_in_range, net_clk_i, rst_ni, buffer_count_q <= ROW_COUNT_W'(BUFFER_BEATS))
-  `CTM_ASSERT(buffer_no_underflow, net_clk_i, rst_ni, w_free && !flush |-> buffer_count_q != '0)
+  `CTM_ASSERT(buffer_no_underflow, net_clk_i, rst_ni,
+              settled_free && !flush |-> buffer_count_q != '0)
   `CTM_ASSERT(queue_in_range, net_clk_i, rst_ni, queue_count_q <= QUEUE_COUNT_W'(QUEUE_BURSTS))
+  `CTM_ASSERT(queue_waiting_counted, net_clk_i, rst_ni,
+              queue_write_q - queue_read_q <= queue_count_q)
   `CTM_ASSERT(queue_no_overflow, net_clk_i, rst_ni, queue_push |-> queue_room)
   `CTM_ASSERT(open_burst_short, net_clk_i, rst_ni,
               open_q |-> open_len_q < BURST_LEN_W'(BURST_BEATS - 1))
@@ -654,5 +729,16 @@ module ctm_axi_writer
               flush && in_accept |-> !take ##1 !row_write_q)
   `CTM_ASSERT(buffer_starts_at_first_word, net_clk_i, rst_ni,
               take && !buffer_mid_q |-> !mid_response_q && hdr_ok(in_data_i))
+
+  // Check that RING_WPTR moves only to a response end captured with the AXI side up at the
+  // capture edge and the edge after it, and never once the AXI side has been seen down
+  `CTM_ASSERT(wptr_from_publish, net_clk_i, rst_ni,
+              wptr_moves |-> $past(publish && axi_alive, SETTLE_EDGES) && $past(axi_alive, 2))
+  `CTM_ASSERT(wptr_to_published_end, net_clk_i, rst_ni,
+              wptr_moves |-> settle_end_q[SETTLE_EDGES-1] == $past(head_end, SETTLE_EDGES))
+  `CTM_ASSERT(wptr_still_while_axi_down, net_clk_i, rst_ni,
+              !$past(axi_alive, SETTLE_EDGES - 1) && !ring_init_i && net_alive |=> $stable(wptr_q))
+  `CTM_ASSERT(stop_still_while_axi_down, net_clk_i, rst_ni,
+              !axi_alive_sync && !ring_init_i && net_alive |=> $stable(stopped_q))
 
 endmodule
