@@ -934,10 +934,10 @@ miter was also run once on a fault that changes behavior (the M014 load enable i
 count not loaded at a pattern start), and both runs failed.
 
 The M045 miter assumes the same power-up contents in both copies for the flops and buffer rows
-without a reset. Its invariant names every other flop of the writer, its buffer rows and the flops
-of ``ctm_axi_alive``, and lets the tail-end flags differ only while the network side is not yet up
+without a reset. Its invariant names every other flop of the writer, its buffer rows, the flops of
+``ctm_axi_alive`` and those of the outstanding-count synchronizer, and lets the tail-end flags differ only while the network side is not yet up
 and no burst is open, because the flush that holds until then clears the flag. On a shared machine
-it took 349 s. With the reset value of the open-burst flag changed instead, the same miter fails in
+it took 350 s. With the reset value of the open-burst flag changed instead, the same miter fails in
 its base case.
 
 What was run
