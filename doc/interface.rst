@@ -1465,21 +1465,19 @@ words, so the writer takes one word per cycle while L is at most 509 cycles, and
 cycles that they take.
 
 Write responses return in order. A write response of OKAY moves RING_WPTR, in the fifth cycle after
-its handshake, to the end of the last response whose last beat is in that burst, and the RESPONSE event occurs in
-that cycle. A burst that holds
-no response end leaves RING_WPTR where it is. So RING_WPTR moves in whole responses and in ring
-order, and every byte before it has landed.
+its handshake, to the end of the last response whose last beat is in that burst, and the RESPONSE
+event occurs in that cycle. A burst that holds no response end leaves RING_WPTR where it is. So
+RING_WPTR moves in whole responses and in ring order, and every byte before it has landed.
 
 A write response of SLVERR or DECERR is counted in WRITE_ERROR and raises the WRITE_ERROR interrupt
-in the fifth cycle after its handshake.
-It also stops the ring. RING_WPTR stays at the end of the last response that landed before the
-failed burst, and no response of that burst or of any later one is published. From the fifth cycle
-after the failing handshake the writer offers no further burst and takes no further word, so later
-responses wait in the network. Bursts that were
-already outstanding complete as usual, and each that fails is counted too. Responses that the writer
-had taken but not published are lost. To restart the ring, read the responses up to RING_WPTR and
-then write RING_BASE or RING_SIZE, which returns both pointers to 0. A network reset also restarts
-it, and an interconnect reset does not.
+in the fifth cycle after its handshake. It also stops the ring. RING_WPTR stays at the end of the
+last response that landed before the failed burst, and no response of that burst or of any later one
+is published. From the fifth cycle after the failing handshake the writer offers no further burst
+and takes no further word, so later responses wait in the network. Bursts that were already
+outstanding complete as usual, and each that fails is counted too. Responses that the writer had
+taken but not published are lost. To restart the ring, read the responses up to RING_WPTR and then
+write RING_BASE or RING_SIZE, which returns both pointers to 0. A network reset also restarts it,
+and an interconnect reset does not.
 
 The writer takes a word from the egress only while the ring has room for the beat that the word
 belongs to, the buffer and a queue of four closed bursts have room, the ring is not stopped and the
@@ -1533,15 +1531,16 @@ follow them are reset by ``axi_rst_ni`` only.
        From edge 3 on it accepts and drops the remaining words of the response in progress, up to
        and including its last word, and then refuses words until both sides are up. Edge 0 is the
        last edge before the assertion. A write response handshaked at edge -2 or earlier moves
-       RING_WPTR as usual, at edge 2 at the latest. One handshaked at edge -1 or 0 publishes nothing,
-       stops nothing and is not counted, because the reset may have torn what it carried. RING_WPTR does not move from edge 3 on,
-       keeps its value through the reset, and writing resumes there. So a response is lost when
-       RING_WPTR does not cover it after edge 2 and one of its words is taken at or before edge 2. Every response whose first word is offered later is written
-       whole, and the first of them is taken at the seventh edge after the release at the earliest.
-       For example, a reset that asserts in the cycle whose closing edge takes a response's last
-       word loses that response and also the next one if its first word is taken at the following
-       edge. A reset that asserts one cycle earlier loses only the first. A stopped ring stays
-       stopped and takes no word.
+       RING_WPTR as usual, at edge 2 at the latest. One handshaked at edge -1 or 0 publishes
+       nothing, stops nothing and is not counted, because the reset may have torn what it carried.
+       RING_WPTR does not move from edge 3 on, keeps its value through the reset, and writing
+       resumes there. So a response is lost when RING_WPTR does not cover it after edge 2 and one of
+       its words is taken at or before edge 2. Every response whose first word is offered later is
+       written whole, and the first of them is taken at the seventh edge after the release at the
+       earliest. For example, a reset that asserts in the cycle whose closing edge takes a
+       response's last word loses that response and also the next one if its first word is taken at
+       the following edge. A reset that asserts one cycle earlier loses only the first. A stopped
+       ring stays stopped and takes no word.
 
 Where AXI transfers meet
 ^^^^^^^^^^^^^^^^^^^^^^^^

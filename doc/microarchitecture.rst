@@ -505,8 +505,9 @@ The write pointer and the stop flag sit in the network half, so an interconnect 
      - RING_WPTR in beats, and the stop after a write error
 
 A beat's row is written one cycle after its last word arrives, from ``pack_q``, and a row is freed
-when its beat is loaded into the W register. The network half counts the free three edges later,
-for bursts that are not void, and it empties the buffer and the queue itself on a flush, so the two
+when its beat is loaded into the W register. The network half counts the free three edges later, for
+bursts that are not void, and it empties the buffer and the queue itself on a flush, so the two
 halves never have to agree on a row count after a reset. The queue pointers carry a wrap bit, so the
-channel half sees a waiting burst from the pointers while the count still holds the issued one. Every handshake of the channels has a concurrent assertion, as
-do the 4 KB and ring-end limits of each burst, the outstanding count and the buffer and queue limits.
+channel half sees a waiting burst from the pointers while the count still holds the issued one.
+Every handshake of the channels has a concurrent assertion, as do the 4 KB and ring-end limits of
+each burst, the outstanding count and the buffer and queue limits.

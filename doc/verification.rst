@@ -285,12 +285,12 @@ Testbenches
        full, write errors that stop the ring and its restart, a write error with four later bursts
        outstanding, the early close of a lone response and of a paused one at the specified cycle,
        4 KB and ring-end splits, a ring restart and each reset with bursts in flight followed by
-       traffic in the first cycle after, an interconnect reset 0 to 5 edges before a response's
-       last word and one in a pause inside a response, each with the exact responses lost, an
+       traffic in the first cycle after, an interconnect reset 0 to 5 edges before a response's last
+       word and one in a pause inside a response, each with the exact responses lost, an
        interconnect reset at each edge from 3 before to 4 after a publishing write response, with
-       RING_WPTR checked against the old and the whole new value and every beat it covers checked
-       as landed, and the ring rate at 500 cycles from AW to B with the egress streaming unload data back to back and
-       with one idle cycle after each response.
+       RING_WPTR checked against the old and the whole new value and every beat it covers checked as
+       landed, and the ring rate at 500 cycles from AW to B with the egress streaming unload data
+       back to back and with one idle cycle after each response.
        ``+rate`` and ``+rate_burst`` run only the reader rate at 500 cycles to the first beat or to
        RLAST (``tb_axi_rate`` and ``tb_axi_rate_burst``), and ``+write_rate`` with
        ``+write_latency=N`` only the ring rate.
@@ -935,10 +935,10 @@ count not loaded at a pattern start), and both runs failed.
 
 The M045 miter assumes the same power-up contents in both copies for the flops and buffer rows
 without a reset. Its invariant names every other flop of the writer, its buffer rows, the flops of
-``ctm_axi_alive`` and those of the outstanding-count synchronizer, and lets the tail-end flags differ only while the network side is not yet up
-and no burst is open, because the flush that holds until then clears the flag. On a shared machine
-it took 350 s. With the reset value of the open-burst flag changed instead, the same miter fails in
-its base case.
+``ctm_axi_alive`` and those of the outstanding-count synchronizer, and lets the tail-end flags
+differ only while the network side is not yet up and no burst is open, because the flush that holds
+until then clears the flag. On a shared machine it took 350 s. With the reset value of the
+open-burst flag changed instead, the same miter fails in its base case.
 
 What was run
 ------------

@@ -1273,8 +1273,13 @@ module tb_axi_host;
       if ((k >= 0) && (b_edge != -k)) error("write response not at the calibrated edge");
       published = b_edge <= -2;
       wptr_want = published ? (wptr_before + BEAT_BYTES) % ring_size : wptr_before;
-      $display("[%0d] %s: write response at edge %0d, write pointer %0h, %0h expected", cycle,
-               scenario, b_edge, ring_wptr, wptr_want);
+      if (b_handshakes == b_before) begin
+        $display("[%0d] %s: no write response before the reset, write pointer %0h, %0h expected",
+                 cycle, scenario, ring_wptr, wptr_want);
+      end else begin
+        $display("[%0d] %s: write response at edge %0d, write pointer %0h, %0h expected", cycle,
+                 scenario, b_edge, ring_wptr, wptr_want);
+      end
       if ((ring_wptr != wptr_before) && (ring_wptr != (wptr_before + BEAT_BYTES) % ring_size)) begin
         error("write pointer neither the old value nor the response end");
       end

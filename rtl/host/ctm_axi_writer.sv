@@ -352,8 +352,9 @@ module ctm_axi_writer
   // Close at 16 beats, the ring end and a 4 KB boundary as the beat joins. Close an open burst
   // when the ring is full, because the responses in it can only be published once it has been
   // written. Close it after a response end with no word behind it, or after the idle interval,
-  // only while fewer than four bursts are outstanding and none waits. Under load the burst keeps
-  // gathering instead, so gaps between responses do not fill the eight slots with short bursts.
+  // only while fewer than four bursts are outstanding and none waits, both as the network half
+  // sees them. Under load the burst keeps gathering instead, so gaps between responses do not fill
+  // the eight slots with short bursts.
   assign close_on_append = (appended.len == BURST_LEN_W'(BURST_BEATS - 1)) || ring_end || page_end;
   assign channel_light = (queue_count_q == '0) && light_sync;
   assign close_waiting = open_q && !beat_done && queue_room &&
