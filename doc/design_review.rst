@@ -395,3 +395,17 @@ reading of the RTL against the specification, the full-size target run and the m
        and otherwise leaves the endpoint's abort count open at a network reset. The program that cuts
        responses confirms each launch with a status answer first, so its checks stay exact.
      - ``tb_top_egress_reset``, ``tb_top_resets``
+   * - 45
+     - ``axi_rst_ni`` asserts at the edge where a write response publishes. RING_WPTR loaded the
+       ring end of the pending head from flops on the AXI reset, so it could keep a mix of old and
+       new bits, and the flush keeps RING_WPTR because writing resumes there. Software then reads
+       ring bytes that never landed. The buffer and queue counts that the input ready reads could be
+       torn the same way.
+     - serious
+     - Publishes, failures, write errors, row frees and burst issues reach network state through
+       three stages, and a publish or failure applies only while the synchronized AXI alive flag is
+       high. A write response taken at the last two edges before the reset publishes nothing.
+       RING_WPTR moves in the fifth cycle after the write response handshake.
+     - ``tb_axi_host`` (AXI reset at each edge around a publishing write response), the assertions
+       ``wptr_from_publish``, ``wptr_to_published_end`` and ``wptr_still_while_axi_down``, and the
+       M045 proof
