@@ -204,3 +204,14 @@ if {[llength $fifo_storage] > 0} {
   set_max_delay -ignore_clock_latency -from $fifo_storage $cdc_bound
   set_false_path -hold -from $fifo_storage
 }
+
+# Reset pins of the reset synchronizers. A FIFO's synchronizers and the endpoint's flush
+# synchronizer are cleared at once by a reset or flush from the other domain and released through
+# their own two flops, so the path into the reset pin is a crossing like the others and gets the
+# same bound, with no removal check.
+set reset_sync_pins [get_pins -quiet -hierarchical {*reset_sync.meta_q*/RESETN
+  *reset_sync.sync_q*/RESETN *flush_hard_sync.meta_q*/RESETN *flush_hard_sync.sync_q*/RESETN}]
+if {[llength $reset_sync_pins] > 0} {
+  set_max_delay -ignore_clock_latency -to $reset_sync_pins $cdc_bound
+  set_false_path -hold -to $reset_sync_pins
+}
