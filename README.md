@@ -34,7 +34,8 @@ What you see at their ports is specified in
 
 - IEEE 1149.1 TAP with IDCODE, BYPASS and the private TAM_CTRL and TAM_STATUS registers.
 - Tester port of 64 bits per 300 MHz cycle with an asynchronous FIFO, a 4-word stop allowance and
-  a gearbox to one 32-bit word per 600 MHz network cycle.
+  a gearbox to one 32-bit word per 600 MHz network cycle. A network reset cuts the tester output
+  after whole words only, and output resumes with the header of a whole response.
 - Packets with an 8-bit header check and a CRC-32 equal to zlib's. The framer hunts for a 96-bit
   SYNC sequence after any error, reset or cut of the link.
 - Control packets wait in the sequencer until their CRC checks. SHIFT packets stream through at one
@@ -56,13 +57,17 @@ What you see at their ports is specified in
   WS_EXTEST, WS_INTEST, WS_SAFE and WS_CLAMP, the bypass register, one-bit boundary cells with
   separate shift, capture and update flops, and the two-bit cell with transfer for clock and mode
   pins. On a clock pin (`CLOCK_CELL2`) the two-bit cell switches between the functional clock and
-  its held value without a glitch, and a stopped functional clock does not hang the switch.
+  its held value without a glitch, and a stopped functional clock does not hang the switch. Drive
+  the wrapper's `test_mode_i` from the signal that drives the block's `test_mode_i`, so that every
+  clock pin passes its functional clock in scan test of the chip.
 - Memory-fed build `ctm_top_mem` with an APB4 register block (one wait state, PSLVERR on refused
   accesses), a four-entry descriptor queue, network enable and soft reset, status and descriptor
   counters, write-1-to-clear interrupts on `irq_o`, and the response ring registers. The AXI4
   reader issues 256-byte bursts, up to eight outstanding, into a 4 KB buffer, and the writer
   gathers responses into bursts of up to 256 bytes, up to eight outstanding, and writes them to a
-  ring in memory. The register map is in `sw/ctm_regs.h`.
+  ring in memory. An interconnect reset drops at most the responses that it cuts, and RING_WPTR
+  only ever moves to the end of a response that has landed. The register map is in
+  `sw/ctm_regs.h`.
 - Unloads stream their chunks as the words are packed, so an unload of 16 chains pulses on every
   slot at dividers 1 to 4 with a 200 MHz core clock.
 - Scan test of the block itself: `test_mode_i` reaches every clock gate of the storage rows and
@@ -78,9 +83,7 @@ Release 1.0 is not claimed yet. These sign-off runs have not passed on the curre
   been run on the current design.
 - `make synth` at full size, whose figures below say which design they come from.
 
-Two reset-domain races remain at the ring writer's input and the tester egress's output register,
-and one surviving mutant has no proof. `doc/known_issues.rst` lists these with every missed target,
-every failing test and every weakness found.
+`doc/known_issues.rst` lists every missed target, every failing test and every weakness found.
 
 ## Using the repository
 
