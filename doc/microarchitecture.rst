@@ -160,7 +160,7 @@ cycle after the reset ends.
      - ``tb_mem_host`` directed tests ``net_reset``, ``srst`` and ``axi_reset``, and the AXI reset
        around a response's last word. ``tb_axi_host`` scenarios "writer AXI reset mid-packet",
        "writer AXI reset around a response's last word" and "writer AXI reset around a
-       publishing write response". Assertions ``wptr_from_whole_publish`` and
+       publishing write response". Assertions ``wptr_from_publish`` and
        ``wptr_still_while_axi_down``.
    * - domain resets (``ctm_reset_sync`` in ``ctm_top_pin``, ``ctm_top_mem`` and ``ctm_endpoint``)
      - assertion at once, release two edges of the domain's clock after the pin rises, and the
