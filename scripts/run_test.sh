@@ -61,7 +61,7 @@ build_simulator() {
   # Build the simulator. Sources are named relative to the repository and the C++ output is
   # split. Verilator joins the split files into one compile unit per build job, so a copy of the
   # repository with one changed line recompiles only the units that hold a changed file, provided
-  # it builds with the same number of jobs.
+  # it builds with the same number of jobs. A file list can set its own unit count instead.
   local csrc
   csrc=$(cd "$root" && find "dv/$build" dv/common -maxdepth 1 -name '*.c' 2>/dev/null | sort)
   echo "[$name] building $build${coverage_args:+ with coverage}"
