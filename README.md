@@ -105,7 +105,7 @@ The test command is `make test`. `.ci/run` installs what the tests use, includin
 and runs `make lint`, `make elab`, `make formal`, `make mutants-ci` and `make test` side by side,
 then `make coverage` on the data of the tests, with a log of each in `build/ci/`. The build of
 `tb_top_targets`, the longest single job, starts first at normal priority, and lint, formal and the
-mutants run two nice steps below it, with the parts of lint side by side and eight mutants at a
+mutants run two nice steps below it, with the parts of lint side by side and four mutants at a
 time. It fails when any
 of them fails. Testbenches are built with Verilator's split C++ output through ccache, so a mutant's
 copy recompiles only the files that its changed line reaches. Every testbench but the full-size
