@@ -1165,9 +1165,6 @@ module tb_wrapper;
     bit [3:0] current;
     bit [3:0] code;
     bit running;
-    bits_t data;
-    bits_t out_a;
-    bits_t out_b;
     string what;
     start_test("clock_pin");
     park_clock(1'b0);
@@ -1203,22 +1200,7 @@ module tb_wrapper;
       current = decode(code);
 
       // Give the switch its pulses, then drive update values onto the pin
-      if (selects_wbr(current)) begin
-        repeat (1 + rand32() % 3) begin
-          data = rand_bits();
-          data[IN_PUSH] = 1'b0;
-          data[IN_POP] = 1'b0;
-          load(data);
-          update(1'b0);
-          if (rand32() % 2 == 0) begin
-            transfer();
-            update(1'b0);
-          end
-        end
-      end else begin
-        shift(1'b0, rand_bits(), STOP_PULSES + rand32() % 8, out_a, out_b);
-      end
-      repeat (rand32() % 4) @(negedge wrck);
+      still_round(current);
       if (round % 60 == 59) begin
         $display("[wrapper] clock_pin: %0d rounds, %0d pin phases, shortest %0d ps", round + 1,
                  pin_phases, pin_shortest_ps);
@@ -1265,9 +1247,6 @@ module tb_wrapper;
   // Drive WIR codes and WBR loads with push and pop low, the clock running or stopped
   task automatic wrapper_round(input bit [3:0] code, input bit may_stop,
                                inout int unsigned restarts);
-    bits_t data;
-    bits_t out_a;
-    bits_t out_b;
     if (may_stop && rand32() % 4 == 0) begin
       park_clock(rand32() % 2 == 1);
     end else begin
@@ -1275,6 +1254,14 @@ module tb_wrapper;
       run_clock(random_half());
     end
     load_instr(code);
+    still_round(code);
+  endtask
+
+  // Load the WBR with push and pop low and update it, or give the bypass its pulses
+  task automatic still_round(input bit [3:0] code);
+    bits_t data;
+    bits_t out_a;
+    bits_t out_b;
     if (selects_wbr(code)) begin
       repeat (1 + rand32() % 3) begin
         data = rand_bits();
