@@ -138,10 +138,12 @@ branches of 17 hops) and the root (`ctm_top_pin` at full size with the endpoints
 blackboxes). The full-size figure is 136 endpoints plus the fabric plus the root. Each part is
 synthesized flat for timing and the sum, and again with its hierarchy kept for the cell table.
 
-The clocks are asynchronous. Every crossing goes through `ctm_sync` or the storage of
-`ctm_async_fifo` and carries a maximum datapath delay of one network period (`set_max_delay
--ignore_clock_latency`, which is OpenSTA's form of `-datapath_only`), with its hold check removed.
-The timing script checks that no path between two clocks is timed any other way.
+The clocks are asynchronous. Every crossing goes through `ctm_sync`, the storage of
+`ctm_async_fifo` or the reset pin of a reset synchronizer that the other side clears (the FIFOs'
+own synchronizers and the endpoint's flush), and carries a maximum datapath delay of one network
+period (`set_max_delay -ignore_clock_latency`, which is OpenSTA's form of `-datapath_only`), with
+its hold check removed. The timing script checks that no path between two clocks is timed any other
+way.
 
 ## Results
 
