@@ -409,3 +409,12 @@ reading of the RTL against the specification, the full-size target run and the m
      - ``tb_axi_host`` (AXI reset at each edge around a publishing write response), the assertions
        ``wptr_from_publish``, ``wptr_to_published_end`` and ``wptr_still_while_axi_down``, and the
        M045 proof
+   * - 46
+     - Unit layout of the endpoint. The reset pins of the command queue's reset synchronizers and
+       of the core side's flush synchronizer are cleared from flops of the other clock domain, and
+       those six paths were timed as recovery checks between two asynchronous clocks.
+     - minor
+     - The constraints give the paths into the reset pins of these synchronizers the same maximum
+       delay of one network period as every other crossing, with no removal check, because each
+       synchronizer releases through its own two flops.
+     - ``make pnr`` (endpoint, 345 constrained crossings and none timed as synchronous)
