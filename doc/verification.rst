@@ -784,10 +784,10 @@ Both folders lie outside the ``dv/tb_*`` list, so ``make test`` leaves them out.
 ``gate_smoke`` alone with ``scripts/run_test.sh gate_smoke`` once ``CTM_GATE_NETLIST`` names a
 netlist. Without one, its preparation step fails.
 
-On the current design the netlist has 160,238 cells, among them 8,934 flops with asynchronous
-reset, 25,792 flops without reset and 304 clock gates, most of them on the storage rows of
-``ctm_regfile``. ``make gate`` ran both checks on it with seed 1, on a shared machine under load, and
-closed with ``2 passed, 0 failed``. No output port was left unknown after reset.
+On the current design the netlist has 160,308 cells, among them 8,935 flops with asynchronous
+reset, 25,857 flops without reset and 304 clock gates, most of them on the storage rows of
+``ctm_regfile``. ``make gate`` ran both checks on it with seed 1, on a shared machine beside two
+unit layouts, and closed with ``2 passed, 0 failed``. No output port was left unknown after reset.
 
 .. list-table::
    :header-rows: 1
@@ -797,13 +797,13 @@ closed with ``2 passed, 0 failed``. No output port was left unknown after reset.
      - wall time
    * - synthesis (``1_2_yosys.v``)
      -
-     - 23 min
+     - 12 min
    * - ``gate_smoke``, conversion, build and run
      - 229 passed, 0 failed
-     - 18 min
+     - 11 min
    * - ``gate_reset``, build and run
      - 19 passed, 0 failed
-     - 2 min
+     - 1 min
 
 Formal
 ------

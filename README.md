@@ -164,7 +164,7 @@ changes of this release's sign-off work. The layout figures are in their own tab
 | RTL lines and branches run by the tests | 90 % each | 99.3 % of 2,957 lines, 98.4 % of 1,153 branches, 43 of 43 cover points | `make coverage` |
 | formal proofs | every proof passes | 25 SymbiYosys tasks and 8 Verilator runs pass, two of the proofs bounded, 997 s in the CI run | `make formal` |
 | mutants | every one killed, proved equivalent or waived (at most two) | 51 rows: 45 killed, 3 proved equivalent, 2 waived, and M045 survives, listed as open | `make mutants-ci` |
-| synthesized netlist of the `tb_top_smoke` size: smoke test, and every output known after reset from X | both pass | 160,238 cells, `2 passed, 0 failed`, on the design before the reset-crossing changes | `make gate` |
+| synthesized netlist of the `tb_top_smoke` size: smoke test, and every output known after reset from X | both pass | 160,308 cells, `2 passed, 0 failed` | `make gate` |
 | cells of the full-size block (136 endpoints, the fabric and the root) | | 3,974,954 (before the storage changes) | `make synth` |
 | broadcast write model | no violation, under 5 minutes | 3.1 million states, 54 s | `make model` |
 | fabric credit model | no violation, under 5 minutes | 186,000 states, 53 s | `make model` |
