@@ -52,18 +52,14 @@ Features not built or not passing
 
    * - feature
      - state
-   * - ``make pnr``
-     - fails. On the current design the fabric root, the hop and the broadcast root are routed with
-       no unrouted net, no router violation and no negative setup or hold slack at either corner
-       (the Layout table of the README). The endpoint was tried twice and finished neither time:
-       the first run was stopped by the out-of-memory killer in detailed routing while other builds
-       shared the machine, and the second was placed and clock-tree built (3,471 um2 at 48 %
-       utilization) and was stopped in its first detailed routing iteration, at 80 % with 2,703
-       open violations after 56 minutes, to free the machine for the CI run. The sequencer (at 35 %
-       utilization, zero global-route overflow) and the host (24,853 cells on four register file
-       macros) were stopped in detailed routing and in clock tree synthesis when their runs were
-       ended, and the tester port ingress and the egress in their flows. The last hop, the framer,
-       the tester port egress and the TAP have not been laid out on the current design.
+   * - ``make synth`` at full size and ``make timing``
+     - not run on the current design. Their figures in the README come from the design before the
+       storage changes (``make synth``) and before the reset-crossing changes (``make timing``).
+       Every unit of ``make pnr`` is timed after routing on the current design instead.
+   * - ``make targets-full``
+     - not run on the current design. Seed 1 was run before the storage changes, and seeds 2 and 3
+       have never been run at full size. The CI-sized ``tb_top_targets`` run passes on the current
+       design.
 
 Weaknesses
 ----------
@@ -75,8 +71,9 @@ Weaknesses
      - reason and effect
    * - hold slack on output ports
      - ``make timing`` reports negative hold slack at the fast corner on output ports only, because
-       the constraints ask for an external hold time and the flops drive the ports directly. The
-       layout flow's hold repair is expected to fix it, and has not been run.
+       the constraints ask for an external hold time and the flops drive the ports directly. After
+       layout every unit of ``make pnr`` meets hold at both corners, ports included, but the
+       ``make timing`` figures before layout still show the negative port hold.
    * - timing before layout
      - the setup slacks of ``make timing`` and ``make synth`` use ideal clocks and unbuffered resets.
        Recovery and removal are not checked.
@@ -118,8 +115,8 @@ Weaknesses
        cell. No gate-level simulation checks it.
    * - writer buffer read
      - the writer's W register loads through a 32-to-1 select of 128-bit rows, more than the one
-       8-way select per stage of the timing budget. The host is laid out by ``make pnr``, and its
-       timing there is the check.
+       8-way select per stage of the timing budget. The routed host meets setup with +368.4 ps at
+       the slow corner (``make pnr``), so the select is left as it is.
    * - stopped ring
      - after a write error the egress, and through it the lane, is held until RING_BASE or RING_SIZE
        is written. Responses taken but not yet published when the error came are lost.
@@ -156,13 +153,6 @@ Weaknesses
        ``ctm_ep_rsp`` 5 words. The buffer stays, because it keeps responses whole on the return path
        when the core domain goes down. The layout configuration is still past what the layout flow
        routes here as one block.
-   * - figures from before the storage changes
-     - ``make synth`` at full size and ``make targets-full`` have not completed since the storage rows,
-       the slicer accumulator and the response storage changed, so the README marks their figures as
-       measured before. A rerun of ``make synth`` was stopped before its endpoint and root parts
-       finished, and the build of ``make targets-full`` was stopped to keep the machine within its
-       memory while the CI checks ran, so seeds 1, 2 and 3 were not run. On the current design the
-       CI-sized ``tb_top_targets`` run counts no stall, a payload efficiency of 97.27 % and a broadcast write of at most 74.0 network cycles.
    * - network input model of the unit layouts
      - a unit's network inputs are timed as if the neighbour's network flops were clocked at the
        latency of this unit's own ungated network flops, as one balanced tree would give in the

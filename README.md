@@ -75,13 +75,14 @@ What you see at their ports is specified in
 
 ## Release status
 
-Release 1.0 is not claimed yet. These sign-off runs have not passed on the current design:
+Release 1.0 is not claimed yet. `make pnr` now passes on every unit of both builds (the table under
+Layout below), and `make gate` passes on the current netlist. These sign-off runs have not been
+run on the current design:
 
-- `make pnr`, which has routed and timed only some of the units (the table under Layout below). The
-  sequencer and the host have not finished a layout.
+- `make synth` at full size and `make timing`, whose figures below say which design they come
+  from.
 - `make targets-full`, last run on seed 1 before the storage changes. Seeds 1, 2 and 3 have not
   been run on the current design.
-- `make synth` at full size, whose figures below say which design they come from.
 
 `doc/known_issues.rst` lists every missed target, every failing test and every weakness found.
 
@@ -188,20 +189,34 @@ possible ingress and egress crossings, so it is an upper bound. The misses are l
 
 ### Layout
 
-`make pnr` runs each unit alone (see above) and `scripts/pnr_summary.sh` judges it. Slacks are in
+`make pnr` runs each unit alone (see above) and `scripts/pnr_summary.sh` judges it. For this table
+the units were run one or two at a time with `make pnr-UNIT` on one commit, and the summary script
+judged all twelve together (`12 passed, 0 failed`). Slacks are in
 picoseconds after routing, with extracted parasitics and propagated clocks. The run time is the sum
-of the flow's steps on a shared machine.
+of the flow's steps on a machine shared with one to three other unit layouts and, for some units, the
+gate-level checks. Every unit was laid out from the RTL of this release. The endpoint, the sequencer
+and the TAP were routed before the constraints bounded the reset synchronizer crossings, and their
+routed databases were timed again with the final `syn/constraint.sdc`, which changed no slack.
 
 | unit | cells | core area (um2) | utilization | setup WC | setup BC | hold WC | hold BC | router DRC | minutes | result |
 |---|---|---|---|---|---|---|---|---|---|---|
-| fabric root | 919 | 274.8 | 53.6 % | +944.6 | +1144.1 | +12.6 | +12.5 | 0 | 34.7 | pass |
-| hop | 1,785 | 519.3 | 54.4 % | +562.8 | +782.4 | +12.0 | +10.7 | 0 | 43.7 | pass |
-| broadcast root | 324 | 95.0 | 58.8 % | +988.2 | +1163.9 | +14.2 | +13.8 | 0 | 4.5 | pass |
-| endpoint | | | 48 % after clock tree synthesis | | | | | | | not finished, two attempts |
-| sequencer, host, tester port ingress, egress | | | | | | | | | | stopped before routing finished |
-| last hop, framer, tester port egress, TAP | | | | | | | | | | not run on the current design |
+| endpoint | 21,570 | 7,247.3 | 48.0 % | +66.6 | +286.3 | +30.3 | +15.7 | 0 | 61.2 | pass |
+| sequencer | 9,209 | 4,596.4 | 36.5 % | +436.2 | +879.2 | +28.6 | +15.0 | 0 | 25.2 | pass |
+| fabric root | 919 | 274.8 | 53.6 % | +944.6 | +1144.1 | +12.6 | +12.5 | 0 | 4.7 | pass |
+| hop | 1,785 | 519.3 | 54.4 % | +562.8 | +782.4 | +12.0 | +10.7 | 0 | 6.4 | pass |
+| last hop | 1,650 | 483.0 | 53.5 % | +635.8 | +816.3 | +13.4 | +11.5 | 0 | 5.8 | pass |
+| tester port ingress | 4,756 | 1,625.0 | 50.5 % | +776.8 | +884.6 | +25.4 | +27.3 | 0 | 23.7 | pass |
+| framer | 1,815 | 583.9 | 51.4 % | +568.1 | +967.8 | +34.4 | +21.3 | 0 | 5.1 | pass |
+| tester port egress | 2,697 | 970.8 | 50.0 % | +794.9 | +1076.9 | +25.8 | +19.7 | 0 | 11.6 | pass |
+| egress | 932 | 282.0 | 50.8 % | +370.6 | +774.1 | +30.5 | +21.1 | 0 | 3.5 | pass |
+| broadcast root | 324 | 95.0 | 58.8 % | +988.2 | +1163.9 | +14.2 | +13.8 | 0 | 2.2 | pass |
+| TAP | 501 | 177.9 | 54.4 % | +1124.3 | +1234.0 | +18.5 | +9.0 | 0 | 3.3 | pass |
+| host (memory-fed, four `fakeregfile_128x64` macros) | 25,579 | 11,333.9 | 49.5 % | +368.4 | +841.9 | +31.2 | +4.7 | 0 | 67.4 | pass |
 
-`doc/known_issues.rst` says how far each unfinished run got.
+The endpoint's worst setup path at the slow corner runs from a port, and its worst path between
+flops has +525.5 ps on the core clock. Every crossing is constrained (345 in the endpoint), and
+the shortest clock-to-port delay of a network output is 19.6 ps in the endpoint against the 11 ps
+that the constraints assume at the neighbours' inputs.
 
 ### Full-size synthesis
 
