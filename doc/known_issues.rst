@@ -153,6 +153,16 @@ Weaknesses
        ``ctm_ep_rsp`` 5 words. The buffer stays, because it keeps responses whole on the return path
        when the core domain goes down. The layout configuration is still past what the layout flow
        routes here as one block.
+   * - aborts after a network reset with an unconfirmed launch
+     - when a program resets the network before an endpoint has answered a command sent after its
+       last LAUNCH, the reference model cannot tell whether that pattern was captured or aborted.
+       It then stops checking the endpoint's abort count and allows its capture count to fall short
+       by the captures that the reset could have dropped. ``egress_reset.tam`` confirms each launch
+       with a status answer first, so its checks stay exact.
+   * - interconnect reset with no descriptor being read
+     - the interface specification does not say whether ``axi_rst_ni`` cuts the link when no
+       descriptor is being read, so ``tb_mem_host`` does not compare the root's link error count
+       after its first AXI reset.
    * - network input model of the unit layouts
      - a unit's network inputs are timed as if the neighbour's network flops were clocked at the
        latency of this unit's own ungated network flops, as one balanced tree would give in the
