@@ -184,8 +184,11 @@ Weaknesses
        up to 2, and its first-pulse hold check takes the hold time-out from the design's own
        counter. The hop's return path is not proved.
    * - CI time
-     - ``.ci/run`` took 2280 s from a clean clone with a cold compiler cache, against the half-hour
-       aim. The full-size ``tb_top_targets`` build alone took 1838 s of it.
+     - ``.ci/run`` took 2034 s from a clean clone with a cold compiler cache, against the half-hour
+       aim (2280 s before). The full-size ``tb_top_targets`` build now keeps the endpoint parts and
+       the fabric hops as modules of their own and compiles in 32 units, and the tests with coverage
+       ended at 1523 s. The mutant runs, which wait for the tests' builds in the compiler cache and
+       then run two equivalence proofs of several minutes each, ended last.
    * - formal time limit
      - the asynchronous FIFO proof took 607 s at a load of about 25. The limit of ``make formal`` is
        now 1800 s, and a heavily loaded run can still time a proof out, which counts as a failure.

@@ -928,8 +928,9 @@ Every ``.sby`` file also has a cover task, which shows that the marked word reac
 that the queues fill, and that the bounds of the waiting properties are reached, so none of the
 proofs holds vacuously.
 
-``make formal`` passed all 25 tasks and the eight testbenches (``33 passed, 0 failed``) in 862 s
-with ``FORMAL_JOBS=3``, on a shared machine with a load of about 25 on 8 cores. The async FIFO proof
+``make formal`` passed all 25 tasks and the eight testbenches (``33 passed, 0 failed``) in 766 s
+in the last ``.ci/run``, beside the other CI jobs on 8 cores. In an earlier run it took 862 s with
+``FORMAL_JOBS=3`` at a load of about 25. The async FIFO proof
 is the longest, at 607 s, followed by the root fork at 8 branches at 221 s and the shift control at
 QUEUE_DEPTH 8 at 134 s.
 The proofs were also run once on a one-line fault in each unit, and each of them failed: a merge
@@ -1021,7 +1022,7 @@ What was run
 ------------
 
 Every testbench below was built and run by ``make test`` on the design as committed, with seed 1
-and random initial state, in the last ``.ci/run`` (2280 s, every check passed). The two rate runs
+and random initial state, in the last ``.ci/run`` (2034 s, every check passed). The two rate runs
 fail and are listed in the known issues.
 
 .. list-table::
@@ -1034,9 +1035,9 @@ fail and are listed in the known issues.
    * - ``tb_async_fifo``
      - 152 passed, 0 failed
    * - ``tb_axi_host``
-     - 18 passed, 0 failed
+     - 20 passed, 0 failed
    * - ``tb_axi_host_macro``
-     - 18 passed, 0 failed
+     - 20 passed, 0 failed
    * - ``tb_axi_rate``
      - 0 passed, 2 failed
    * - ``tb_axi_rate_burst``
@@ -1052,23 +1053,23 @@ fail and are listed in the known issues.
    * - ``tb_framer``
      - 18 passed, 0 failed
    * - ``tb_mem_bcast``
-     - 763 passed, 0 failed
+     - 777 passed, 0 failed
    * - ``tb_mem_errors``
      - 1627 passed, 0 failed
    * - ``tb_mem_host``
-     - 1477 passed, 0 failed
+     - 2513 passed, 0 failed
    * - ``tb_mem_host_macro``
-     - 430 passed, 0 failed
+     - 436 passed, 0 failed
    * - ``tb_mem_rate``
      - 2206 passed, 1 failed
    * - ``tb_mem_rate_burst``
      - 1001 passed, 0 failed
    * - ``tb_mem_ring_rate``
-     - 9847 passed, 0 failed
+     - 9849 passed, 0 failed
    * - ``tb_mem_shift``
-     - 430 passed, 0 failed
+     - 436 passed, 0 failed
    * - ``tb_mem_wrap``
-     - 1793 passed, 0 failed
+     - 1795 passed, 0 failed
    * - ``tb_regfile``
      - 9 passed, 0 failed
    * - ``tb_sequencer``
@@ -1079,14 +1080,18 @@ fail and are listed in the known issues.
      - 12 passed, 0 failed
    * - ``tb_top_bcast``
      - 304 passed, 0 failed
+   * - ``tb_top_egress_reset``
+     - 376 passed, 0 failed
    * - ``tb_top_errors``
      - 276 passed, 0 failed
    * - ``tb_top_held_reset``
      - 129 passed, 0 failed
    * - ``tb_top_lifo``
      - 142 passed, 0 failed
+   * - ``tb_top_lifo_clock``
+     - 822 passed, 0 failed
    * - ``tb_top_resets``
-     - 414 passed, 0 failed
+     - 418 passed, 0 failed
    * - ``tb_top_shift``
      - 240 passed, 0 failed
    * - ``tb_top_smoke``
@@ -1094,16 +1099,15 @@ fail and are listed in the known issues.
    * - ``tb_top_targets``
      - 1545 passed, 0 failed
    * - ``tb_top_wrap``
-     - 576 passed, 0 failed
+     - 578 passed, 0 failed
    * - ``tb_top_wrap_behind``
      - 516 passed, 0 failed
    * - ``tb_top_wrap_order``
      - 252 passed, 0 failed
    * - ``tb_tp_port``
-     - 36 passed, 0 failed
+     - 49 passed, 0 failed
    * - ``tb_wrapper``
-     - 136 passed, 0 failed
-
+     - 142 passed, 0 failed
 
 ``tb_mem_ring_rate`` measured 1.000 words per network cycle into the ring with the write response
 500 cycles after AW, against 0.999 at the shortest write latency, so the egress and not the writer
@@ -1113,9 +1117,12 @@ with the first beat 500 cycles after AR. ``tb_top_wrap_behind`` also passed with
 ``+seed=12``.
 
 The default ``tb_top_targets`` run measured a payload efficiency of 97.27 % (5562 of 5718 words),
-no shift stall at any endpoint, and at most 74.0 network cycles (86.0 at the ports) for the
+no shift stall at any endpoint, and at most 76.0 network cycles (88.0 at the ports) for the
 broadcast write to 136 domains, against 94 %, 0 and 76.1 cycles. The ingress crossing taken off the
-time at the ports is four network cycles since the tester port ingress gained its check stage.
+time at the ports is four network cycles since the tester port ingress gained its check stage. The
+egress crossing taken off is still the one from before the tester egress's holding register, which
+presents each word one tester cycle later, so the figure is an upper bound 2 network cycles looser
+than the 74.0 cycles measured before that change.
 
 The run with ``+full`` (``make targets-full``, seed 1), made before the storage rows, the slicer
 accumulator and the response storage changed and not repeated since, closed with ``2363 passed, 0 failed``. It

@@ -161,17 +161,17 @@ changes of this release's sign-off work. The layout figures are in their own tab
 | worst hold slack between flops, both corners, layout configuration | 0 ps or more | +31 ps | `make timing` |
 | clock crossings with a maximum delay, layout configuration | every crossing | 3071 endpoints, worst +690 ps | `make timing` |
 | cells of the layout configuration | | 199,501 | `make timing` |
-| CI run: lint, elab, formal, mutants and tests side by side on 8 cores, then coverage, from a clean clone with an empty HOME | half an hour | 2280 s, every check passed (missed), with a cold compiler cache, and 2458 s before the schedule changes | `.ci/run` |
-| RTL lines and branches run by the tests | 90 % each | 99.3 % of 2,957 lines, 98.4 % of 1,153 branches, 43 of 43 cover points | `make coverage` |
-| formal proofs | every proof passes | 25 SymbiYosys tasks and 8 Verilator runs pass, two of the proofs bounded, 997 s in the CI run | `make formal` |
-| mutants | every one killed, proved equivalent or waived (at most two) | 51 rows: 45 killed, 3 proved equivalent, 2 waived, and M045 survives, listed as open | `make mutants-ci` |
+| CI run: lint, elab, formal, mutants and tests side by side on 8 cores, then coverage, from a clean clone with an empty HOME | half an hour | 2034 s, every check passed (missed), with a cold compiler cache. The mutants took the longest, and the tests with coverage ended at 1523 s | `.ci/run` |
+| RTL lines and branches run by the tests | 90 % each | 99.3 % of 2,998 lines, 98.4 % of 1,162 branches, 43 of 43 cover points | `make coverage` |
+| formal proofs | every proof passes | 25 SymbiYosys tasks and 8 Verilator runs pass (`33 passed, 0 failed`), two of the proofs bounded, 766 s in the CI run | `make formal` |
+| mutants | every one killed, proved equivalent or waived (at most two) | 58 rows: 52 killed, 4 proved equivalent, 2 waived | `make mutants-ci` |
 | synthesized netlist of the `tb_top_smoke` size: smoke test, and every output known after reset from X | both pass | 160,308 cells, `2 passed, 0 failed` | `make gate` |
 | cells of the full-size block (136 endpoints, the fabric and the root) | | 3,974,954 (before the storage changes) | `make synth` |
 | broadcast write model | no violation, under 5 minutes | 3.1 million states, 54 s | `make model` |
 | fabric credit model | no violation, under 5 minutes | 186,000 states, 53 s | `make model` |
 | payload efficiency, 128 tiles in broadcast and four cores | at least 94 % | 97.51 % (seed 1, before the storage changes), 97.27 % in the CI-sized run | `make targets-full`, `make test` (`tb_top_targets`) |
 | shift stalls, 128 tiles at 200 MHz and four cores at 100 MHz, tester at full rate | 0 | 0 (seed 1, before the storage changes), 0 in the CI-sized run | `make targets-full`, `make test` (`tb_top_targets`) |
-| broadcast write to all 136 domains | 64 network cycles plus 4 cycles of the slowest core, 76.1 cycles here | at most 74.0 network cycles (86.0 at the ports, less the ingress crossing, which is one cycle longer with the check stage) | `make test` (`tb_top_targets`) |
+| broadcast write to all 136 domains | 64 network cycles plus 4 cycles of the slowest core, 76.1 cycles here | at most 76.0 network cycles (88.0 at the ports, less the smallest ingress and egress crossings that the testbench assumes. The tester egress now holds each word one more tester cycle, which the testbench does not take off, so the bound is 2 network cycles looser than before) | `make test` (`tb_top_targets`) |
 | the same writes sent one domain at a time | | 8595 network cycles (before the storage changes) | `make targets-full` |
 | words per network cycle into the framer of the memory-fed build, first read beat 500 cycles after its request | 1 | 0.990 (missed), 0.9906 on the reader alone | `make test` (`tb_mem_rate`, `tb_axi_rate`) |
 | the same, each read burst 500 cycles from its AR handshake to RLAST | 1 | 1.000, and 1.0000 on the reader alone | `make test` (`tb_mem_rate_burst`, `tb_axi_rate_burst`) |
