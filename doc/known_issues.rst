@@ -188,7 +188,7 @@ Weaknesses
        aim (2280 s before). The full-size ``tb_top_targets`` build now keeps the endpoint parts and
        the fabric hops as modules of their own and compiles in 32 units, and the tests with coverage
        ended at 1523 s. The mutant runs, which wait for the tests' builds in the compiler cache and
-       then run two equivalence proofs of several minutes each, ended last.
+       then run four equivalence proofs of up to several minutes each, ended last.
    * - formal time limit
      - the asynchronous FIFO proof took 607 s at a load of about 25. The limit of ``make formal`` is
        now 1800 s, and a heavily loaded run can still time a proof out, which counts as a failure.
