@@ -1206,15 +1206,7 @@ module tb_wrapper;
                  pin_phases, pin_shortest_ps);
       end
     end
-    pin_monitor_on = 1'b0;
-    park_clock(1'b0);
-
-    what = $sformatf(
-        "no clock pin phase under half a functional period (%0d phases, shortest %0d ps)",
-        pin_phases,
-        pin_shortest_ps
-    );
-    check(pin_errors == 0 && pin_phases > CLOCK_ROUNDS, what);
+    close_pin_monitor(CLOCK_ROUNDS);
     what =
         $sformatf("switches with the clock running: %0d off and %0d onto it", closes[1], opens[1]);
     check(closes[1] >= CLOCK_ROUNDS / 8 && opens[1] >= CLOCK_ROUNDS / 8, what);
@@ -1255,6 +1247,20 @@ module tb_wrapper;
     end
     load_instr(code);
     still_round(code);
+  endtask
+
+  // Stop the pin monitor and check the shortest phase it saw
+  task automatic close_pin_monitor(input int unsigned min_phases);
+    string what;
+    pin_monitor_on = 1'b0;
+    park_clock(1'b0);
+
+    what = $sformatf(
+        "no clock pin phase under half a functional period (%0d phases, shortest %0d ps)",
+        pin_phases,
+        pin_shortest_ps
+    );
+    check(pin_errors == 0 && pin_phases > min_phases, what);
   endtask
 
   // Load the WBR with push and pop low and update it, or give the bypass its pulses
@@ -1369,15 +1375,7 @@ module tb_wrapper;
     for (int unsigned round = 0; round < TEST_MODE_ROUNDS / 4; round++) begin
       wrapper_round(round % 2 == 0 ? CODE_INTEST : CODE_BYPASS, 1'b0, unused);
     end
-    pin_monitor_on = 1'b0;
-    park_clock(1'b0);
-
-    what = $sformatf(
-        "no clock pin phase under half a functional period (%0d phases, shortest %0d ps)",
-        pin_phases,
-        pin_shortest_ps
-    );
-    check(pin_errors == 0 && pin_phases > TEST_MODE_ROUNDS, what);
+    close_pin_monitor(TEST_MODE_ROUNDS);
     finish_test(errors_before);
   endtask
 
