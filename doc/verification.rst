@@ -10,13 +10,16 @@ instantiate.
 Environment
 -----------
 
-The top-level environment lives in ``dv/env``. Every pin-fed top-level testbench is an instance of
-``ctm_tb_top``, whose parameters set the size, the chain lengths, the wrapped cores and the default
-program. It holds the harness ``ctm_tb_harness`` with the design and the tester clock. The harness
-holds ``ctm_tb_endpoints``, which generates the network clock and TCK and places one core clock, one
-tile model and one clock controller model per endpoint, with the wrapper pin checks. The test
-classes reach the ports through the interface ``ctm_tb_if``. The classes are plain SystemVerilog in
-the package ``ctm_env_pkg``.
+The top-level environment lives in ``dv/env``. Every pin-fed top-level testbench but
+``tb_top_targets`` and ``tb_top_wrap_behind`` is an instance of ``ctm_tb_top``, whose parameters set
+the size, the chain lengths, the wrapped cores and the default program. It holds the harness
+``ctm_tb_harness`` with the design and the tester clock. The other two place ``ctm_tb_harness``
+themselves, ``tb_top_targets`` for its stall census and ``tb_top_wrap_behind`` for 16 chains at
+every endpoint and a clock period of its own for each wrapped core. The harness holds
+``ctm_tb_endpoints``, which generates the network clock and TCK and places one core clock, one tile
+model and one clock controller model per endpoint, with the wrapper pin checks. The test classes
+reach the ports through the interface ``ctm_tb_if``. The classes are plain SystemVerilog in the
+package ``ctm_env_pkg``.
 
 The ATE compiler (``ctm_ate``) turns pattern programs into packets. It packs stimulus, expected and
 mask bits cycle by cycle, sets W and N of every group in every SHIFT packet by the rules of the
@@ -314,20 +317,23 @@ Testbenches
      - unit
      - the AXI reader and writer against an AXI memory model that checks burst shape, the 4 KB rule,
        WLAST, handshake stability and eight outstanding on each side. Reader: random descriptors,
-       latencies and stalls, SLVERR and DECERR mid-packet, network and interconnect resets with
-       reads in flight. Writer: random responses read back as software would, a 64-byte ring held
-       full, write errors that stop the ring and its restart, a write error with four later bursts
-       outstanding, the early close of a lone response and of a paused one at the specified cycle,
-       4 KB and ring-end splits, a ring restart and each reset with bursts in flight followed by
-       traffic in the first cycle after, an interconnect reset 0 to 5 edges before a response's last
-       word and one in a pause inside a response, each with the exact responses lost, an
-       interconnect reset at each edge from 3 before to 4 after a publishing write response, with
-       RING_WPTR checked against the old and the whole new value and every beat it covers checked as
-       landed, and the ring rate at 500 cycles from AW to B with the egress streaming unload data
-       back to back and with one idle cycle after each response.
-       ``+rate`` and ``+rate_burst`` run only the reader rate at 500 cycles to the first beat or to
-       RLAST (``tb_axi_rate`` and ``tb_axi_rate_burst``), and ``+write_rate`` with
-       ``+write_latency=N`` only the ring rate.
+       latencies and stalls, full rate with the first beat 484 cycles after each request, SLVERR and
+       DECERR mid-packet, network and interconnect resets with reads in flight. Writer: random
+       responses read back as software would, a 64-byte ring held full, write errors that stop the
+       ring and its restart, a write error with four later bursts outstanding, the early close of a
+       lone response and of a paused one at the specified cycle, 4 KB and ring-end splits, a ring
+       restart and each reset with bursts in flight followed by traffic in the first cycle after, an
+       interconnect reset 0 to 5 edges before a response's last word and one in a pause inside a
+       response, each with the exact responses lost, an interconnect reset at each edge from 3
+       before to 4 after a publishing write response, with RING_WPTR checked against the old and the
+       whole new value and every beat it covers checked as landed, and the ring rate at 500 cycles
+       from AW to B with the egress streaming unload data back to back and with one idle cycle after
+       each response. ``+write_rate`` with ``+write_latency=N`` runs only the ring rate.
+   * - ``tb_axi_rate``, ``tb_axi_rate_burst``
+     - unit
+     - ``tb_axi_host`` with ``+rate`` or ``+rate_burst``: the reader's rate with 500 cycles from
+       each request to its first beat, which must be one word per cycle and fails (see the known
+       issues), or to its RLAST beat
    * - ``tb_sequencer``
      - unit
      - every packet type with the broadcast root and the egress, random masks, CFG holding later
@@ -341,7 +347,8 @@ Testbenches
      - 2 x 4
      - fabric with real endpoints and scan chains: every stimulus bit at every selected chain in
        order, broadcast over eight patterns on clocks 0.5 % apart with no stall, mixed groups,
-       lengths 1 to 3, slow cores, a clock stop and a network reset
+       lengths 1 to 3, slow cores, a core clock stop that leaves its command queue full, and a
+       network reset
    * - ``tb_endpoint``
      - unit
      - random group layouts, CFG acknowledgments with the domain up, down and masked, every status
@@ -409,7 +416,7 @@ Testbenches
      - 2 x 3
      - tester clock paused mid-packet, tester reset, TRST and TAM disable during shift, network
        reset by pin and by NET_SRST during shift, core reset mid-pattern, a status query while a core
-       reset is held, a tile clock stopped with its queue full while the others finish, regrouping
+       reset is held, a tile clock stopped in mid-pattern while the others finish, regrouping
        between and during patterns, and an access right after each reset ends
    * - ``tb_top_egress_reset``
      - 2 x 3
@@ -476,21 +483,26 @@ Testbenches
    * - ``tb_mem_host``
      - 2 x 3, memory-fed
      - register rules (refused addresses, strobes, read-only registers and values, reserved bits,
-       RW1C, interrupts enabled and not), streaming at 500 and 495 cycles of read latency from one
-       descriptor off a 256-byte boundary, two descriptors back to back, SLVERR and DECERR in the
-       middle of a packet with the next descriptor, a ring write answered with SLVERR that stops
-       the ring (no publication, a later response held in the network, restart by RING_BASE), RING_FULL with
-       a 64-byte ring and no response lost, four queued descriptors and a refused fifth, ENABLE
-       cleared in mid-descriptor, and each of ``net_rst_ni``, NET_SRST, ``axi_rst_ni`` and one
-       ``core_rst_ni`` alone with eight reads and a write in flight, each followed by an APB access
-       in the first cycle after and a new descriptor, and ``axi_rst_ni`` asserted in each of the
-       eight cycles from four before to three after the one in which the egress offers a
-       response's last word (``axi_reset_cut``, described below)
+       RW1C, interrupts enabled and not), SLVERR and DECERR in the middle of a packet with the next
+       descriptor, a ring write answered with SLVERR that stops the ring (no publication, a later
+       response held in the network, restart by RING_BASE), RING_FULL with a 64-byte ring and no
+       response lost, four queued descriptors and a refused fifth, ENABLE cleared in mid-descriptor,
+       and each of ``net_rst_ni``, NET_SRST, ``axi_rst_ni`` and one ``core_rst_ni`` alone with eight
+       reads and a write in flight, each followed by an APB access in the first cycle after and a
+       new descriptor, and ``axi_rst_ni`` asserted in each of the eight cycles from four before to
+       three after the one in which the egress offers a response's last word (``axi_reset_cut``,
+       described below)
    * - ``tb_mem_ring_rate``
      - 2 x 3, memory-fed
      - ``tb_mem_host`` with ``ring_rate``: every endpoint unloading at once at 600 MHz into a 16 KB
        ring, the words per network cycle written to the ring at the shortest write latency and with
        the write response 500 cycles after AW
+   * - ``tb_mem_rate``
+     - 2 x 3, memory-fed
+     - ``tb_mem_host`` with ``stream``: the framer's rate from one descriptor that starts off a
+       256-byte boundary, with the first read beat 500 cycles after its request, which must be one
+       word per cycle and fails (see the known issues), the same latency over two descriptors back
+       to back, and the first beat 495 cycles after its request, which must give full rate
    * - ``tb_mem_rate_burst``
      - 2 x 3, memory-fed
      - ``tb_mem_host`` with ``stream_burst``: the framer's rate when every read burst takes 500
@@ -571,7 +583,10 @@ that CI uses: the broadcast latency and ``targets_ci.tam``, which loads two tile
 one core pattern cut to 412 shift cycles (the core compares are then unknown to the model, but
 stalls and efficiency are measured). With ``+full`` it also times the serial writes and runs
 ``targets_full.tam``, three core patterns of 1980 cycles against thirty tile patterns, which
-takes several minutes.
+takes several minutes. ``+program=FILE`` replaces the mixed set. ``targets_tiles.tam`` (six tile
+patterns alone) and ``targets_cores.tam`` (one core pattern of 1980 cycles on the four cores alone)
+are kept for this, to tell the stalls of the tiles from those of the cores. No make target runs
+them.
 
 Figures
 ~~~~~~~
@@ -592,17 +607,19 @@ samples the CFG_DONE header, and then subtracts the following, in network cycles
      - the port samples the word one tester cycle after the driver presents it, and the monitor
        samples the response one tester cycle after the port launches it
    * - ingress crossing
-     - 3
-     - at least two synchronizer flops on the write pointer, and one cycle for the high half of the
-       tester word, where the CRC of a broadcast CFG packet lies
+     - 4
+     - at least two synchronizer flops on the write pointer, one cycle in the check stage, and one
+       cycle for the high half of the tester word, where the CRC of a broadcast CFG packet lies
    * - egress crossing
      - 4
      - at least two tester-clock synchronizer flops on the read side
 
 The crossing figures are the least that a two-flop synchronized queue can take, so the derived
-latency is an upper bound of the specified one, and a pass is never claimed too early. The target
-uses the slowest core clock as drawn, spread included. The serial time runs from the start of the
-program to the last CFG_DONE at the ports and has no target.
+latency is an upper bound of the specified one, and a pass is never claimed too early. The tester
+cycle for which the egress holds each word is not taken off, so the derived latency is at least 2
+network cycles above the specified one. The target uses the slowest core clock as drawn, spread
+included. The serial time runs from the start of the program to the last CFG_DONE at the ports and
+has no target.
 
 Payload efficiency counts every word that the driver presents in the measured window, SYNC and idle
 words included, against the stimulus, expected and mask bits it carries. Stalls are read from the
@@ -625,7 +642,7 @@ testbenches that must hit it, and ``make coverage`` fails when an event is never
    * - CFG_DONE complete and incomplete
      - ``tb_top_bcast``
    * - ``tp_stop_o`` high while the driver uses its skid allowance
-     - every testbench with a CFG
+     - ``tb_top_smoke``, ``tb_top_bcast``, ``tb_top_errors``, ``tb_top_resets``
    * - a pattern over three packets, and a packet with five groups
      - ``tb_top_shift``, ``tb_top_errors``
    * - chain lengths 1, 2 and 3, and group lengths that differ by one
@@ -637,7 +654,7 @@ testbenches that must hit it, and ``make coverage`` fails when an event is never
    * - unchecked load after an abort, a reset and a lost LAUNCH
      - ``tb_top_errors``, ``tb_top_resets``
    * - domain-down status answer, from a stopped clock and from a core reset
-     - ``tb_top_bcast``, ``tb_top_resets``
+     - ``tb_top_bcast``, ``tb_top_resets``, and ``tb_top_held_reset`` for the core reset
    * - UNLOAD_DATA in more than one chunk
      - ``tb_top_shift``
    * - a write to a group register during an open pattern
@@ -705,8 +722,9 @@ control file is read at build time, a change to it takes effect at the next ``ma
 The counters add about 15 % to the generated C++ of a top-level testbench (20.5 MB against
 17.8 MB for ``tb_top_bcast``), and each simulation takes one or two seconds of CPU time either way.
 Since the build dominates ``make test``, the tests are always built with coverage. Set
-``CTM_COVERAGE=0`` to build them without counters. The mutant runs do this, because their results
-do not depend on coverage.
+``CTM_COVERAGE=0`` to build them without counters. ``make mutants`` does this, because its results
+do not depend on coverage. In CI the mutants are built with coverage (``MUTANT_COVERAGE=1``), so
+that they reuse the compiled files of the tests from the compiler cache.
 
 ``make coverage`` needs ``lcov`` (Debian package ``lcov``) besides Verilator.
 
@@ -754,8 +772,8 @@ the reader's flop array.
    * - ``tb_mem_host_macro``
      - the ``shift.tam`` program of ``tb_mem_shift`` through the memory-fed build
 
-With seed 1, ``tb_axi_host_macro`` closed with ``18 passed, 0 failed`` and ``tb_mem_host_macro``
-with ``430 passed, 0 failed``, the count of ``tb_mem_shift`` on the flop array. With ``+rate``,
+With seed 1, ``tb_axi_host_macro`` closed with ``20 passed, 0 failed`` and ``tb_mem_host_macro``
+with ``436 passed, 0 failed``, the count of ``tb_mem_shift`` on the flop array. With ``+rate``,
 ``tb_axi_host_macro`` measures 0.9906 words per cycle at 500 cycles of read latency, the figure of
 ``tb_axi_rate``, so the macros keep the reader's rate.
 
@@ -809,16 +827,17 @@ Formal
 ------
 
 SymbiYosys proves ordering, exactly-once delivery, queue limits, bounded waits, the merge of
-acknowledgments and the gating of shift pulses in the units listed below, at small sizes. Each unit
-has a harness in ``dv/formal/<unit>`` that instantiates the unit with free inputs and holds the
-properties, and a ``.sby`` file with one task per proof. ``make formal`` runs every task side by
-side and then builds each harness in Verilator with a short random testbench (``tb_fv_<unit>.sv``),
-so that every proved property also runs as concurrent SVA on wider data and larger sizes. The
-testbenches share their round scoring and closing line through ``dv/formal/fv_rounds.svh``. The
-target fails when a task fails, cannot start, reaches its limit of 900 s (``FORMAL_TIME_LIMIT``) or
-leaves no result in its log, when a unit has no task or no testbench, and when a testbench does not
-build or does not close with ``0 failed``. ``scripts/run_formal.sh`` also takes unit names, for
-example ``scripts/run_formal.sh fab_root ep_shift``, to run those units alone.
+acknowledgments, the gating of shift pulses and the held outputs of the core wrapper in the units
+listed below, at small sizes. Each unit has a harness in ``dv/formal/<unit>`` that instantiates the
+unit with free inputs and holds the properties, and a ``.sby`` file with one task per proof.
+``make formal`` runs every task side by side and then builds each harness in Verilator with a short
+random testbench (``tb_fv_<unit>.sv``), so that every proved property also runs as concurrent SVA on
+wider data and larger sizes. The testbenches but the wrapper's share their round scoring and
+closing line through ``dv/formal/fv_rounds.svh``. The target fails when a task fails, cannot start,
+reaches its limit of 1800 s (``FORMAL_TIME_LIMIT``) or leaves no result in its log, when a unit has
+no task or no testbench, and when a testbench does not build or does not close with ``0 failed``.
+``scripts/run_formal.sh`` also takes unit names, for example
+``scripts/run_formal.sh fab_root ep_shift``, to run those units alone.
 
 Yosys takes only a clocked assertion of one expression, so each property is written as
 ``assert property (@(posedge clk) disable iff (!rst_n) expr)``, with any history held in harness
@@ -856,6 +875,13 @@ must come with scan enable high. A data entry of a live pattern leaves the queue
 of its last lane or of the pattern's last cycle. The first pulse of a pattern waits until the queue
 holds the pattern's entries or the hold level (QUEUE_DEPTH - 1 entries, or QUEUE_DEPTH / 2 for a
 packed group), unless the hold has timed out.
+
+The wrapper proof places one ``ctm_wrapper`` with one input cell, one output cell and two two-bit
+cells, one of them on a clock pin, with test mode tied low. The harness follows the WIR as the
+interface specification decodes it and counts the WRCK pulses with SelectWIR and UpdateWR low after
+a move off WS_BYPASS. Once it has counted STOP_PULSES of them, the clock pin is checked like the
+other pins. The functional clock is a free input, so it can run at any rate or stop at either
+level.
 
 .. list-table::
    :header-rows: 1
@@ -923,10 +949,18 @@ packed group), unless the hold has timed out.
        patterns of up to 10 cycles, unloads of up to 3 cycles and dividers up to 2
      - abc pdr
      - proved unbounded
+   * - the safe values under WS_SAFE and the update values under WS_CLAMP, every pin held at a WRCK
+       edge that updates neither the WIR nor the WBR while the instruction is not WS_BYPASS, the
+       clock pin in each case only once it has left its functional clock, and no update flop moved
+       at an edge with ShiftWR high
+     - ``ctm_wrapper``
+     - one input, one output and two two-bit cells, one on a clock pin, STOP_PULSES 4 and 16
+     - abc pdr
+     - proved unbounded
 
 Every ``.sby`` file also has a cover task, which shows that the marked word reaches each observer,
-that the queues fill, and that the bounds of the waiting properties are reached, so none of the
-proofs holds vacuously.
+that the queues fill, that the bounds of the waiting properties are reached, and that the wrapper
+shifts and transfers with its clock pin settled, so none of the proofs holds vacuously.
 
 ``make formal`` passed all 25 tasks and the eight testbenches (``33 passed, 0 failed``) in 766 s
 in the last ``.ci/run``, beside the other CI jobs on 8 cores. In an earlier run it took 862 s with
@@ -1118,11 +1152,8 @@ with the first beat 500 cycles after AR. ``tb_top_wrap_behind`` also passed with
 
 The default ``tb_top_targets`` run measured a payload efficiency of 97.27 % (5562 of 5718 words),
 no shift stall at any endpoint, and at most 76.0 network cycles (88.0 at the ports) for the
-broadcast write to 136 domains, against 94 %, 0 and 76.1 cycles. The ingress crossing taken off the
-time at the ports is four network cycles since the tester port ingress gained its check stage. The
-egress crossing taken off is still the one from before the tester egress's holding register, which
-presents each word one tester cycle later, so the figure is an upper bound 2 network cycles looser
-than the 74.0 cycles measured before that change.
+broadcast write to 136 domains, against 94 %, 0 and 76.1 cycles. The crossings taken off are those
+of the table under Figures.
 
 The run with ``+full`` (``make targets-full``, seed 1), made before the storage rows, the slicer
 accumulator and the response storage changed and not repeated since, closed with ``2363 passed, 0 failed``. It
