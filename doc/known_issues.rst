@@ -17,7 +17,8 @@ form ``:tb_name: reason`` are read by ``make test``.
    512 cycles, which at 500 cycles of latency leaves no room for the burst itself (design review
    rows 10 and 27).
 :tb_axi_rate: the same measurement on the reader alone (``tb_axi_host`` with ``+rate``) gives
-   0.9906 words per cycle at 500 cycles and full rate up to 495 cycles.
+   0.9906 words per cycle at 500 cycles. ``tb_axi_host`` measures full rate on the reader alone at
+   484 cycles.
 
 Targets not met
 ---------------
@@ -30,13 +31,18 @@ Targets not met
      - state
    * - memory-fed reader at one word per network cycle with 500 cycles of read latency
      - 0.990 words per cycle into the framer at the top level (``tb_mem_rate``) and 0.9906 on the
-       reader alone (``tb_axi_rate``), with the first beat 500 cycles after its request. Full rate up
-       to 495 cycles, at the top level and on the reader alone. When each burst is outstanding
-       500 cycles in all, from its AR handshake to RLAST, the reader alone gives 1.0000 words per
-       cycle (``tb_axi_rate_burst``).
-     - missed under the first reading. Eight outstanding bursts of 256 bytes hold 512 words, and each burst keeps its slot
-       for its latency plus its 16 beats, so no reader within the requirements' eight bursts can
-       reach full rate at 500 cycles (design review row 27).
+       reader alone (``tb_axi_rate``), with the first beat 500 cycles after its request. Full rate
+       at 495 cycles at the top level and at 484 cycles on the reader alone. When each burst is
+       outstanding 500 cycles in all, from its AR handshake to RLAST, the reader alone gives 1.0000
+       words per cycle (``tb_axi_rate_burst``).
+     - missed under the first reading. Eight outstanding bursts of 256 bytes hold 512 words, and
+       each burst keeps its slot for its latency plus its 16 beats, so no reader within the
+       requirements' eight bursts can reach full rate at 500 cycles (design review row 27).
+   * - ``.ci/run`` within half an hour
+     - 2034 s from a clean clone with a cold compiler cache, every check passed
+     - missed. The tests with coverage ended at 1523 s. The mutant runs ended last, because they
+       wait for the tests' builds in the compiler cache and then run four equivalence proofs of up
+       to several minutes each.
 
 The three targets of the requirements' Targets list were met in the last full-size run. The stall
 target was missed with up to 317 stalls per endpoint over the full mixed set until the changes of
@@ -69,14 +75,18 @@ Weaknesses
 
    * - weakness
      - reason and effect
-   * - hold slack on output ports
-     - ``make timing`` reports negative hold slack at the fast corner on output ports only, because
-       the constraints ask for an external hold time and the flops drive the ports directly. After
-       layout every unit of ``make pnr`` meets hold at both corners, ports included, but the
-       ``make timing`` figures before layout still show the negative port hold.
-   * - timing before layout
-     - the setup slacks of ``make timing`` and ``make synth`` use ideal clocks and unbuffered resets.
-       Recovery and removal are not checked.
+   * - hold slack on ports before layout
+     - ``make timing`` and ``make synth`` report negative hold slack on ports, because the
+       constraints give the ports a hold window of 83 ps against the ideal clock, which the flops
+       next to them cannot meet before layout. ``make synth`` shows it at both corners, down to
+       -128 ps on the tester clock at the fast corner. Between flops every clock meets hold. After
+       layout every unit of ``make pnr`` meets hold at both corners, ports included.
+   * - timing of resets
+     - before layout, ``make timing`` and ``make synth`` use ideal clocks and unbuffered resets and
+       check no recovery or removal. After layout the reset ports of every unit are false paths. A
+       reset that reaches a unit already synchronized, such as the network reset, comes from the
+       reset synchronizers and reset gates of ``ctm_top_pin`` and ``ctm_top_mem``, which are not
+       laid out, so its release at the unit's flops is not timed anywhere.
    * - paths between the full-size parts
      - ``make synth`` times the endpoint, the fabric and the root apart, so a path from one part into
        another is checked only against the port budget of 20 % of the period on each side. The
@@ -98,10 +108,12 @@ Weaknesses
        it, and the other top-level tests tie it low. Stopping and restarting a running clock is
        checked in ``tb_wrapper`` and in the wrapper proof only.
    * - capture on a clock pin
-     - a ``CLOCK_CELL2`` cell captures its functional clock into the primary flop like any two-bit
-       cell. With the clock running this is an unsynchronized sample, so the captured bit is random
-       and the WRCK flop can go metastable. The tests capture a clock pin only with the clock
-       stopped, or treat the captured bit as unknown.
+     - a ``CLOCK_CELL2`` cell samples its functional clock at a capture, as any two-bit cell
+       samples its input. With the clock running the sample is asynchronous to WRCK, so the captured
+       bit is unknown and the primary flop can go metastable. It has a whole WRCK period to settle
+       before the next cell samples it, so only that bit of WRAP_DATA is affected. The interface
+       specification (Core wrapper, Clock pins) does not say that the bit is unknown. The tests
+       capture a clock pin only with the clock stopped, or treat the bit as unknown.
    * - wrapper cells in test mode
      - ``test_mode_i`` forces only the clock pins. Input, output and mode pin cells still follow the
        WIR, so their outputs can change when a scan load of the block changes the wrapper's own
@@ -118,8 +130,9 @@ Weaknesses
        8-way select per stage of the timing budget. The routed host meets setup with +368.4 ps at
        the slow corner (``make pnr``), so the select is left as it is.
    * - stopped ring
-     - after a write error the egress, and through it the lane, is held until RING_BASE or RING_SIZE
-       is written. Responses taken but not yet published when the error came are lost.
+     - after a write error the egress, and through it the return lane, is held until you write
+       RING_BASE or RING_SIZE or reset the network. Responses taken but not yet published when the
+       error came are lost.
    * - early close under load
      - with four or more bursts outstanding, the last response of a program can wait up to one
        write latency before its burst is written.
@@ -137,22 +150,23 @@ Weaknesses
        delays the responses of far endpoints until it ends. Nothing is lost and nothing deadlocks.
    * - heartbeat timeout and slow clocks
      - the domain flush is asserted asynchronously once the heartbeat is lost. A core clock slower
-       than the timeout covers (10 MHz at the default of 256 network cycles) is taken for stopped,
-       and the asynchronous flush can then meet one of its edges.
+       than EP_TIMEOUT covers (10 MHz at its reset value of 256 network cycles) is taken for
+       stopped, and the asynchronous flush can then meet one of its edges. Raise EP_TIMEOUT for
+       such a core.
    * - FIFO outputs under a one-sided reset
      - every consumer of a FIFO output that the other side's reset can change takes it through a
        flop of its own, or confirms it at the next edge, as the crossing table of the
-       microarchitecture document lists. Each changed flag is taken by a single flop, which relies on that flop settling within one period. The races cannot be
-       provoked in zero-delay simulation, so the fixes rest on reading and on the assertions that
-       state each invariant, and no CDC or RDC tool has checked them. ``tb_mem_host`` asserts the AXI
-       reset 1 ps after an edge, so a reset that lands on the edge itself is not simulated.
+       microarchitecture document lists. Each such flop must settle within one period. The races
+       cannot be provoked in zero-delay simulation, so the fixes rest on reading and on the
+       assertions that state each invariant, and no CDC or RDC tool has checked them.
+       ``tb_mem_host`` asserts the AXI reset 1 ps after an edge, so a reset that lands on the edge
+       itself is not simulated.
    * - storage of the endpoint
-     - the command queue keeps 32 entries of 52 bits in flops, now written through one clock gate per
-       row instead of a per-bit enable mux, and is still the largest part of the endpoint. The slicer
-       accumulator is 80 bits, the response queue 4 entries and the assembly buffer of
-       ``ctm_ep_rsp`` 5 words. The buffer stays, because it keeps responses whole on the return path
-       when the core domain goes down. The layout configuration is still past what the layout flow
-       routes here as one block.
+     - the command queue keeps 32 entries of 52 bits in flops, written through one clock gate per
+       row, and is the largest part of the endpoint. The slicer accumulator is 80 bits, the response
+       queue 4 entries and the assembly buffer of ``ctm_ep_rsp`` 5 words. The buffer is kept,
+       because it keeps responses whole on the return path when the core domain goes down. The
+       layout configuration is past what the layout flow routes here as one block.
    * - aborts after a network reset with an unconfirmed launch
      - when a program resets the network before an endpoint has answered a command sent after its
        last LAUNCH, the reference model cannot tell whether that pattern was captured or aborted.
@@ -182,13 +196,9 @@ Weaknesses
        hops. The shift control is proved at 2 chains with a 4-entry queue and at 4 chains with an
        8-entry queue, with patterns of up to 6 and 10 cycles, unloads of up to 3 cycles and dividers
        up to 2, and its first-pulse hold check takes the hold time-out from the design's own
-       counter. The hop's return path is not proved.
-   * - CI time
-     - ``.ci/run`` took 2034 s from a clean clone with a cold compiler cache, against the half-hour
-       aim (2280 s before). The full-size ``tb_top_targets`` build now keeps the endpoint parts and
-       the fabric hops as modules of their own and compiles in 32 units, and the tests with coverage
-       ended at 1523 s. The mutant runs, which wait for the tests' builds in the compiler cache and
-       then run four equivalence proofs of up to several minutes each, ended last.
+       counter. The wrapper proof has one input cell, one output cell and two two-bit cells, one of
+       them on a clock pin, at STOP_PULSES 4 and 16, with test mode tied low. The hop's return path
+       is not proved.
    * - formal time limit
      - the asynchronous FIFO proof took 607 s at a load of about 25. The limit of ``make formal`` is
        now 1800 s, and a heavily loaded run can still time a proof out, which counts as a failure.
@@ -203,9 +213,9 @@ Weaknesses
        coverage figure comes from the smaller tests alone.
    * - unload at equal clocks
      - with the core clock as fast as the network clock, an unload of 16 chains at divider 1 fills a
-       chunk in 10 network cycles against the 13 that the endpoint needs to send it, so 66 of 200
-       pulses come late. Dividers 2 and up, and every divider with a 200 MHz core clock, pulse on
-       every slot (``tb_endpoint``).
+       chunk in 10 network cycles against the 13 that the endpoint needs to send it, so some pulses
+       come late. ``tb_endpoint`` checks dividers 1 to 4 with a 200 MHz core clock and divider 3 at
+       equal clocks, with no late pulse. Dividers 1 and 2 at equal clocks are not measured.
    * - repeated code
      - both top-level harnesses still map the same endpoint ports into ``ctm_tb_endpoints``, and
        ``ctm_tb_top`` and ``ctm_tb_top_mem`` repeat their parameter headers. ``tb_top_targets`` keeps
