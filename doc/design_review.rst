@@ -33,7 +33,8 @@ reading of the RTL against the specification, the full-size target run and the m
      - serious
      - A heartbeat timeout takes the domain down exactly as a core reset does. The asynchronous
        flush empties its core side, and words addressed to it are dropped and counted.
-     - ``tb_top_resets``, ``make model``
+     - ``tb_fabric_ep`` (core clock stop mid-pattern, whose pattern of 80 or 81 cycles fills the
+       stopped endpoint's queue), ``tb_top_resets``, ``make model``
    * - 3
      - An endpoint that stops or resets after sending part of a status response leaves the
        packet-atomic merge of its hop waiting for a last word, which blocks the branch and the
@@ -72,7 +73,8 @@ reading of the RTL against the specification, the full-size target run and the m
        last flop and shifts the compared stream by one bit.
      - serious
      - Scan-out is sampled on the core edge that carries the pulse.
-     - ``tb_ep_core``, ``tb_top_shift``
+     - ``tb_ep_core`` (chains of 1 to 3 flops), ``tb_top_shift`` (chains of 2 and 3 flops against
+       kyupy)
    * - 8
      - With tiles and cores in an 8 to 1 mix, each tile launch blocks the lane while the tile queues
        are full, and the cores fall further behind with every tile pattern until they stall.
@@ -80,7 +82,8 @@ reading of the RTL against the specification, the full-size target run and the m
      - serious
      - The ATE compiler sets W and N per packet from the consumption over the whole period, launch
        gaps included. Every command queue holds at least 16 words of shift data.
-     - ``tb_top_targets``
+     - ``make targets-full`` (``tb_top_targets`` with ``+full``, ten tile patterns per core
+       pattern). The CI program of ``tb_top_targets`` mixes tiles and cores 2 to 1.
    * - 9
      - The broadcast lane is paced by the slowest tile, so a tile with a 0.5 % faster clock drains
        about two entries per 412-cycle pattern. Equal clock periods in the testbench would hide
@@ -96,7 +99,8 @@ reading of the RTL against the specification, the full-size target run and the m
        memory-fed build reaches about 90 % of full rate.
      - serious
      - The read buffer holds 4 KB (256 by 128 bits).
-     - ``tb_mem_host`` (``stream``), failing, see the known issues
+     - ``tb_mem_rate`` and ``tb_axi_rate`` (both failing, see row 27 and the known issues),
+       ``tb_mem_rate_burst``, ``tb_axi_rate_burst``
    * - 11
      - The full-size tile models hold 843,776 scan cells, which costs about 1.4 s of simulation per
        tile pattern.
@@ -130,7 +134,9 @@ reading of the RTL against the specification, the full-size target run and the m
      - serious
      - After every discarded packet and every framing error the sequencer sends an abort message to
        all endpoints. It aborts patterns that are loaded but not launched and clears chain-valid.
-     - ``tb_sequencer``, ``tb_top_errors``
+     - ``tb_sequencer`` (an abort after every bad packet and every header error), ``tb_top_errors``
+       (a LAUNCH with a bad CRC). At the top level the only header error is in a STATUS packet, so
+       a corrupted SHIFT header inside a pattern is run in ``tb_sequencer`` alone.
    * - 16
      - The asynchronous flush on a network reset changes the enables of retained registers and clock
        gates close to a core clock edge. TILE_CTL can end up with mixed bits, or a runt scan pulse
@@ -144,9 +150,10 @@ reading of the RTL against the specification, the full-size target run and the m
      - A network reset abandons AXI bursts in flight in the memory-fed build.
      - serious
      - The AXI channel state of the reader and the writer sits on the interconnect reset. On a
-       network reset outstanding reads are drained and discarded before a new descriptor is taken.
-       The writer issues single-beat writes with AW and W together, so no write burst is ever left
-       open, and a beat already offered completes unchanged.
+       network reset outstanding reads are drained and discarded before a new descriptor is taken,
+       and a write burst whose address was offered completes with all its beats, so no write burst
+       is left open. A beat already offered completes unchanged, and the beats first offered from
+       the third cycle after the reset carry zero strobes (row 34).
      - ``tb_mem_host`` (``net_reset``, ``srst``)
    * - 18
      - Clocks of broadcast tiles that differ by up to 1 % add up across patterns. The lead of the
