@@ -1791,6 +1791,9 @@ functional clock periods. While it is in progress the pin is low, follows the fu
 already shows the new source. A switch between two instructions other than WS_BYPASS changes the
 held value directly, as on any other cell.
 
+A capture samples the functional clock input into the primary flop. While that clock runs, the
+captured bit is unknown, so capture a clock pin only with its clock stopped, or ignore that bit.
+
 The functional clock can be stopped, and the cell then completes the move off it without a clock
 edge. It counts WRCK pulses from the WIR update, leaving out every pulse with SelectWIR high and
 every UpdateWR pulse while the WBR is the selected data register (WS_INTEST and WS_EXTEST), because

@@ -112,8 +112,8 @@ Weaknesses
        samples its input. With the clock running the sample is asynchronous to WRCK, so the captured
        bit is unknown and the primary flop can go metastable. It has a whole WRCK period to settle
        before the next cell samples it, so only that bit of WRAP_DATA is affected. The interface
-       specification (Core wrapper, Clock pins) does not say that the bit is unknown. The tests
-       capture a clock pin only with the clock stopped, or treat the bit as unknown.
+       specification (Core wrapper, Clock pins) states that the bit is unknown. The tests capture a
+       clock pin only with the clock stopped, or treat the bit as unknown.
    * - wrapper cells in test mode
      - ``test_mode_i`` forces only the clock pins. Input, output and mode pin cells still follow the
        WIR, so their outputs can change when a scan load of the block changes the wrapper's own
