@@ -31,10 +31,14 @@ selected() {
   return 1
 }
 
+# Read a row's status in the survivors table
+survivors=$root/dv/mutants/survivors.tsv
+status_of() { awk -F'\t' -v id="$1" '$1 == id { print $2 }' "$survivors" 2>/dev/null; }
+
 # Apply one row to a fresh copy and judge its test
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 class=$6 test=$7
-  local dir=$out/$id current status result
+  local dir=$out/$id current status result verdict
 
   rm -rf "$dir"
   mkdir -p "$dir"
@@ -75,6 +79,16 @@ run_one() {
   fi
   echo "$result" >"$dir/result"
   echo "[$id] $class $file:$line by $test: $result"
+
+  # Prove a survivor equivalent right away where the table says so, and keep the verdict
+  [ "$result" = survived ] && [ "$(status_of "$id")" = proved ] || return 0
+  if CTM_BUILD=$build "$root/scripts/prove_mutants.sh" "$id" >"$dir/proof.log" 2>&1; then
+    verdict="proved equivalent"
+  else
+    verdict="proof failed"
+  fi
+  echo "$verdict" >"$dir/verdict"
+  echo "[$id] survived, $verdict"
 }
 
 units=("$@")
@@ -103,9 +117,7 @@ if [ ${#ids[@]} -eq 0 ]; then
   exit 1
 fi
 
-# Tally the results, with the survivors that are waived or listed as known issues
-survivors=$root/dv/mutants/survivors.tsv
-status_of() { awk -F'\t' -v id="$1" '$1 == id { print $2 }' "$survivors" 2>/dev/null; }
+# Tally the results, with the survivors that are waived, proved or listed as known issues
 waived=$(awk -F'\t' '$2 == "waived"' "$survivors" 2>/dev/null | wc -l)
 if [ "$waived" -gt 2 ]; then
   echo "[mutants] ERROR: $waived waived survivors, at most two are allowed"
@@ -123,13 +135,14 @@ for id in "${ids[@]}"; do
       waived) result="survived, waived" ;;
       open) result="survived, known issue" ;;
       proved)
-        # Run the equivalence proof that the table names for this row
-        if CTM_BUILD=$build "$root/scripts/prove_mutants.sh" "$id" >"$out/$id/proof.log" 2>&1; then
+        # Read the verdict that the row's own job stored. A missing verdict fails the row.
+        verdict=$(cat "$out/$id/verdict" 2>/dev/null || true)
+        if [ "$verdict" = "proved equivalent" ]; then
           result="survived, proved equivalent"
         else
+          [ -n "$verdict" ] || echo "[$id] ERROR: no proof verdict in $out/$id"
           result="survived, proof failed"
         fi
-        echo "[$id] $result"
         ;;
     esac
   fi
