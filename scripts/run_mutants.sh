@@ -94,13 +94,31 @@ run_one() {
 units=("$@")
 mkdir -p "$out"
 ids=()
+rows=()
 running=0
 
-# Launch the selected rows, at most $jobs at a time
-while IFS=$'\t' read -r id file line old new class test; do
+# Read the selected rows
+while IFS= read -r row; do
+  IFS=$'\t' read -r id file _ <<<"$row"
   [[ -z $id || $id == \#* ]] && continue
   selected "$file" || continue
   ids+=("$id")
+  rows+=("$row")
+done <"$table"
+
+# Launch the rows with a proof ahead of the rest, at most $jobs at a time. A proof can outlast all
+# the other rows together, so it must start as early as possible.
+first=()
+rest=()
+for index in "${!ids[@]}"; do
+  if [ "$(status_of "${ids[index]}")" = proved ]; then
+    first+=("$index")
+  else
+    rest+=("$index")
+  fi
+done
+for index in "${first[@]}" "${rest[@]}"; do
+  IFS=$'\t' read -r id file line old new class test <<<"${rows[index]}"
   echo "[$id] starting $test on $file:$line"
   run_one "$id" "$file" "$line" "$old" "$new" "$class" "$test" &
   running=$((running + 1))
@@ -108,7 +126,7 @@ while IFS=$'\t' read -r id file line old new class test; do
     wait -n
     running=$((running - 1))
   fi
-done <"$table"
+done
 wait
 
 if [ ${#ids[@]} -eq 0 ]; then
