@@ -31,10 +31,14 @@ selected() {
   return 1
 }
 
+# Read a row's status in the survivors table
+survivors=$root/dv/mutants/survivors.tsv
+status_of() { awk -F'\t' -v id="$1" '$1 == id { print $2 }' "$survivors" 2>/dev/null; }
+
 # Apply one row to a fresh copy and judge its test
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 class=$6 test=$7
-  local dir=$out/$id current status result
+  local dir=$out/$id current status result verdict
 
   rm -rf "$dir"
   mkdir -p "$dir"
@@ -75,18 +79,46 @@ run_one() {
   fi
   echo "$result" >"$dir/result"
   echo "[$id] $class $file:$line by $test: $result"
+
+  # Prove a survivor equivalent right away where the table says so, and keep the verdict
+  [ "$result" = survived ] && [ "$(status_of "$id")" = proved ] || return 0
+  if CTM_BUILD=$build "$root/scripts/prove_mutants.sh" "$id" >"$dir/proof.log" 2>&1; then
+    verdict="proved equivalent"
+  else
+    verdict="proof failed"
+  fi
+  echo "$verdict" >"$dir/verdict"
+  echo "[$id] survived, $verdict"
 }
 
 units=("$@")
 mkdir -p "$out"
 ids=()
+rows=()
 running=0
 
-# Launch the selected rows, at most $jobs at a time
-while IFS=$'\t' read -r id file line old new class test; do
+# Read the selected rows
+while IFS= read -r row; do
+  IFS=$'\t' read -r id file _ <<<"$row"
   [[ -z $id || $id == \#* ]] && continue
   selected "$file" || continue
   ids+=("$id")
+  rows+=("$row")
+done <"$table"
+
+# Launch the rows with a proof ahead of the rest, at most $jobs at a time. A proof can outlast all
+# the other rows together, so it must start as early as possible.
+first=()
+rest=()
+for index in "${!ids[@]}"; do
+  if [ "$(status_of "${ids[index]}")" = proved ]; then
+    first+=("$index")
+  else
+    rest+=("$index")
+  fi
+done
+for index in "${first[@]}" "${rest[@]}"; do
+  IFS=$'\t' read -r id file line old new class test <<<"${rows[index]}"
   echo "[$id] starting $test on $file:$line"
   run_one "$id" "$file" "$line" "$old" "$new" "$class" "$test" &
   running=$((running + 1))
@@ -94,7 +126,7 @@ while IFS=$'\t' read -r id file line old new class test; do
     wait -n
     running=$((running - 1))
   fi
-done <"$table"
+done
 wait
 
 if [ ${#ids[@]} -eq 0 ]; then
@@ -103,9 +135,7 @@ if [ ${#ids[@]} -eq 0 ]; then
   exit 1
 fi
 
-# Tally the results, with the survivors that are waived or listed as known issues
-survivors=$root/dv/mutants/survivors.tsv
-status_of() { awk -F'\t' -v id="$1" '$1 == id { print $2 }' "$survivors" 2>/dev/null; }
+# Tally the results, with the survivors that are waived, proved or listed as known issues
 waived=$(awk -F'\t' '$2 == "waived"' "$survivors" 2>/dev/null | wc -l)
 if [ "$waived" -gt 2 ]; then
   echo "[mutants] ERROR: $waived waived survivors, at most two are allowed"
@@ -123,13 +153,14 @@ for id in "${ids[@]}"; do
       waived) result="survived, waived" ;;
       open) result="survived, known issue" ;;
       proved)
-        # Run the equivalence proof that the table names for this row
-        if CTM_BUILD=$build "$root/scripts/prove_mutants.sh" "$id" >"$out/$id/proof.log" 2>&1; then
+        # Read the verdict that the row's own job stored. A missing verdict fails the row.
+        verdict=$(cat "$out/$id/verdict" 2>/dev/null || true)
+        if [ "$verdict" = "proved equivalent" ]; then
           result="survived, proved equivalent"
         else
+          [ -n "$verdict" ] || echo "[$id] ERROR: no proof verdict in $out/$id"
           result="survived, proof failed"
         fi
-        echo "[$id] $result"
         ;;
     esac
   fi
