@@ -23,7 +23,10 @@ mask bits cycle by cycle, sets W and N of every group in every SHIFT packet by t
 interface specification (Shift layout), with a launch gap of 60 ns, fills unused slots with random padding
 and appends zlib CRCs. Programs live in ``dv/tests/cases`` and use the commands of the requirements
 (``ir TAM_EN``, ``cfg``, ``group``, ``shift``, ``launch``, ``status``, ``unload``) plus a few for the
-testbench, listed below.
+testbench, listed below. The compiler queues every packet as soon as it has compiled it, in program
+order. It does not hold back packets to an endpoint whose unload has not yet drained, so a program
+that must keep the stream moving waits with ``wait idle`` after an UNLOAD before it sends more to
+that endpoint.
 
 The tester driver presents one 64-bit word per ``tp_clk_i``, low half first, and starts a stream only
 while ``tp_stop_o`` is low. After an edge at which ``tp_stop_o`` is high it presents at most four more
@@ -31,7 +34,9 @@ words until it sees ``tp_stop_o`` low again. After every reset and cut it presen
 has seen ``tp_stop_o`` low, because the skid allowance does not cover a port that has just been
 reset. The monitor on the tester output checks the header check, the zlib CRC, the 64-bit alignment
 and the idle word after an odd response, and hands each response to the scoreboard. It also checks
-that ``tp_out_data_o`` is zero while ``tp_out_valid_o`` is low.
+that ``tp_out_data_o`` is zero while ``tp_out_valid_o`` is low. The tester output has no ready, and
+the tester must take every word that the block presents, so the testbench holds the output back
+only by stopping ``tp_clk_i``, which stops the input too.
 
 A reset can cut a response on the tester output. The monitor then compares the words that it has
 received of that response with the model's words at the same positions and drops the rest. After a
@@ -256,6 +261,23 @@ Program commands
      - compares ``common_o``, scan pulse and capture counts, the wrapper controls at rest with
        ``wrstn_o`` and the harness's pin checks, or TAM_STATUS. ``held`` checks that the outputs
        were seen held during a shift under WS_SAFE or WS_CLAMP since the last such check
+   * - ``tester_pause count=K ns=A..B gap=C..D``
+     - stops ``tp_clk_i`` K times while the program goes on, each time for A to B ns followed by C
+       to D ns of running clock, both drawn from ``+seed``. Every other pause starts at the first
+       tester edge that leaves a response partly received, within 2 us. ``wait idle`` waits for the
+       last pause
+   * - ``check stopped ns=T``
+     - waits up to 50 us until ``tp_stop_o`` has been high at every tester edge for T ns with words
+       waiting, and allows at most the driver's four skid words in that time
+   * - ``wait unloading ep=E``
+     - waits for every predicted answer but endpoint E's, and requires that E's unload is still
+       streaming then, with some but not all of its chunks received
+   * - ``mark``, ``check cfg_time``
+     - marks the CRC word of the next packet, and compares the time from it to the last CFG_DONE,
+       less the port offsets of `Figures`_, with the broadcast write target
+   * - ``check ctl_pulses ep=LIST``
+     - compares each tile model's scan pulse count at the last change of ``common_o[e][0]`` with the
+       pulses that the model orders ahead of the TILE_CTL write
 
 Testbenches
 -----------
@@ -422,6 +444,18 @@ Testbenches
      - the simulator of ``tb_top_resets`` on ``held_reset.tam``: a status query to core 5 while its
        reset is held, answered domain-down with nothing counted as dropped, then a pattern after the
        release
+   * - ``tb_top_unload_pause``
+     - 2 x 3
+     - the simulator of ``tb_top_resets`` on ``unload_pause.tam``: an unload of 32,000 cycles
+       (2,000 words) from core 4 with 14 patterns, status queries and another unload queued behind
+       it, ``tp_stop_o`` held while its command queue is full and no CFG is outstanding, then two CFG
+       packets and more traffic behind it while the tester clock stops 12 times for 2 to 8 us, every
+       other time inside a response. Then a CFG to the five other domains while tile 1 unloads
+       12,000 cycles, whose CFG_DONE and the other answers must arrive while the unload streams and
+       within the broadcast write target, and a broadcast behind that unload with 8 more stops.
+       Every answer is checked whole and in order, TILE_CTL must change after the scan pulses queued
+       ahead of it in every domain, and the root counters and TAM_STATUS show no lost response and
+       no overflow
    * - ``tb_top_lifo``
      - 2 x 3, wrapped
      - the LIFO example of "Design of an IEEE 1500 wrapper for NoC resource nodes" (section 3.4):
@@ -506,10 +540,11 @@ Testbenches
 
 A test folder holds either a module of its own name that sets the parameters of ``ctm_tb_top`` or
 ``ctm_tb_top_mem``, or a file ``build`` that names the folder whose simulator it runs, with its
-program given in ``args``. ``tb_top_errors``, ``tb_top_egress_reset`` and ``tb_top_held_reset``
-run the simulator of ``tb_top_resets``, ``tb_top_wrap_order`` runs that of ``tb_top_wrap``, ``tb_mem_errors``,
-``tb_mem_rate``, ``tb_mem_rate_burst`` and ``tb_mem_ring_rate`` run that of ``tb_mem_host``, and
-``tb_axi_rate`` and ``tb_axi_rate_burst`` run that of ``tb_axi_host``.
+program given in ``args``. ``tb_top_errors``, ``tb_top_egress_reset``, ``tb_top_held_reset`` and
+``tb_top_unload_pause`` run the simulator of ``tb_top_resets``, ``tb_top_wrap_order`` runs that of
+``tb_top_wrap``, ``tb_mem_errors``, ``tb_mem_rate``, ``tb_mem_rate_burst`` and ``tb_mem_ring_rate``
+run that of ``tb_mem_host``, and ``tb_axi_rate`` and ``tb_axi_rate_burst`` run that of
+``tb_axi_host``.
 
 Each top-level testbench closes with its figures, if any, and one line ``N passed, N failed``. You
 can run any of them on another program with ``+program=FILE``, where a name without a leading
@@ -640,6 +675,9 @@ testbenches that must hit it, and ``make coverage`` fails when an event is never
      - ``tb_top_bcast``, ``tb_top_resets``
    * - UNLOAD_DATA in more than one chunk
      - ``tb_top_shift``
+   * - the tester clock stopped during an unload and inside a response, the stream stopped behind
+       an unloading endpoint, and answers passing a streaming unload
+     - ``tb_top_unload_pause``
    * - a write to a group register during an open pattern
      - ``tb_top_resets``
    * - every wrapper instruction, RESET, WRAP_DATA over several chunks, a shift over 1000 bits
@@ -1115,6 +1153,14 @@ sets the rate. ``tb_mem_rate_burst`` measured 1.000 words per network cycle into
 every read burst returning its last beat 500 cycles after AR, beside the 0.990 of ``tb_mem_rate``
 with the first beat 500 cycles after AR. ``tb_top_wrap_behind`` also passed with ``+seed=1`` to
 ``+seed=12``.
+
+``tb_top_unload_pause`` was added after that run and has not been through ``.ci/run``. It was built
+alone without coverage on the design as committed and closed with ``1737 passed, 0 failed`` with
+seeds 1 to 4, each given as both ``SEED`` and ``+seed``, which draw the random initial state, the
+clock phases and the pauses. ``tb_top_resets``, ``tb_top_egress_reset``, ``tb_top_held_reset`` and
+``tb_top_errors`` were run again on the same simulator and closed with their lines of the table
+above. The CFG sent while tile 1 unloads completed within 49 to 55 network cycles (60 to 66 at the
+ports) against the broadcast write target of about 76 cycles.
 
 The default ``tb_top_targets`` run measured a payload efficiency of 97.27 % (5562 of 5718 words),
 no shift stall at any endpoint, and at most 76.0 network cycles (88.0 at the ports) for the

@@ -48,6 +48,10 @@ class ctm_env;
   bit hold_tx;
   int align_words = 2;
 
+  // Tester clock pauses running beside the program
+  int pausing;
+  int unsigned pause_seed;
+
   // Efficiency window
   bit window_on;
   longint window_words;
@@ -79,6 +83,8 @@ class ctm_env;
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
     dry_run = $test$plusargs("dry_run");
+    void'($value$plusargs("watchdog=%d", cfg.watchdog_cycles));
+    pause_seed = 32'h2545_F491 ^ seed;
     patterns = new();
     path = ctm_env_getenv("CTM_BUILD");
     if (path == "") path = {ctm_env_getenv("CTM_ROOT"), "/build"};
@@ -503,6 +509,10 @@ class ctm_env;
             $sformatf("UNLOAD_DATA chunk %0d: %s", expected.chunks_seen, rsp.image()));
         expected.chunks_seen++;
         foreach (rsp.data[i]) expected.collected.push_back(rsp.data[i]);
+        if (expected.chunks_seen % 100 == 0) begin
+          say($sformatf("%s: %0d of %0d chunks", expected.what, expected.chunks_seen,
+                        (expected.data.size() + 4) / 5));
+        end
         if (rsp.code == 1) begin
           bit same;
           if (expected.chunks_seen > 1) model.hit("UNLOAD_DATA in more than one chunk");
@@ -611,6 +621,7 @@ class ctm_env;
     realtime limit;
     drain();
     if (dry_run) return;
+    while (pausing != 0) #100ns;
     limit = $realtime + timeout_us * 1us;
     while (model.outstanding() != 0 && $realtime < limit) #100ns;
     check(model.outstanding() == 0, $sformatf("%0d responses still missing", model.outstanding()));
@@ -1239,6 +1250,7 @@ class ctm_env;
       end
       "wait": begin
         if (flag(tokens, "idle")) wait_idle();
+        else if (flag(tokens, "unloading")) wait_unloading(option(tokens, "ep", "0").atoi());
         else #(option(tokens, "ns", "0").atoi() * 1ns);
       end
       "clock": begin
@@ -1308,6 +1320,7 @@ class ctm_env;
         link_event(tokens[1]);
       end
       "output_cut": output_cut(tokens);
+      "tester_pause": tester_pause(tokens);
       "settle": begin
         #2us;
         model.settle();
@@ -1319,6 +1332,9 @@ class ctm_env;
           "wrapper": check_wrapper();
           "held": check_held(tokens);
           "tam": check_tam_status();
+          "stopped": check_stopped(option(tokens, "ns", "2000").atoi());
+          "ctl_pulses": check_ctl_pulses(tokens);
+          "cfg_time": check_cfg_time();
           default: check(0, {"unknown check ", tokens[1]});
         endcase
       end
@@ -1328,6 +1344,192 @@ class ctm_env;
     endcase
     if (packets.size() != 0) send_packets(packets, tokens);
   endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // Tester output paused under an unload
+
+  // Stop tp_clk_i for COUNT stretches beside the program, each followed by a run of the clock
+  task tester_pause(const ref string tokens[$]);
+    int count;
+    int pause_low;
+    int pause_high;
+    int gap_low;
+    int gap_high;
+    count = option(tokens, "count", "1").atoi();
+    parse_range(option(tokens, "ns", "1000"), pause_low, pause_high);
+    parse_range(option(tokens, "gap", "500"), gap_low, gap_high);
+    pausing++;
+    fork
+      run_pauses(count, pause_low, pause_high, gap_low, gap_high);
+    join_none
+  endtask
+
+  task run_pauses(int count, int pause_low, int pause_high, int gap_low, int gap_high);
+    for (int k = 0; k < count; k++) begin
+      int pause_ns;
+      int gap_ns;
+      pause_ns = draw(pause_low, pause_high);
+      gap_ns   = draw(gap_low, gap_high);
+
+      // Land every other pause inside a response that the tester output is sending
+      if (k % 2 == 0) begin
+        realtime limit;
+        limit = $realtime + 2us;
+        do begin
+          @(posedge vif.tp_clk);
+          #1ps;
+        end while (rx_q.size() == 0 && $realtime < limit);
+      end
+      say($sformatf("tester clock paused for %0d ns (%0d of %0d)%s,%s", pause_ns, k + 1, count,
+                    rx_q.size() != 0 ? " inside a response" : "", unload_progress()));
+      if (unload_open()) model.hit("tester clock paused during an unload");
+      if (rx_q.size() != 0) model.hit("tester clock paused inside a response");
+      vif.tp_clk_run = 0;
+      #(pause_ns * 1ns);
+      vif.tp_clk_run = 1;
+      #(gap_ns * 1ns);
+    end
+    say("tester clock pauses done");
+    pausing--;
+  endtask
+
+  function int draw(int low, int high);
+    pause_seed ^= pause_seed << 13;
+    pause_seed ^= pause_seed >> 17;
+    pause_seed ^= pause_seed << 5;
+    return high <= low ? low : low + int'(pause_seed % (high - low + 1));
+  endfunction
+
+  // Parse N or LOW..HIGH
+  function void parse_range(string text, output int low, output int high);
+    low  = text.atoi();
+    high = low;
+    for (int k = 0; k + 1 < text.len(); k++) begin
+      if (text.substr(k, k + 1) == "..") high = text.substr(k + 2, text.len() - 1).atoi();
+    end
+  endfunction
+
+  function bit unload_open();
+    for (int e = 0; e < cfg.num_ep; e++) begin
+      if (model.ep_q[e].size() != 0 && model.ep_q[e][0].kind == RspUnload) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Unload answers at the head of their endpoint's queue, for the progress lines
+  function string unload_progress();
+    string text;
+    text = "";
+    for (int e = 0; e < cfg.num_ep; e++) begin
+      if (model.ep_q[e].size() != 0 && model.ep_q[e][0].kind == RspUnload) begin
+        text = {text, $sformatf(" endpoint %0d unload at chunk %0d of %0d", e,
+                                model.ep_q[e][0].chunks_seen,
+                                (model.ep_q[e][0].data.size() + 4) / 5)};
+      end
+    end
+    return text == "" ? " no unload open" : text;
+  endfunction
+
+  // The stream stops: tp_stop_o high at every tester edge of the window with words waiting, and no
+  // more words presented than the skid allowance
+  task check_stopped(int window_ns);
+    realtime limit;
+    realtime since;
+    longint words_before;
+    int edges;
+    bit held;
+    limit = $realtime + 50us;
+    since = -1.0;
+    words_before = words_sent;
+    edges = 0;
+    held = 0;
+    while (!held && $realtime < limit) begin
+      @(posedge vif.tp_clk);
+      if (vif.tp_stop !== 1'b1 || tx_q.size() == 0) begin
+        since = -1.0;
+        continue;
+      end
+      if (since < 0.0) begin
+        since = $realtime;
+        words_before = words_sent;
+        edges = 0;
+      end
+      edges++;
+      held = $realtime - since >= window_ns * 1ns;
+    end
+    check(held, $sformatf("tp_stop_o high for %0d ns with words waiting", window_ns));
+    if (!held) return;
+    check(words_sent - words_before <= 8, $sformatf(
+          "%0d words presented while tp_stop_o was high, at most 8", words_sent - words_before));
+    say($sformatf("stream stopped: tp_stop_o high at %0d tester edges, %0d words waiting,%s", edges,
+                  tx_q.size(), unload_progress()));
+    if (unload_open()) model.hit("stream stopped behind an unload");
+  endtask
+
+  // Wait for every answer but endpoint E's, and require that E's unload is still streaming then
+  task wait_unloading(int e);
+    realtime limit;
+    int others;
+    bit streaming;
+    drain();
+    limit = $realtime + 50us;
+    forever begin
+      others = 0;
+      foreach (model.root_q[i]) if (!model.root_q[i].optional) others++;
+      for (int k = 0; k < cfg.num_ep; k++) begin
+        if (k == e) continue;
+        foreach (model.ep_q[k][i]) if (!model.ep_q[k][i].optional) others++;
+      end
+      if (others == 0 || $realtime >= limit) break;
+      #100ns;
+    end
+    check(others == 0, $sformatf("%0d answers besides endpoint %0d's still missing", others, e));
+    streaming = model.ep_q[e].size() != 0 && model.ep_q[e][0].kind == RspUnload &&
+        model.ep_q[e][0].chunks_seen > 0;
+    check(streaming, $sformatf("endpoint %0d still unloading once the other answers are in,%s", e,
+                               unload_progress()));
+    say($sformatf("every other answer is in,%s", unload_progress()));
+    if (others == 0 && streaming) model.hit("answers passing a streaming unload");
+  endtask
+
+  // Time from the marked CRC word to the last CFG_DONE, less the least port crossings, against the
+  // broadcast write target. The CRC word crosses the ingress one cycle later in the high half.
+  function void check_cfg_time();
+    real slowest;
+    real target;
+    real at_ports;
+    real cycles;
+    slowest = 0.0;
+    for (int e = 0; e < cfg.num_ep; e++) begin
+      if (core_period_ps[e] > slowest) slowest = core_period_ps[e];
+    end
+    target = 64.0 + 4.0 * slowest / 1666.67;
+    at_ports = (last_cfg_done - mark_time) / 1666.67ps;
+    cycles = at_ports - 4.0 - (mark_index % 2 == 1 ? 4.0 : 3.0) - 4.0;
+    check(last_cfg_done > mark_time && cycles <= target, $sformatf(
+          "CFG_DONE %0.1f network cycles after the CRC word, target %0.1f", cycles, target));
+    say($sformatf("CFG_DONE %0.1f network cycles at most after its CRC word (%0.1f at the ports)",
+                  cycles, at_ports));
+  endfunction
+
+  // TILE_CTL changed after the scan pulses that the model orders ahead of the write
+  function void check_ctl_pulses(const ref string tokens[$]);
+    int eps[$];
+    parse_ep_list(option(tokens, "ep", "all"), cfg.num_ep, eps);
+    foreach (eps[i]) begin
+      ctm_ep_model s;
+      s = model.ep[eps[i]];
+      if (!s.pulses_at_ctl_known) begin
+        check(0, $sformatf("endpoint %0d: pulses ahead of the TILE_CTL write unknown", eps[i]));
+        continue;
+      end
+      check(vif.pulses_at_ctl[eps[i]] == s.pulses_at_ctl, $sformatf(
+            "endpoint %0d: TILE_CTL changed after %0d scan pulses, model %0d", eps[i],
+            vif.pulses_at_ctl[eps[i]], s.pulses_at_ctl));
+      say($sformatf("endpoint %0d: TILE_CTL changed after %0d scan pulses, model %0d", eps[i],
+                    vif.pulses_at_ctl[eps[i]], s.pulses_at_ctl));
+    end
+  endfunction
 
   // Reset at a point of the N-th response that starts on the tester output, given in tester
   // periods from the edge that presents its header

@@ -80,6 +80,10 @@ class ctm_ep_model;
   int captures_at_ctl;
   bit ctl_written;
 
+  // Scan pulses ordered ahead of the last change of TILE_CTL
+  int pulses_at_ctl;
+  bit pulses_at_ctl_known;
+
   // Launches that an answer sent after them has confirmed, and captures that a network reset may
   // have dropped with a launch still queued
   int launches;
@@ -429,6 +433,10 @@ class ctm_ref_model;
         if (address == RegClear) begin
           s.clear_results();
         end else begin
+          if (address == RegTileCtl && value != s.common[address]) begin
+            s.pulses_at_ctl = s.pulses;
+            s.pulses_at_ctl_known = s.pulses_known;
+          end
           s.common[address] = value;
           if (address == RegTileCtl) begin
             s.captures_at_ctl = s.captures;
@@ -1084,6 +1092,7 @@ class ctm_ref_model;
     if (s.common[RegTileCtl] != 0) begin
       s.captures_at_ctl = s.captures;
       s.ctl_slack = s.captures_slack;
+      s.pulses_at_ctl_known = 0;
     end
     s.reset_core();
     s.wrap.reset_core();

@@ -135,8 +135,11 @@ module ctm_tb_endpoints #(
       ready_o[e] = 1'b1;
     end
 
-    // Record the capture count whenever TILE_CTL changes
-    always @(common_i[e][0]) tbif.captures_at_ctl[e] = tbif.captures[e];
+    // Record the capture and scan pulse counts whenever TILE_CTL changes
+    always @(common_i[e][0]) begin
+      tbif.captures_at_ctl[e] = tbif.captures[e];
+      tbif.pulses_at_ctl[e]   = tbif.shift_pulses[e];
+    end
 
     // Flag a wrapper control that moves while WRCK is high or with a WRCK edge. A reset or flush
     // may drop the controls at any time, so changes with WRSTN low are left out.

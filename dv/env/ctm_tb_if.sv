@@ -39,6 +39,7 @@ interface ctm_tb_if;
   int unsigned                        captures         [MaxEp];
   int unsigned                        model_errors     [MaxEp];
   int unsigned                        captures_at_ctl  [MaxEp];
+  int unsigned                        pulses_at_ctl    [MaxEp];
   int unsigned                        wrap_errors      [MaxEp];
   int unsigned                        wrap_held        [MaxEp];
   bit                                 assertions_on;
