@@ -44,7 +44,9 @@ reading of the RTL against the specification, the full-size target run and the m
      - Responses are at most 8 words and leave an endpoint only when complete. Unload and wrapper
        data go in numbered chunks. The network side answers every query exactly once, with the
        domain-down code when needed.
-     - ``tb_endpoint``, ``tb_top_resets``
+     - ``tb_endpoint``, ``tb_top_resets``, ``tb_top_unload_pause`` (a CFG to the other domains
+       completes while a 12,000-cycle unload streams, and a broadcast behind the unload lands after
+       its last pulse)
    * - 4
      - A CRC error in packet 2 of a three-packet pattern leaves partly shifted stimulus in the
        chains, and the next pattern commits false fails in every tile. A core reset released in
@@ -124,9 +126,12 @@ reading of the RTL against the specification, the full-size target run and the m
      - An endpoint that unloads while the egress is stalled fills its command queue, which stalls
        the forward lane.
      - minor
-     - None in the design, because the stall is the intended backpressure. The specification states
-       it, and the ATE compiler sends nothing more to the endpoint until its unload has drained.
-     - none yet
+     - None in the design, because the stall is the intended backpressure. The interface
+       specification states it (Where requests meet). The testbench's ATE compiler holds nothing
+       back behind an unload, and a program that must keep the stream moving waits with
+       ``wait idle`` after the UNLOAD.
+     - ``tb_top_unload_pause`` (the stream held while the unloading endpoint's queue is full, 20
+       tester clock stops during two long unloads, every answer whole and in order)
    * - 15
      - A CRC error in a LAUNCH, or a corrupted SHIFT header inside a multi-packet pattern, drops a
        packet without any END reaching the endpoints. A launch is lost or chains are launched with

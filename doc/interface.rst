@@ -1048,8 +1048,9 @@ Where requests meet
    * - a LAUNCH for a group whose pattern is aborted
      - skipped by that group's endpoints
    * - an UNLOAD while the tester output is paused
-     - unload shifting waits, and once the endpoint's queue is full the stream stops too, so you
-       must send nothing further to that endpoint until its unload data has been read
+     - unload shifting waits, and once the endpoint's queue is full the stream stops too until the
+       tester reads again. Nothing is lost. To keep the stream moving for the other endpoints, send
+       nothing further to that endpoint until its unload data has been read
    * - a tester reset during a response
      - that response is lost and counted, and output restarts with a whole response
    * - a network reset while an endpoint still holds shift data or a LAUNCH in its queue
