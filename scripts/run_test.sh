@@ -92,7 +92,8 @@ else
 fi
 exec {build_lock}>&-
 
-# Run with random initial state
+# Run with random initial state. The seed drives the initial state and, unless the
+# arguments name their own, the testbench's draws.
 args=()
 [ -f "$dir/args" ] && read -r -a args <"$dir/args"
 echo "[$name] running with seed $seed"
@@ -100,7 +101,7 @@ set +e
 read -r -a extra <<<"${TEST_ARGS:-}"
 rm -f "$out/coverage.dat"
 "$build_out/obj/$build" +verilator+rand+reset+2 +verilator+seed+"$seed" "${args[@]}" "${extra[@]}" \
-  +verilator+coverage+file+"$out/coverage.dat" 2>&1 | tee "$out/run.log"
+  +seed="$seed" +verilator+coverage+file+"$out/coverage.dat" 2>&1 | tee "$out/run.log"
 status=${PIPESTATUS[0]}
 set -e
 
