@@ -84,7 +84,7 @@ run on the current design:
 - `make targets-full`, last run on seed 1 before the storage changes. Seeds 1, 2 and 3 have not
   been run on the current design.
 
-`doc/known_issues.rst` lists every missed target, every failing test and every weakness found.
+The known issues list (`doc/known_issues.rst`) holds every missed target, every failing test and every weakness found.
 
 ## Using the repository
 
@@ -94,6 +94,8 @@ run on the current design:
 | `make test` | every testbench in `dv/tb_*`, closing with `N passed, N failed` |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets (the memory-fed build with two hops per branch) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy, with the equivalence proofs of `dv/mutants/proofs` for the survivors marked proved |
+| `make targets-full` | `tb_top_targets` with `+full`: the mixed pattern set at full size and the serial writes, on the seed in `SEED` (1 by default) |
+| `make mutants-ci` | the mutants that CI runs, which are every row of `dv/mutants/mutants.tsv` |
 | `make model` | the Murphi models of `model/` (installs the Debian package rumur) |
 | `make synth` | full-size synthesis of the pin-fed build on ASAP7 in three parts, timed at the slow and fast corners (`build/synth/cells.txt`, `build/synth/timing.txt`) |
 | `make timing` | synthesis of the layout configuration (`make synth-layout`) and its timing at both corners |
@@ -102,19 +104,18 @@ run on the current design:
 | `make pnr` | the OpenROAD flow on ASAP7 for each unit of the layout configuration, routed and timed at both corners (`build/pnr/summary.txt`) |
 | `make gate` | `tb_top_smoke` on the synthesized netlist in Verilator, and a reset check of the netlist from unknown state in Icarus |
 
-The test command is `make test`. `.ci/run` installs what the tests use, including ccache and lcov,
-and runs `make lint`, `make elab`, `make formal`, `make mutants-ci` and `make test` side by side,
+The test command is `make test`. `.ci/run` installs zlib, ccache, lcov and kyupy,
+checks that Verilator, slang, Yosys and SymbiYosys are on the path, and runs `make lint`, `make elab`, `make formal`, `make mutants-ci` and `make test` side by side,
 then `make coverage` on the data of the tests, with a log of each in `build/ci/`. The build of
 `tb_top_targets`, the longest single job, starts first at normal priority, and lint, formal and the
-mutants run two nice steps below it, with the parts of lint side by side and four mutants at a
-time. It fails when any
+mutants run two nice steps below it, with two parts of lint at a time and four mutants at a time. It fails when any
 of them fails. Testbenches are built with Verilator's split C++ output through ccache, so a mutant's
 copy recompiles only the files that its changed line reaches. Every testbench but the full-size
 `tb_top_targets` is built with coverage unless `CTM_COVERAGE=0` is set.
 
-The tests need Verilator 5, slang, Yosys with `read_slang`, zlib and Python 3 with kyupy. The
-requirements name kyupy 0.0.6, which the package index does not serve, so the nearest served
-version, 0.0.5, is used (`dv/requirements.txt`).
+The tests need Verilator 5, slang, Yosys with `read_slang`, zlib and Python 3 with kyupy. The newest kyupy,
+0.0.6, needs a newer Python than the 3.11 of this machine, so `dv/requirements.txt` pins 0.0.5, the
+newest that pip installs here.
 
 `make pnr` lays out the layout configuration, eight endpoints on one branch (`NUM_BRANCHES = 1`,
 `HOPS = 8`), not the full block. At about 200,000 cells that configuration is past what the flow
@@ -149,43 +150,44 @@ way.
 ## Results
 
 Each figure names the make target that measured it. The timing rows of `make timing` are after
-synthesis, before placement, with ideal clocks and unbuffered resets, and were measured before the
-changes of this release's sign-off work. The layout figures are in their own table below.
+synthesis, before placement, with ideal clocks and unbuffered resets. The layout figures are in
+their own table below.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| worst setup slack, network clock, slow corner, layout configuration | 0 ps or more at 600 MHz | +384 ps | `make timing` |
-| worst setup slack, core clocks, slow corner, layout configuration | 0 ps or more at 600 MHz | +460 ps | `make timing` |
-| worst setup slack, tester clock, slow corner, layout configuration | 0 ps or more at 300 MHz | +2370 ps | `make timing` |
+| worst setup slack, network clock, slow corner, layout configuration | 0 ps or more at 600 MHz | +430 ps | `make timing` |
+| worst setup slack, core clocks, slow corner, layout configuration | 0 ps or more at 600 MHz | +230 ps | `make timing` |
+| worst setup slack, tester clock, slow corner, layout configuration | 0 ps or more at 300 MHz | +2447 ps | `make timing` |
 | worst setup slack, TCK, slow corner, layout configuration | 0 ps or more at 50 MHz | +5911 ps | `make timing` |
 | worst hold slack between flops, both corners, layout configuration | 0 ps or more | +31 ps | `make timing` |
-| clock crossings with a maximum delay, layout configuration | every crossing | 3071 endpoints, worst +690 ps | `make timing` |
-| cells of the layout configuration | | 199,501 | `make timing` |
+| clock crossings with a maximum delay, layout configuration | every crossing | 2908 endpoints, worst +877 ps | `make timing` |
+| cells of the layout configuration | | 205,394 | `make timing` |
 | CI run: lint, elab, formal, mutants and tests side by side on 8 cores, then coverage, from a clean clone with an empty HOME | half an hour | 2034 s, every check passed (missed), with a cold compiler cache. The mutants took the longest, and the tests with coverage ended at 1523 s | `.ci/run` |
 | RTL lines and branches run by the tests | 90 % each | 99.3 % of 2,998 lines, 98.4 % of 1,162 branches, 43 of 43 cover points | `make coverage` |
 | formal proofs | every proof passes | 25 SymbiYosys tasks and 8 Verilator runs pass (`33 passed, 0 failed`), two of the proofs bounded, 766 s in the CI run | `make formal` |
 | mutants | every one killed, proved equivalent or waived (at most two) | 58 rows: 52 killed, 4 proved equivalent, 2 waived | `make mutants-ci` |
 | synthesized netlist of the `tb_top_smoke` size: smoke test, and every output known after reset from X | both pass | 160,308 cells, `2 passed, 0 failed` | `make gate` |
-| cells of the full-size block (136 endpoints, the fabric and the root) | | 3,974,954 (before the storage changes) | `make synth` |
-| broadcast write model | no violation, under 5 minutes | 3.1 million states, 54 s | `make model` |
-| fabric credit model | no violation, under 5 minutes | 186,000 states, 53 s | `make model` |
+| cells of the full-size block (136 endpoints, the fabric and the root) | | 3,240,377 | `make synth` |
+| worst slack at full size, every clock, both corners | 0 ps or more at the stated clocks, every crossing with a maximum delay | setup +432 ps (network clock, slow corner), hold between flops +31 ps, 46,300 crossing endpoints with a maximum delay, worst +1021 ps | `make synth` |
+| broadcast write model | no violation, under 5 minutes | 3.1 million states, 47 s on four threads | `make model` |
+| fabric credit model | no violation, under 5 minutes | 186,000 states, 53 s on four threads | `make model` |
 | payload efficiency, 128 tiles in broadcast and four cores | at least 94 % | 97.51 % (seed 1, before the storage changes), 97.27 % in the CI-sized run | `make targets-full`, `make test` (`tb_top_targets`) |
 | shift stalls, 128 tiles at 200 MHz and four cores at 100 MHz, tester at full rate | 0 | 0 (seed 1, before the storage changes), 0 in the CI-sized run | `make targets-full`, `make test` (`tb_top_targets`) |
-| broadcast write to all 136 domains | 64 network cycles plus 4 cycles of the slowest core, 76.1 cycles here | at most 76.0 network cycles (88.0 at the ports, less the smallest ingress and egress crossings that the testbench assumes. The tester egress now holds each word one more tester cycle, which the testbench does not take off, so the bound is 2 network cycles looser than before) | `make test` (`tb_top_targets`) |
+| broadcast write to all 136 domains | 64 network cycles plus 4 cycles of the slowest core, 76.1 cycles here | at most 76.0 network cycles (88.0 at the ports, less the smallest ingress and egress crossings. The testbench does not take off the tester cycle for which the egress holds each word, so the bound is 2 network cycles loose) | `make test` (`tb_top_targets`) |
 | the same writes sent one domain at a time | | 8595 network cycles (before the storage changes) | `make targets-full` |
 | words per network cycle into the framer of the memory-fed build, first read beat 500 cycles after its request | 1 | 0.990 (missed), 0.9906 on the reader alone | `make test` (`tb_mem_rate`, `tb_axi_rate`) |
 | the same, each read burst 500 cycles from its AR handshake to RLAST | 1 | 1.000, and 1.0000 on the reader alone | `make test` (`tb_mem_rate_burst`, `tb_axi_rate_burst`) |
-| words per network cycle into the response ring, write response 500 cycles after AW, unload data streaming | | 1.000 at the top level, 1.0000 on the writer alone, 0.8878 with one idle cycle after each 8-word response | `make test` (`tb_mem_ring_rate`, `tb_axi_host`) |
+| words per network cycle into the response ring, write response 500 cycles after AW, unload data streaming | | 1.000 at the top level, 1.0000 on the writer alone, 0.8877 with one idle cycle after each 8-word response | `make test` (`tb_mem_ring_rate`, `tb_axi_host`) |
 | late unload pulses, 16 chains, 200 MHz core clock, return path free, dividers 1 to 4 | 0 | 0 in 200 at each divider | `make test` (`tb_endpoint`) |
 | first WRCK pulse after the last scan pulse, WRAP right behind shift data at divider 1 | after it | 6 to 7 core cycles after | `make test` (`tb_ep_core`) |
-| shortest phase on a `CLOCK_CELL2` clock pin across WIR updates, functional half periods 2 to 10 ns | half the functional period | 2083 ps, against a shortest half period of 2000 ps | `make test` (`tb_wrapper`) |
+| shortest phase on a `CLOCK_CELL2` clock pin across WIR updates, functional half periods 2 to 10 ns | half the functional period | 2025 ps, against a shortest half period of 2000 ps (2017 ps in the test-mode phase) | `make test` (`tb_wrapper`) |
 
 The two readings of the requirements' "500 network cycles of read latency" give the two framer
 rows. Under the first, each burst holds its outstanding slot for its latency plus its 16 beats, so
 eight bursts cannot keep up. With the read buffer on the models of the register file macros,
-`tb_axi_host_macro` run by hand with `+rate` gives the same 0.9906. The broadcast figure is the time at the ports less the smallest
-possible ingress and egress crossings, so it is an upper bound. The misses are listed in
-`doc/known_issues.rst`.
+`TEST_ARGS=+rate scripts/run_test.sh tb_axi_host_macro` gives the same 0.9906, which no make target
+runs. The broadcast figure is the time at the ports less the smallest
+possible ingress and egress crossings, so it is an upper bound. The misses are in the known issues list.
 
 ### Layout
 
@@ -220,30 +222,40 @@ that the constraints assume at the neighbours' inputs.
 
 ### Full-size synthesis
 
-The figures of this section were measured by `make synth` before the storage rows, the slicer
-accumulator and the response storage changed, and no full-size run has completed since.
-Only the endpoint rows of the cell table below are from the current design, from its part of
-`make synth` (the `synth-run-endpoint-parts` and `synth-run-endpoint` steps), which gives 21,518
-cells for the flat endpoint.
+The figures of this section were measured by `make synth` on commit 6d903da. The six Yosys runs took from 43 s (the flat endpoint) to 6 min 45 s (the fabric with its
+hierarchy kept) and used at most 0.9 GB each. Timing the flat fabric takes about 4 minutes and
+1.3 GB, and each of the other parts is timed in under a minute.
 
 `make synth` gives the worst slack per clock over the three parts below, in picoseconds and over
-every path, ports included. Between flops the worst hold slack is +67 ps at the slow corner and
-+31 ps at the fast corner on every clock, so the negative hold figures are all on ports, whose
-external hold time the flops cannot meet before layout. The worst setup path of the core clocks is
-between flops, at +415 ps at the slow corner and +1095 ps at the fast corner, and the fast-corner
-figure in the table is set by a port.
+every path, ports included. No path fails setup at either corner. Between flops the worst hold
+slack is +67 ps at the slow corner and +31 ps at the fast corner, on the two-flop synchronizers, so
+every negative hold figure in the table is on a port. Before layout the clocks are ideal and no
+buffers are inserted, so a flop next to a port cannot meet the port's hold window. The core
+clock's figure is set by the gated wrapper clock (`wrck_o`), which leaves the endpoint through its
+clock gate.
 
 | clock | setup, slow corner | setup, fast corner | hold, slow corner | hold, fast corner |
 |---|---|---|---|---|
-| network, 600 MHz | +628 | +885 | -1 | -44 |
-| core, 600 MHz | +415 | +494 | -71 | -77 |
-| tester, 300 MHz | +2400 | +2627 | -86 | -128 |
+| network, 600 MHz | +432 | +885 | -8 | -44 |
+| core, 600 MHz | +487 | +494 | -71 | -77 |
+| tester, 300 MHz | +2361 | +2563 | -3 | -45 |
 | TCK, 50 MHz | +5911 | +5960 | +67 | +31 |
 
-The crossings carry 55,007 constrained endpoints at full size (403 in each endpoint and 199 in the
-root). Their worst slack is +896 ps at the slow corner and +1306 ps at the fast corner. No path
-between two clocks is timed as a synchronous path, and no path fails within a clock domain, so no
-unit needed a further pipeline stage.
+The worst setup path between flops of each clock is the same at both corners. Its start and end
+points below were found with OpenSTA on the flat netlists and the constraints that `make synth`
+times.
+
+| clock | slow corner | fast corner | path |
+|---|---|---|---|
+| network | +432 | +1086 | framer, `slot_q[37]` to `words_o[31]` |
+| core | +779 | +1250 | endpoint, the shift control's `since_q[2]` to the compare unit's `stalls_o[1]` |
+| tester | +2361 | +2874 | tester port ingress, `overflow_gray_q[14]` to `overflow_gray_q[9]` |
+| TCK | +9776 | +9898 | TAP, `state_q[5]` to `tdo_o`, which is captured on the falling edge |
+
+The crossings carry 46,300 constrained endpoints at full size (339 in each endpoint and 196 in the
+root, none in the fabric). Their worst slack is +1021 ps at the slow corner and +1359 ps at the
+fast corner, both in the endpoint. No path between two clocks is timed as a synchronous path, and
+no path fails within a clock domain, so no unit needed a further pipeline stage.
 
 The parts and their units have these cell counts. The unit rows come from the runs that keep the
 hierarchy. The full-size figure in the results table is 136 flat endpoints plus the flat fabric
@@ -251,29 +263,29 @@ and root.
 
 | unit | cells |
 |---|---|
-| endpoint | 20,936 (27,659 before) |
-| endpoint slicer | 4,686 (4,808 before) |
-| endpoint network side | 1,479 |
-| endpoint response | 1,474 (1,959 before) |
-| endpoint command queue (32 entries of 52 bits) | 4,529 (9,679 before) |
-| endpoint response queue | 583 (1,630 before) |
-| endpoint core side, with shift, compare, cfg and wrapper control | 8,159 |
-| endpoint shift control | 1,345 |
-| endpoint response compare | 1,253 |
+| endpoint | 21,782 |
+| endpoint slicer | 4,684 |
+| endpoint network side | 1,493 |
+| endpoint response | 1,563 |
+| endpoint command queue (32 entries of 52 bits) | 4,528 |
+| endpoint response queue | 582 |
+| endpoint core side, with shift, compare, cfg and wrapper control | 8,877 |
+| endpoint shift control | 1,339 |
+| endpoint response compare | 1,310 |
 | endpoint common registers (cfg) | 288 |
-| endpoint wrapper control | 2,266 |
-| fabric | 290,261 |
-| hop | 2,081 |
-| last hop of a branch | 1,982 |
-| fabric root | 8,030 |
-| root, without the endpoints and the fabric | 25,383 |
+| endpoint wrapper control | 2,188 |
+| fabric | 216,672 |
+| hop | 1,555 |
+| last hop of a branch | 1,456 |
+| fabric root | 5,982 |
+| root, without the endpoints and the fabric | 21,414 |
 | TAP | 496 |
-| tester port ingress | 6,737 |
-| framer | 1,977 |
-| sequencer | 10,743 |
-| broadcast root | 1,077 |
+| tester port ingress | 4,143 |
+| framer | 1,685 |
+| sequencer | 10,662 |
+| broadcast root | 1,064 |
 | egress | 846 |
-| tester port egress | 3,493 |
-| endpoint, flat | 21,518 (27,027 before) |
-| fabric, flat | 274,870 |
-| root, flat | 24,412 |
+| tester port egress | 2,504 |
+| endpoint, flat | 22,258 |
+| fabric, flat | 192,152 |
+| root, flat | 21,137 |
