@@ -99,7 +99,7 @@ mutants:
 clean:
 	rm -rf $(BUILD)
 
-# Mutants of the units whose own tests pass, run by CI
+# The mutants that CI runs: every row of dv/mutants/mutants.tsv unless MUTANT_UNITS names units
 mutants-ci:
 	scripts/run_mutants.sh $(MUTANT_UNITS)
 
@@ -189,6 +189,7 @@ synth:
 	  $(SYNTH_WORK)/$$unit/timing.log; done | tee $(SYNTH_WORK)/timing.txt
 
 synth-run-%:
+	mkdir -p $(FLOW_WORK)
 	$(MAKE) $(FLOW_ARGS) CTM_UNIT=$(firstword $(subst -, ,$*)) \
 	  CTM_PARTS=$(if $(findstring -parts,$*),1,) $(call unit_netlist,$*)
 
