@@ -243,7 +243,7 @@ reading of the RTL against the specification, the full-size target run and the m
        The reader drains its buffer at the end of every round and the framer sees 0.9906 words per
        cycle. Row 10's 4 KB buffer removes the room limit but not this one.
      - serious
-     - None within the requirements' eight outstanding bursts. Full rate holds up to 495 cycles of
+     - None within eight outstanding bursts. Full rate holds up to 495 cycles of
        latency, and the miss is listed as a known issue.
      - ``tb_axi_rate``, ``tb_mem_rate`` (both failing and listed)
    * - 28
@@ -364,8 +364,8 @@ reading of the RTL against the specification, the full-size target run and the m
      - moderate
      - The input ready comes from network flops only. The writer learns of the AXI reset through
        its two-flop synchronizer, discards the words taken in those cycles, and takes and drops the
-       rest of the response in progress up to its last word. The interface specification gives the
-       rule edge by edge.
+       rest of the response in progress up to its last word. The interface specification (Memory-fed
+       build, AXI transfers, Resets) gives the rule edge by edge.
      - ``tb_mem_host`` (AXI reset at each of 8 cycles around a response's last word, ring
        restart, then a program checked against the reference model), ``tb_axi_host``, and the
        assertions ``axi_down_drops_input``, ``flush_word_not_buffered`` and
@@ -377,7 +377,8 @@ reading of the RTL against the specification, the full-size target run and the m
      - minor
      - Each word waits one tester cycle in a holding register and is presented only if the queue's
        read side is still up at the next edge. The data output is gated by that valid flop. The
-       interface specification states what the tester sees when a network reset cuts a response.
+       interface specification (Tester port, Output) states what the tester sees when a network
+       reset cuts a response.
        Latency rises by one tester cycle and the rate is unchanged.
      - ``tb_tp_port`` (network reset at 8 offsets within a response), ``tb_top_egress_reset``, and
        the assertions ``present_entry_read_up``, ``present_when_still_up`` and ``hold_as_read``

@@ -1083,6 +1083,9 @@ Performance
        random phase) and four cores shifting 4 chains at 100 MHz, with the tester at full rate
    * - broadcast write target
      - 64 network cycles plus 4 cycles of the slowest running core domain
+   * - memory-fed read target
+     - one word per network cycle into the framer with 500 network cycles of read latency, with
+       eight outstanding read bursts of 256 bytes
 
 Memory-fed build
 ----------------

@@ -1,8 +1,8 @@
 Known issues
 ============
 
-This list holds every feature that is not built yet, every target that is not met, every test that
-fails and every weakness found by a probe, a review or by reasoning. ``make test`` reads the failing
+This list holds the features not yet built, the targets not met, the tests that fail and the
+weaknesses known from probes, reviews and reasoning. ``make test`` reads the failing
 tests from the list below and reports them without failing the run.
 
 Failing tests
@@ -13,7 +13,7 @@ form ``:tb_name: reason`` are read by ``make test``.
 
 :tb_mem_rate: with the first read beat 500 network cycles after its request, the memory-fed
    reader feeds the framer 0.990 words per cycle (``tb_mem_host`` with ``+programs=stream``), not the
-   one word per cycle that the requirements ask. Eight outstanding bursts of 64 words cover at most
+   one word per cycle of the memory-fed target. Eight outstanding bursts of 64 words cover at most
    512 cycles, which at 500 cycles of latency leaves no room for the burst itself (design review
    rows 10 and 27).
 :tb_axi_rate: the same measurement on the reader alone (``tb_axi_host`` with ``+rate``) gives
@@ -36,17 +36,17 @@ Targets not met
        outstanding 500 cycles in all, from its AR handshake to RLAST, the reader alone gives 1.0000
        words per cycle (``tb_axi_rate_burst``).
      - missed under the first reading. Eight outstanding bursts of 256 bytes hold 512 words, and
-       each burst keeps its slot for its latency plus its 16 beats, so no reader within the
-       requirements' eight bursts can reach full rate at 500 cycles (design review row 27).
+       each burst keeps its slot for its latency plus its 16 beats, so no reader with eight
+       outstanding bursts can reach full rate at 500 cycles (design review row 27).
    * - ``.ci/run`` within half an hour
      - 2034 s from a clean clone with a cold compiler cache, every check passed
      - missed. The tests with coverage ended at 1523 s. The mutant runs ended last, because they
        wait for the tests' builds in the compiler cache and then run four equivalence proofs of up
        to several minutes each.
 
-The three targets of the requirements' Targets list were met in the last full-size run. The stall
-target was missed with up to 317 stalls per endpoint over the full mixed set until the changes of
-design review row 26, after which ``make targets-full`` (seed 1, before the storage changes) counted
+The three targets of the interface specification (Performance) were met in the last full-size
+run. The stall target was missed with up to 317 stalls per endpoint over the full mixed set until
+the changes of design review row 26, after which ``make targets-full`` (seed 1, before the storage changes) counted
 no stall. Only seed 1 has been run at full size, and the stall margin of the cores rests on the ATE
 compiler's estimate of the tile period.
 
@@ -78,8 +78,8 @@ Weaknesses
    * - hold slack on ports before layout
      - ``make timing`` and ``make synth`` report negative hold slack on ports, because the
        constraints give the ports a hold window of 83 ps against the ideal clock, which the flops
-       next to them cannot meet before layout. ``make synth`` shows it at both corners, down to
-       -128 ps on the tester clock at the fast corner. Between flops every clock meets hold. After
+       next to them cannot meet before layout. ``make synth`` shows it at both corners
+       (Verification, Sign-off runs). Between flops every clock meets hold. After
        layout every unit of ``make pnr`` meets hold at both corners, ports included.
    * - timing of resets
      - before layout, ``make timing`` and ``make synth`` use ideal clocks and unbuffered resets and
@@ -155,8 +155,8 @@ Weaknesses
        such a core.
    * - FIFO outputs under a one-sided reset
      - every consumer of a FIFO output that the other side's reset can change takes it through a
-       flop of its own, or confirms it at the next edge, as the crossing table of the
-       microarchitecture document lists. Each such flop must settle within one period. The races
+       flop of its own, or confirms it at the next edge, as the Microarchitecture document
+       lists (Clock crossings). Each such flop must settle within one period. The races
        cannot be provoked in zero-delay simulation, so the fixes rest on reading and on the
        assertions that state each invariant, and no CDC or RDC tool has checked them.
        ``tb_mem_host`` asserts the AXI reset 1 ps after an edge, so a reset that lands on the edge
@@ -187,18 +187,18 @@ Weaknesses
      - the 218 ps read clock-to-output time of the register file macros is checked by static timing
        only, not by the simulation model in ``dv/models``.
    * - bounded and narrowed proofs
-     - ``make formal`` proves the hop inside a branch only to 20 steps and the broadcast root at eight
-       branches only to 12 cycles. The unbounded hop proof compares bit 0 of each word, the
-       broadcast root proof masks its tag, missed-count and id fields to 3 bits, and the FIFO proof
-       uses 2-bit data. The root fork is proved at 3 and 8 branches of 2 hops at a buffer depth of
-       2 and at 3 branches of 3 hops at a depth of 4, and compares only the tag bits and data bits
-       0 to HOPS. The acknowledgment chain is proved on one branch of 3 hops and two branches of 4
-       hops. The shift control is proved at 2 chains with a 4-entry queue and at 4 chains with an
-       8-entry queue, with patterns of up to 6 and 10 cycles, unloads of up to 3 cycles and dividers
-       up to 2, and its first-pulse hold check takes the hold time-out from the design's own
-       counter. The wrapper proof has one input cell, one output cell and two two-bit cells, one of
-       them on a clock pin, at STOP_PULSES 4 and 16, with test mode tied low. The hop's return path
-       is not proved.
+     - ``make formal`` proves the hop at DEPTH 4, inside and at the end of a branch, only to 20
+       solver steps, and the broadcast root at eight branches only to 12 cycles. The unbounded hop
+       proof compares bit 0 of each word, the broadcast root proof masks its tag, missed-count and
+       id fields to 3 bits, and the FIFO proof uses 2-bit data. The root fork is proved at 3 and 8
+       branches of 2 hops at a buffer depth of 2 and at 3 branches of 3 hops at a depth of 4, and
+       compares only the tag bits and data bits 0 to HOPS. The acknowledgment chain is proved on one
+       branch of 3 hops and two branches of 4 hops. The shift control is proved at 2 chains with a
+       4-entry queue and at 4 chains with an 8-entry queue, with patterns of up to 6 and 10 cycles,
+       unloads of up to 3 cycles and dividers up to 2, and its first-pulse hold check takes the hold
+       time-out from the design's own counter. The wrapper proof has one input cell, one output cell
+       and two two-bit cells, one of them on a clock pin, at STOP_PULSES 4 and 16, with test mode
+       tied low. The hop's return path is not proved.
    * - formal time limit
      - the asynchronous FIFO proof took 607 s at a load of about 25. The limit of ``make formal`` is
        now 1800 s, and a heavily loaded run can still time a proof out, which counts as a failure.
@@ -207,7 +207,13 @@ Weaknesses
        outputs, which the same writes feed. The M027 and M028 miters assume that flops without a
        reset power up alike in both copies and that the network side never sends a SHIFT request,
        and their invariant names every slicer flop, so a renamed flop makes them fail until it is
-       updated. The M045 invariant names every flop of the ring writer in the same way.
+       updated. The M045 invariant names every flop of the ring writer in the same way. The four
+       proofs are SymbiYosys miters written for their rows, not eqy or mcy runs, so each rests on
+       its own miter and invariant.
+   * - mutants in the fabric
+     - no row of the mutant table lies in ``rtl/fabric`` or ``rtl/top``. The fabric is covered by
+       ``tb_fabric``, ``tb_fabric_ep`` and the formal proofs, but no deliberate fault there has been
+       shown to be caught.
    * - coverage of the full-size test
      - ``tb_top_targets`` is built without coverage (``dv/tb_top_targets/no_coverage``), so the
        coverage figure comes from the smaller tests alone.
@@ -231,4 +237,25 @@ Weaknesses
      - the testbenches are linted with Verilator ``-Wall`` in ``make lint``, with the waivers and
        reasons in ``dv/lint_waivers.vlt``, but not with slang. ``tb_top_smoke`` and ``tb_mem_host``
        stand for all top-level testbenches, and most waivers of the environment and the unit
-       testbenches cover a whole rule per file.
+       testbenches cover a whole rule per file. ``tb_top_targets``, ``tb_top_wrap_behind``,
+       ``gate_smoke`` and the wrapped-core part of the harness, which only ``WRAPPERS`` set
+       elaborates, are not linted.
+   * - modules without assertions
+     - ``ctm_sync``, ``ctm_clock_gate``, ``ctm_clock_merge``, ``ctm_ram_1r1w``, ``ctm_axi_alive``,
+       ``ctm_core``, ``ctm_top_pin`` and ``ctm_top_mem`` contain no assertion macro.
+   * - gate-level smoke test
+     - ``gate_smoke`` replaces each cell but the clock gate by its Liberty function, because
+       Verilator did not finish on the platform's Verilog cell models at this size. Only the Icarus
+       reset check runs on the cell models.
+   * - order of scan and WRCK pulses around resets
+     - the order check stops for an endpoint after a reset, a domain loss or a WRAP sent while the
+       domain may be coming back up, and restarts at the next ``wait idle``. The order in those
+       windows is checked only by the design's assertions.
+   * - fields left open by the model
+     - the scoreboard ignores the stall count outside the target run, the dropped count of a domain
+       that has been down, and, after a cut or a network reset, the root's count of words accepted
+       by the framer.
+   * - runs outside the make targets
+     - the reader rate on the macro models and the ``targets_tiles.tam`` and ``targets_cores.tam``
+       programs are run by hand only.
+

@@ -25,10 +25,9 @@ around each core. A second build takes the same packets from memory over AXI4, u
 
 The pin-fed top level is `ctm_top_pin` and the memory-fed one is `ctm_top_mem`. Only the upper
 inputs (TAP and tester port, or APB4 and AXI4 read) and the response path's last stage differ.
-What you see at their ports is specified in
-[doc/interface.rst](doc/interface.rst), the internal formats in
-[doc/microarchitecture.rst](doc/microarchitecture.rst), and the tests in
-[doc/verification.rst](doc/verification.rst).
+What you see at their ports is specified in the [Interface specification](doc/interface.rst), the
+internal formats in [Microarchitecture](doc/microarchitecture.rst), and the tests in
+[Verification](doc/verification.rst).
 
 ## Features
 
@@ -36,8 +35,9 @@ What you see at their ports is specified in
 - Tester port of 64 bits per 300 MHz cycle with an asynchronous FIFO, a 4-word stop allowance and
   a gearbox to one 32-bit word per 600 MHz network cycle. A network reset cuts the tester output
   after whole words only, and output resumes with the header of a whole response.
-- Packets with an 8-bit header check and a CRC-32 equal to zlib's. The framer hunts for a 96-bit
-  SYNC sequence after any error, reset or cut of the link.
+- Packets with an 8-bit header check and a CRC-32 equal to zlib's. After a header error, a reset or a
+  cut of the link, the framer hunts for a 96-bit SYNC sequence. A CRC error alone keeps the packet
+  boundary.
 - Control packets wait in the sequencer until their CRC checks. SHIFT packets stream through at one
   word per cycle, and their END marker carries the CRC verdict to every endpoint.
 - Credit-based fabric with four words per hop, one word per cycle to the last hop, packet-atomic
@@ -75,23 +75,23 @@ What you see at their ports is specified in
 
 ## Release status
 
-Release 1.0 is not claimed yet. `make pnr` now passes on every unit of both builds (the table under
-Layout below), and `make gate` passes on the current netlist. These sign-off runs have not been
-run on the current design:
+Release 1.0 is not claimed yet. `make pnr` now passes on each unit of both builds (see Layout
+below), and `make gate` passes on the current netlist. These sign-off runs have not been run on the
+current design:
 
-- `make synth` at full size and `make timing`, whose figures below say which design they come
-  from.
+- `make synth` at full size and `make timing`. Their figures come from earlier designs, as the
+  Known issues document states (Features not built or not passing).
 - `make targets-full`, last run on seed 1 before the storage changes. Seeds 1, 2 and 3 have not
   been run on the current design.
 
-The known issues list (`doc/known_issues.rst`) holds every missed target, every failing test and every weakness found.
+The Known issues document lists the missed targets, the failing tests and the known weaknesses.
 
 ## Using the repository
 
 | command | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds and on the wrapper, with the waivers and reasons in `rtl/lint_waivers.vlt` and the Makefile, and Verilator `-Wall` on the testbenches with the waivers in `dv/lint_waivers.vlt` |
-| `make test` | every testbench in `dv/tb_*`, closing with `N passed, N failed` |
+| `make test` | every testbench in `dv/tb_*`, closing with `N passed, N failed`. A test listed under Failing tests in the Known issues document is reported and does not fail the run |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets (the memory-fed build with two hops per branch) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy, with the equivalence proofs of `dv/mutants/proofs` for the survivors marked proved |
 | `make targets-full` | `tb_top_targets` with `+full`: the mixed pattern set at full size and the serial writes, on the seed in `SEED` (1 by default) |
@@ -114,8 +114,7 @@ copy recompiles only the files that its changed line reaches. Every testbench bu
 `tb_top_targets` is built with coverage unless `CTM_COVERAGE=0` is set.
 
 The tests need Verilator 5, slang, Yosys with `read_slang`, zlib and Python 3 with kyupy. The newest kyupy,
-0.0.6, needs a newer Python than the 3.11 of this machine, so `dv/requirements.txt` pins 0.0.5, the
-newest that pip installs here.
+0.0.6, needs Python 3.12 or later, so `dv/requirements.txt` pins 0.0.5 for Python 3.11.
 
 `make pnr` lays out the layout configuration, eight endpoints on one branch (`NUM_BRANCHES = 1`,
 `HOPS = 8`), not the full block. At about 200,000 cells that configuration is past what the flow
@@ -150,8 +149,7 @@ way.
 ## Results
 
 Each figure names the make target that measured it. The timing rows of `make timing` are after
-synthesis, before placement, with ideal clocks and unbuffered resets. The layout figures are in
-their own table below.
+synthesis, before placement, with ideal clocks and unbuffered resets.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -162,9 +160,10 @@ their own table below.
 | worst hold slack between flops, both corners, layout configuration | 0 ps or more | +31 ps | `make timing` |
 | clock crossings with a maximum delay, layout configuration | every crossing | 2908 endpoints, worst +877 ps | `make timing` |
 | cells of the layout configuration | | 205,394 | `make timing` |
-| CI run: lint, elab, formal, mutants and tests side by side on 8 cores, then coverage, from a clean clone with an empty HOME | half an hour | 2034 s, every check passed (missed), with a cold compiler cache. The mutants took the longest, and the tests with coverage ended at 1523 s | `.ci/run` |
-| RTL lines and branches run by the tests | 90 % each | 99.3 % of 2,998 lines, 98.4 % of 1,162 branches, 43 of 43 cover points | `make coverage` |
-| formal proofs | every proof passes | 25 SymbiYosys tasks and 8 Verilator runs pass (`33 passed, 0 failed`), two of the proofs bounded, 766 s in the CI run | `make formal` |
+| layout of every unit of the layout configuration, routed at both corners | every net routed, no DRC, no negative slack | 12 units pass, worst setup +66.6 ps (endpoint, slow corner), worst hold +4.7 ps (host, fast corner) | `make pnr` |
+| CI run: lint, elab, formal, mutants and tests side by side on 8 cores, then coverage, from a clean clone with an empty HOME | half an hour | 2034 s with a cold compiler cache, every check passed. The target is missed. The mutants took the longest, and the tests with coverage ended at 1523 s | `.ci/run` |
+| RTL lines and branches run by the tests | 90 % each | 99.3 % of 2,998 lines, 98.4 % of 1,162 branches, 43 of 47 cover points | `make coverage` |
+| formal proofs | every proof passes | 25 SymbiYosys tasks and 8 Verilator runs pass (`33 passed, 0 failed`), three of the tasks bounded (the hop at DEPTH 4, inside and at the end of a branch, and the broadcast root at eight branches), 766 s in the CI run | `make formal` |
 | mutants | every one killed, proved equivalent or waived (at most two) | 58 rows: 52 killed, 4 proved equivalent, 2 waived | `make mutants-ci` |
 | synthesized netlist of the `tb_top_smoke` size: smoke test, and every output known after reset from X | both pass | 160,308 cells, `2 passed, 0 failed` | `make gate` |
 | cells of the full-size block (136 endpoints, the fabric and the root) | | 3,240,377 | `make synth` |
@@ -173,7 +172,7 @@ their own table below.
 | fabric credit model | no violation, under 5 minutes | 186,000 states, 53 s on four threads | `make model` |
 | payload efficiency, 128 tiles in broadcast and four cores | at least 94 % | 97.51 % (seed 1, before the storage changes), 97.27 % in the CI-sized run | `make targets-full`, `make test` (`tb_top_targets`) |
 | shift stalls, 128 tiles at 200 MHz and four cores at 100 MHz, tester at full rate | 0 | 0 (seed 1, before the storage changes), 0 in the CI-sized run | `make targets-full`, `make test` (`tb_top_targets`) |
-| broadcast write to all 136 domains | 64 network cycles plus 4 cycles of the slowest core, 76.1 cycles here | at most 76.0 network cycles (88.0 at the ports, less the smallest ingress and egress crossings. The testbench does not take off the tester cycle for which the egress holds each word, so the bound is 2 network cycles loose) | `make test` (`tb_top_targets`) |
+| broadcast write to all 136 domains | 64 network cycles plus 4 cycles of the slowest core, 76.1 cycles here | at most 76.0 network cycles (88.0 at the ports) | `make test` (`tb_top_targets`) |
 | the same writes sent one domain at a time | | 8595 network cycles (before the storage changes) | `make targets-full` |
 | words per network cycle into the framer of the memory-fed build, first read beat 500 cycles after its request | 1 | 0.990 (missed), 0.9906 on the reader alone | `make test` (`tb_mem_rate`, `tb_axi_rate`) |
 | the same, each read burst 500 cycles from its AR handshake to RLAST | 1 | 1.000, and 1.0000 on the reader alone | `make test` (`tb_mem_rate_burst`, `tb_axi_rate_burst`) |
@@ -182,110 +181,21 @@ their own table below.
 | first WRCK pulse after the last scan pulse, WRAP right behind shift data at divider 1 | after it | 6 to 7 core cycles after | `make test` (`tb_ep_core`) |
 | shortest phase on a `CLOCK_CELL2` clock pin across WIR updates, functional half periods 2 to 10 ns | half the functional period | 2025 ps, against a shortest half period of 2000 ps (2017 ps in the test-mode phase) | `make test` (`tb_wrapper`) |
 
-The two readings of the requirements' "500 network cycles of read latency" give the two framer
-rows. Under the first, each burst holds its outstanding slot for its latency plus its 16 beats, so
-eight bursts cannot keep up. With the read buffer on the models of the register file macros,
-`TEST_ARGS=+rate scripts/run_test.sh tb_axi_host_macro` gives the same 0.9906, which no make target
-runs. The broadcast figure is the time at the ports less the smallest
-possible ingress and egress crossings, so it is an upper bound. The misses are in the known issues list.
+The memory-fed target, one word per cycle with 500 network cycles of read latency, can be read two
+ways, which give the two framer rows. Under the first, each burst holds its outstanding slot for its
+latency plus its 16 beats, so eight bursts cannot keep up. With the read buffer on the models of the
+register file macros, `TEST_ARGS=+rate scripts/run_test.sh tb_axi_host_macro` gives the same 0.9906,
+which no make target runs. The broadcast figure is the time at the ports less the smallest possible
+ingress and egress crossings, so it is an upper bound. The testbench does not take off the tester
+cycle for which the egress holds each word, so the bound is 2 network cycles loose. The misses are
+in the Known issues document.
 
 ### Layout
 
-`make pnr` runs each unit alone (see above) and `scripts/pnr_summary.sh` judges it. For this table
-the units were run one or two at a time with `make pnr-UNIT` on one commit, and the summary script
-judged all twelve together (`12 passed, 0 failed`). Slacks are in
-picoseconds after routing, with extracted parasitics and propagated clocks. The run time is the sum
-of the flow's steps on a machine shared with one to three other unit layouts and, for some units, the
-gate-level checks. Every unit was laid out from the RTL of this release. The endpoint, the sequencer
-and the TAP were routed before the constraints bounded the reset synchronizer crossings, and their
-routed databases were timed again with the final `syn/constraint.sdc`, which changed no slack.
-
-| unit | cells | core area (um2) | utilization | setup WC | setup BC | hold WC | hold BC | router DRC | minutes | result |
-|---|---|---|---|---|---|---|---|---|---|---|
-| endpoint | 21,570 | 7,247.3 | 48.0 % | +66.6 | +286.3 | +30.3 | +15.7 | 0 | 61.2 | pass |
-| sequencer | 9,209 | 4,596.4 | 36.5 % | +436.2 | +879.2 | +28.6 | +15.0 | 0 | 25.2 | pass |
-| fabric root | 919 | 274.8 | 53.6 % | +944.6 | +1144.1 | +12.6 | +12.5 | 0 | 4.7 | pass |
-| hop | 1,785 | 519.3 | 54.4 % | +562.8 | +782.4 | +12.0 | +10.7 | 0 | 6.4 | pass |
-| last hop | 1,650 | 483.0 | 53.5 % | +635.8 | +816.3 | +13.4 | +11.5 | 0 | 5.8 | pass |
-| tester port ingress | 4,756 | 1,625.0 | 50.5 % | +776.8 | +884.6 | +25.4 | +27.3 | 0 | 23.7 | pass |
-| framer | 1,815 | 583.9 | 51.4 % | +568.1 | +967.8 | +34.4 | +21.3 | 0 | 5.1 | pass |
-| tester port egress | 2,697 | 970.8 | 50.0 % | +794.9 | +1076.9 | +25.8 | +19.7 | 0 | 11.6 | pass |
-| egress | 932 | 282.0 | 50.8 % | +370.6 | +774.1 | +30.5 | +21.1 | 0 | 3.5 | pass |
-| broadcast root | 324 | 95.0 | 58.8 % | +988.2 | +1163.9 | +14.2 | +13.8 | 0 | 2.2 | pass |
-| TAP | 501 | 177.9 | 54.4 % | +1124.3 | +1234.0 | +18.5 | +9.0 | 0 | 3.3 | pass |
-| host (memory-fed, four `fakeregfile_128x64` macros) | 25,579 | 11,333.9 | 49.5 % | +368.4 | +841.9 | +31.2 | +4.7 | 0 | 67.4 | pass |
-
-The endpoint's worst setup path at the slow corner runs from a port, and its worst path between
-flops has +525.5 ps on the core clock. Every crossing is constrained (345 in the endpoint), and
-the shortest clock-to-port delay of a network output is 19.6 ps in the endpoint against the 11 ps
-that the constraints assume at the neighbours' inputs.
+`make pnr` routes each of the 12 units of the layout configuration at both corners, and all of them
+pass. The figures of each unit are in [Verification](doc/verification.rst), section Sign-off runs.
 
 ### Full-size synthesis
 
-The figures of this section were measured by `make synth` on commit 6d903da. The six Yosys runs took from 43 s (the flat endpoint) to 6 min 45 s (the fabric with its
-hierarchy kept) and used at most 0.9 GB each. Timing the flat fabric takes about 4 minutes and
-1.3 GB, and each of the other parts is timed in under a minute.
-
-`make synth` gives the worst slack per clock over the three parts below, in picoseconds and over
-every path, ports included. No path fails setup at either corner. Between flops the worst hold
-slack is +67 ps at the slow corner and +31 ps at the fast corner, on the two-flop synchronizers, so
-every negative hold figure in the table is on a port. Before layout the clocks are ideal and no
-buffers are inserted, so a flop next to a port cannot meet the port's hold window. The core
-clock's figure is set by the gated wrapper clock (`wrck_o`), which leaves the endpoint through its
-clock gate.
-
-| clock | setup, slow corner | setup, fast corner | hold, slow corner | hold, fast corner |
-|---|---|---|---|---|
-| network, 600 MHz | +432 | +885 | -8 | -44 |
-| core, 600 MHz | +487 | +494 | -71 | -77 |
-| tester, 300 MHz | +2361 | +2563 | -3 | -45 |
-| TCK, 50 MHz | +5911 | +5960 | +67 | +31 |
-
-The worst setup path between flops of each clock is the same at both corners. Its start and end
-points below were found with OpenSTA on the flat netlists and the constraints that `make synth`
-times.
-
-| clock | slow corner | fast corner | path |
-|---|---|---|---|
-| network | +432 | +1086 | framer, `slot_q[37]` to `words_o[31]` |
-| core | +779 | +1250 | endpoint, the shift control's `since_q[2]` to the compare unit's `stalls_o[1]` |
-| tester | +2361 | +2874 | tester port ingress, `overflow_gray_q[14]` to `overflow_gray_q[9]` |
-| TCK | +9776 | +9898 | TAP, `state_q[5]` to `tdo_o`, which is captured on the falling edge |
-
-The crossings carry 46,300 constrained endpoints at full size (339 in each endpoint and 196 in the
-root, none in the fabric). Their worst slack is +1021 ps at the slow corner and +1359 ps at the
-fast corner, both in the endpoint. No path between two clocks is timed as a synchronous path, and
-no path fails within a clock domain, so no unit needed a further pipeline stage.
-
-The parts and their units have these cell counts. The unit rows come from the runs that keep the
-hierarchy. The full-size figure in the results table is 136 flat endpoints plus the flat fabric
-and root.
-
-| unit | cells |
-|---|---|
-| endpoint | 21,782 |
-| endpoint slicer | 4,684 |
-| endpoint network side | 1,493 |
-| endpoint response | 1,563 |
-| endpoint command queue (32 entries of 52 bits) | 4,528 |
-| endpoint response queue | 582 |
-| endpoint core side, with shift, compare, cfg and wrapper control | 8,877 |
-| endpoint shift control | 1,339 |
-| endpoint response compare | 1,310 |
-| endpoint common registers (cfg) | 288 |
-| endpoint wrapper control | 2,188 |
-| fabric | 216,672 |
-| hop | 1,555 |
-| last hop of a branch | 1,456 |
-| fabric root | 5,982 |
-| root, without the endpoints and the fabric | 21,414 |
-| TAP | 496 |
-| tester port ingress | 4,143 |
-| framer | 1,685 |
-| sequencer | 10,662 |
-| broadcast root | 1,064 |
-| egress | 846 |
-| tester port egress | 2,504 |
-| endpoint, flat | 22,258 |
-| fabric, flat | 192,152 |
-| root, flat | 21,137 |
+The slack of each clock at both corners, the worst paths, the crossings and the cell count of each
+part of `make synth` are in [Verification](doc/verification.rst), section Sign-off runs.
