@@ -431,3 +431,14 @@ reading of the RTL against the specification, the full-size target run and the m
        delay of one network period as every other crossing, with no removal check, because each
        synchronizer releases through its own two flops.
      - ``make pnr`` (endpoint, 345 constrained crossings and none timed as synchronous)
+   * - 47
+     - The core clock stops in the one core cycle between the take of a CFG from the command buffer
+       and its write into the common registers. The network side reports the write missed after
+       the heartbeat timeout, and the registered write then lands at the first core edge after the
+       clock restarts. A CLEAR lost in the same place wipes counts that the tester was told were
+       kept.
+     - serious
+     - The write stage is gated by the lost-domain flush, which is asserted without a clock, so a
+       write held in that stage is dropped at the restart. The assertion
+       ``common_still_after_domain_loss`` states it.
+     - ``tb_endpoint`` (clock stop with a write and with a CLEAR in the write stage)

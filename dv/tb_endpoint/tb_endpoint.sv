@@ -1001,6 +1001,65 @@ module tb_endpoint;
           "write reported missed never lands (COMMON1 %h)", common[1]));
   endtask
 
+  // Wait for the core side to move a taken write into its write stage, then stop the clock
+  task automatic stop_in_write_stage(output logic [7:0] tag, input logic [7:0] addr,
+                                     input word_t value, input string what);
+    int waited;
+    send_cfg(addr, value, 1, tag);
+    waited = 0;
+    do begin
+      @(posedge core_clk);
+      #0.1;
+      waited++;
+    end while (!dut.u_core.cfg_write_q && waited < WAIT_CYCLES);
+    core_run = 0;
+    check(waited < WAIT_CYCLES, {what, ": write in the write stage"});
+    model.set_up(0);
+    wait_ack(tag, 1, {what, ": write stopped in the write stage"});
+    repeat (50) @(posedge net_clk);
+    core_run = 1;
+    wait_domain(1, {what, ": clock restart"});
+    repeat (20) @(posedge core_clk);
+  endtask
+
+  // Stop the clock between the take and the write of a register write, and of a CLEAR
+  task automatic phase_missed_in_write_stage();
+    logic [7:0] tag;
+    ep_shape_t shape_value;
+    word_t stream[$];
+    int aborts_before;
+    int waited;
+    $display("[%0d] clock stop with a write in the write stage", cycle);
+    cfg(REG_COMMON1, 32'h1111, 1, "stage base value");
+    wait_quiet("stage base value");
+    repeat (20) @(posedge core_clk);
+    stop_in_write_stage(tag, REG_COMMON1, 32'h2222, "stage write");
+    check(common[1] == 16'h1111, $sformatf(
+          "write reported missed never lands (COMMON1 %h)", common[1]));
+
+    // Count an abort, then lose a CLEAR in the same place
+    shape_value = '0;
+    shape_value.chains = 5'd16;
+    shape_value.divider = 8'd1;
+    cfg(REG_EP_SHAPE, word_t'(shape_value), 1, "stage clear shape");
+    for (int i = 0; i < 4; i++) stream.push_back($urandom());
+    send_shift(2, 0, 4'd2, 1, 16'h0303, stream, 1);
+    send_abort();
+    wait_quiet("stage clear abort");
+    waited = 0;
+    while (dut.u_core.u_compare.aborts_q == 0 && waited < WAIT_CYCLES) begin
+      @(posedge core_clk);
+      waited++;
+    end
+    repeat (50) @(posedge core_clk);
+    aborts_before = int'(dut.u_core.u_compare.aborts_q);
+    check(aborts_before >= 1, $sformatf("abort counted before the CLEAR (%0d)", aborts_before));
+    stop_in_write_stage(tag, REG_CLEAR, 32'h0, "stage clear");
+    check(int'(dut.u_core.u_compare.aborts_q) == aborts_before, $sformatf(
+          "CLEAR reported missed never lands (aborts %0d, was %0d)",
+          dut.u_core.u_compare.aborts_q, aborts_before));
+  endtask
+
   task automatic phase_net_reset();
     word_t stream[$];
     ep_group_t group_value;
@@ -1158,6 +1217,7 @@ module tb_endpoint;
     phase_wrap_domain_loss(0);
     phase_timeout();
     phase_missed_in_buffer();
+    phase_missed_in_write_stage();
     phase_net_reset();
     $display("[%0d] random patterns with a slow core clock", cycle);
     core_half = 23.3;

@@ -114,6 +114,7 @@ module ctm_ep_core
 
   // Common registers
   logic                             cfg_write_q;
+  logic                             cfg_write;
   logic          [             7:0] cfg_addr_q;
   logic          [    COMMON_W-1:0] cfg_value_q;
   logic                             clear;
@@ -354,10 +355,14 @@ module ctm_ep_core
     end
   end
 
+  // Drop a registered write once the domain is lost. The clock can stop between the take and the
+  // write, and the network side then reports the write missed, so it must not land at the restart.
+  assign cfg_write = cfg_write_q && queue_up_q && hard_clear_n;
+
   ctm_ep_cfg u_cfg (
       .clk_i       (core_clk_i),
       .rst_ni      (core_rst_ni),
-      .write_i     (cfg_write_q && queue_up_q),
+      .write_i     (cfg_write),
       .addr_i      (cfg_addr_q),
       .value_i     (cfg_value_q),
       .clear_o     (clear),
@@ -787,7 +792,9 @@ module ctm_ep_core
               chunk_state_q == CHUNK_DATA |-> !packed_done_q || word_count_q != '0)
   `CTM_ASSERT(flush_and_last_apart, core_clk_i, core_rst_ni, !(pack_flush_q && pack_valid_q))
   `CTM_ASSERT(no_pop_while_queue_down, core_clk_i, core_rst_ni, !queue_up_q |-> !cmd_ready_o)
-  `CTM_ASSERT(no_write_while_queue_down, core_clk_i, core_rst_ni, !queue_up_q |-> !u_cfg.write_i)
+  `CTM_ASSERT(no_write_while_queue_down, core_clk_i, core_rst_ni, !queue_up_q |-> !cfg_write)
+  `CTM_ASSERT(common_still_after_domain_loss, core_clk_i, core_rst_ni,
+              !hard_clear_n |=> $stable({common_o, ack_toggle_o}))
   `CTM_ASSERT(buffer_clear_after_queue_down, core_clk_i, core_rst_ni,
               !queue_up_q |=> buffer_count_q == '0 && !cfg_write_q)
   `CTM_ASSERT(answers_clear_after_queue_down, core_clk_i, core_rst_ni,
