@@ -765,9 +765,9 @@ open counts no abort.
 
 A pattern is open from its pattern start until its launch or its abort, so a pattern that has been
 completely loaded but not launched is still open. Each endpoint keeps a chain-valid flag. It is
-cleared by every abort (also when no pattern is open), every reset, loss of domain, unload and write
-to EP_GROUP, EP_SHAPE or EP_LENGTH, and set only by the launch of a pattern that was completely
-loaded and whose packets all checked. A load with compare on that starts while the flag is clear
+cleared by every abort (also when no pattern is open), every reset, loss of domain, unload of one
+or more cycles, write to EP_GROUP, EP_SHAPE or EP_LENGTH and launch with no pattern open, and set
+only by the launch of a pattern that was completely loaded and whose packets all checked. A load with compare on that starts while the flag is clear
 has its compares suppressed and counts as unchecked when it starts, because the chains do not hold a
 captured response. A load with compare off never counts as unchecked.
 
@@ -779,7 +779,8 @@ lowers ``scan_en_o``, drives ``cc_pulses_o`` with the pulse count and raises ``c
 cycle later. The clock controller fires the capture pulses and then raises ``cc_ack_i``. The endpoint
 lowers ``cc_req_o``, and the controller lowers ``cc_ack_i``. ``cc_pulses_o`` is stable while
 ``cc_req_o`` is high. No scan pulse fires during a launch. ``scan_en_o`` rises again at the next
-pattern start.
+pattern start. A launch with no pattern open, such as a second LAUNCH after the first, still runs its
+capture handshake.
 
 Unload
 ~~~~~~
@@ -789,7 +790,8 @@ divider, with ``scan_en_o`` high, and return the sampled scan-out bits. Each cyc
 bits of chains 0 to ``chains - 1``, packed from bit 0 upward across words, and the last word is padded
 with zeros. The data returns in UNLOAD_DATA chunks. Every chunk except the last holds five data
 words, and the last holds the remaining one to five. Unload shifting waits while the response path
-is full, so no bit is lost.
+is full, so no bit is lost. An UNLOAD of zero cycles shifts nothing, leaves chain-valid as it is and
+returns no UNLOAD_DATA.
 
 While the return path takes a word in every network cycle, the unload pulses on every slot of its
 divider, one pulse every ``divider`` core cycles, as long as a chunk takes at least 15 network
