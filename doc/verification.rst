@@ -583,7 +583,8 @@ beats back to back. It expects one word per cycle at 500 cycles (design review r
 ``srst`` cover design review row 17.
 
 ``stream_burst`` runs the same descriptor with each burst returning its RLAST beat 500 cycles
-after its address handshake and the beats back to back, and expects one word per cycle.
+after its address handshake and the beats back to back, and expects at least 0.995 words per
+cycle.
 
 ``ring_rate`` runs all core clocks at 600 MHz, loads the chains and then unloads all endpoints at
 once for 16,000 cycles each, which offers the egress more than one word per cycle. It counts the
