@@ -442,3 +442,16 @@ reading of the RTL against the specification, the full-size target run and the m
        write held in that stage is dropped at the restart. The assertion
        ``common_still_after_domain_loss`` states it.
      - ``tb_endpoint`` (clock stop with a write and with a CLEAR in the write stage)
+   * - 48
+     - The tester port has counted 12 overflow words, and ``tp_rst_ni`` is then held for 4 tester
+       cycles. The Gray count was cleared with the ingress queue, so the overflow count in root
+       status word 2 returned to 0, although only a network reset clears the root counters. The
+       clear is no single Gray step, so the network side could also read a value that was never
+       reached.
+     - serious
+     - The count is reset by the network reset through its own synchronizer in the tester domain
+       and keeps its value through a tester reset, during which it cannot step because the queue is
+       down. The assertions ``overflow_held_in_tester_reset``, ``overflow_single_step`` and
+       ``overflow_count_monotonic`` state it.
+     - ``tb_tp_port`` (tester resets with a count held, one within an overflow burst, and a network
+       reset)

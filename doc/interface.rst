@@ -182,7 +182,8 @@ it is in reset. The table gives the effect of each reset asserted alone.
      - ``tp_stop_o`` and ``tp_out_valid_o`` are held in their idle states (stop high, valid low). A
        packet that is partly received is aborted and a link error is counted. A response that was
        partly sent, or still waiting in the output queue, is dropped and counted as lost, and the
-       first output word after the reset is the start of a whole response.
+       first output word after the reset is the start of a whole response. No root counter is
+       cleared, so the overflow count keeps its value.
    * - ``net_rst_ni`` or NET_SRST
      - All network state resets, ``tp_stop_o`` is high and every counter of the root returns to
        zero. Each core side stops within two core cycles, executing only the shift cycles and

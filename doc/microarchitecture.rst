@@ -69,10 +69,14 @@ cycle after the reset ends.
        tester reset the synchronizer holds 0.
      - ``u_tam_en_sync``
      - ``tb_tp_port`` phases "TAM disable" and "tester reset"
-   * - overflow count, tester to network (``ctm_tp_ingress``, ``u_overflow_sync``)
-     - the Gray count is cleared with the queue, and the network side follows it to zero
-     - ``u_overflow_sync``
-     - ``tb_tp_port`` phases "tester reset" and "network reset"
+   * - overflow count, tester to network, and the network reset in the tester domain
+       (``ctm_tp_ingress``, ``u_overflow_sync``, ``u_tp_net_reset_sync``)
+     - A tester reset keeps the Gray count, which stops because the queue is down, so the network
+       side reads the same value throughout. A network reset clears the count on both sides, and
+       the tester side releases it two tester edges after the network side.
+     - ``u_overflow_sync``, ``u_tp_net_reset_sync``
+     - ``tb_tp_port`` phases "tester reset", "network reset", "overflow count across a tester
+       reset" and "overflow count across a network reset"
    * - egress queue, network to tester (``ctm_tp_egress``, ``u_fifo``)
      - The network side is not ready, and a response that was partly pushed is discarded and
        counted lost once the up flag is seen low. The tester side sees no valid, and its read

@@ -589,6 +589,48 @@ module tb_tp_port;
     net_cycles(200 + $urandom_range(200));
   endtask
 
+  // Overflow count watch: it never falls outside a network reset, and holds its expected value
+  // while overflow_hold is set
+
+  bit overflow_hold = 1'b0;
+  logic [15:0] overflow_expected = '0;
+  logic [15:0] overflow_last = '0;
+  int unsigned overflow_errors = 0;
+
+  function automatic void overflow_error(input string what);
+    overflow_errors++;
+    if (overflow_errors <= REPORT_LIMIT) $display("[tp_port] overflow: %s at %t", what, $realtime);
+  endfunction
+
+  always @(posedge net_clk) begin
+    if (net_rst_n) begin
+      if (overflow_count < overflow_last) begin
+        overflow_error($sformatf("count fell from %0d to %0d", overflow_last, overflow_count));
+      end
+      if (overflow_hold && overflow_count != overflow_expected) begin
+        overflow_error($sformatf("count %0d, expected %0d", overflow_count, overflow_expected));
+      end
+    end
+    overflow_last = net_rst_n ? overflow_count : '0;
+  end
+
+  // Present words while ignoring tp_stop_o, then return the words dropped as overflow
+  task automatic overflow_burst(input int unsigned cycles, output int unsigned dropped);
+    int unsigned start_presented;
+    int unsigned start_delivered;
+    start_presented = presented;
+    start_delivered = delivered;
+    gaps_allowed = 1'b1;
+    ignore_stop = 1'b1;
+    tester_on = 1'b1;
+    ingress_ready_rate = 20;
+    net_cycles(cycles);
+    drain();
+    ignore_stop = 1'b0;
+    gaps_allowed = 1'b0;
+    dropped = (presented - start_presented) - (delivered - start_delivered) / 2;
+  endtask
+
   // Watchdog
   initial begin
     net_cycles(WATCHDOG_NET_CYCLES);
@@ -815,6 +857,61 @@ module tb_tp_port;
           phase_presented,
           phase_delivered
           ));
+    overflow_expected = 16'(phase_presented - phase_delivered);
+
+    // Overflow count across resets. Only a network reset clears the root counters, so the count
+    // holds through a tester reset, at every network cycle, and counting resumes from it.
+    $display("[tp_port] overflow count across a tester reset");
+    begin
+      int unsigned dropped;
+      logic [15:0] count_before;
+      overflow_errors = 0;
+      overflow_hold = 1'b1;
+      for (int round = 0; round < 3; round++) begin
+        tester_reset(4 + 2 * round, 1'b0);
+        net_cycles(40);
+      end
+      overflow_hold = 1'b0;
+      check(overflow_errors == 0 && overflow_count == overflow_expected, $sformatf(
+            "overflow count %0d held through 3 tester resets, expected %0d", overflow_count,
+            overflow_expected));
+
+      wait (!tp_stop);
+      tp_cycles(4);
+      overflow_burst(2000, dropped);
+      overflow_expected = overflow_expected + 16'(dropped);
+      check(ingress_errors == 0 && dropped != 0 && overflow_count == overflow_expected,
+            $sformatf("overflow count %0d after %0d more dropped words, expected %0d",
+                      overflow_count, dropped, overflow_expected));
+
+      // Reset the tester in the middle of a burst. Words presented before the port is up again
+      // are dropped uncounted, so the count only has to stay within its bounds.
+      $display("[tp_port] tester reset within an overflow burst");
+      count_before = overflow_count;
+      fork
+        overflow_burst(3000, dropped);
+        begin
+          net_cycles(1000);
+          tester_reset(5, 1'b0);
+        end
+      join
+      check(ingress_errors == 0 && overflow_errors == 0, $sformatf(
+            "overflow count never falls across a tester reset within a burst (%0d errors)",
+            overflow_errors));
+      check(overflow_count >= count_before && overflow_count <= count_before + 16'(dropped),
+            $sformatf("overflow count %0d between %0d and %0d", overflow_count, count_before,
+                      count_before + 16'(dropped)));
+
+      // A network reset clears every root counter
+      $display("[tp_port] overflow count across a network reset");
+      network_reset(8);
+      net_cycles(40);
+      check(overflow_count == 0, $sformatf(
+            "network reset clears the overflow count (%0d)", overflow_count));
+      drain();
+      check(ingress_errors == 0 && overflow_errors == 0,
+            "ingress stream and overflow count after the network reset");
+    end
 
     check(ingress_errors == 0, $sformatf("%0d ingress errors", ingress_errors));
     check(egress_errors == 0, $sformatf("%0d egress errors", egress_errors));

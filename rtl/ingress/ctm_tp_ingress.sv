@@ -42,6 +42,7 @@ module ctm_tp_ingress
   logic     [LEVEL_W-1:0] write_free;
   logic                   write_up;
   logic                   overflow;
+  logic                   tp_net_rst_n;
   logic     [COUNT_W-1:0] overflow_gray_q;
   logic     [COUNT_W-1:0] overflow_bin;
 
@@ -138,12 +139,21 @@ module ctm_tp_ingress
 
   assign tp_stop_o = tp_stop_q;
 
-  // Count overflow in Gray code so that the network side can sample it at any time.
-  // The count clears with the FIFO, which is in reset whenever either domain is.
+  // Count overflow in Gray code so that the network side can sample it at any time. The count
+  // belongs to the network reset, so that it survives a tester reset like every root counter.
+  ctm_reset_sync u_tp_net_reset_sync (
+      .clk_i      (tp_clk_i),
+      .rst_ni     (net_rst_ni),
+      .test_mode_i(test_mode_i),
+      .rst_no     (tp_net_rst_n)
+  );
+
   assign overflow_bin = gray_to_bin(overflow_gray_q);
 
-  always_ff @(posedge tp_clk_i or negedge write_up) begin
-    if (!write_up) begin
+  // A tester reset can drop the increment close to an edge. Only the one bit that the step would
+  // flip is then at risk, so the count settles on its old or its next value.
+  always_ff @(posedge tp_clk_i or negedge tp_net_rst_n) begin
+    if (!tp_net_rst_n) begin
       overflow_gray_q <= '0;
     end else if (overflow && (overflow_bin != '1)) begin
       overflow_gray_q <= bin_to_gray(overflow_bin + COUNT_W'(1'b1));
@@ -258,5 +268,13 @@ module ctm_tp_ingress
   `CTM_ASSERT(no_new_word_while_down, net_clk_i, net_rst_ni,
               !read_up && !word_valid_q |=> !word_valid_q)
   `CTM_ASSERT(no_word_while_disabled, net_clk_i, net_rst_ni, !tam_en_i |-> !out_valid_o)
+
+  // Keep the overflow count through a tester reset, one Gray step at a time
+  `CTM_ASSERT(overflow_held_in_tester_reset, tp_clk_i, tp_net_rst_n,
+              !tp_rst_ni |=> $stable(overflow_gray_q))
+  `CTM_ASSERT(overflow_single_step, tp_clk_i, tp_net_rst_n,
+              $countones(overflow_gray_q ^ $past(overflow_gray_q)) <= 1)
+  `CTM_ASSERT(overflow_count_monotonic, net_clk_i, net_rst_ni,
+              overflow_count_q >= $past(overflow_count_q))
 
 endmodule
