@@ -203,11 +203,11 @@ Weaknesses
      - the asynchronous FIFO proof took 607 s at a load of about 25. The limit of ``make formal`` is
        now 1800 s, and a heavily loaded run can still time a proof out, which counts as a failure.
    * - mutant proofs
-     - the M014 miter compares the egress's ready, lost count and FIFO writes, not the tester-side
-       outputs, which the same writes feed. The M027 and M028 miters assume that flops without a
-       reset power up alike in both copies and that the network side never sends a SHIFT request,
-       and their invariant names every slicer flop, so a renamed flop makes them fail until it is
-       updated. The M045 invariant names every flop of the ring writer in the same way.
+     - the M014 invariant names every flop of the tester port egress and of its FIFO, so a renamed
+       flop makes the proof fail until it is updated. The M027 and M028 miters assume that flops
+       without a reset power up alike in both copies and that the network side never sends a SHIFT
+       request, and their invariant names every slicer flop, so a renamed flop makes them fail until
+       it is updated. The M045 invariant names every flop of the ring writer in the same way.
    * - coverage of the full-size test
      - ``tb_top_targets`` is built without coverage (``dv/tb_top_targets/no_coverage``), so the
        coverage figure comes from the smaller tests alone.

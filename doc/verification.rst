@@ -1061,9 +1061,9 @@ Both copies get the same inputs and start in reset. You can run one proof alone,
      - engine
      - compared
    * - M014
-     - ``ctm_tp_egress`` with both clocks free
-     - ``abc pdr``
-     - ``in_ready_o``, ``lost_count_o`` and every FIFO write
+     - ``ctm_tp_egress`` with both clocks free (``multiclock on``)
+     - k-induction of depth 3 with a written invariant
+     - every output and every FIFO write
    * - M027, M028
      - ``ctm_ep_slicer``
      - k-induction of depth 3 with a written invariant
@@ -1073,15 +1073,23 @@ Both copies get the same inputs and start in reset. You can run one proof alone,
      - k-induction of depth 3 with a written invariant
      - every output
 
-The M014 proof stops at the FIFO write port, because the tester side of both copies is the same
-logic fed by the same writes. The slicer proofs assume that the flops without a reset power up the
-same in both copies, and that a request carries only LAUNCH, CFG, STATUS, UNLOAD, WRAP, WDATA or
-ABORT, which is all the network side sends. Without the second assumption a SHIFT request differs
-in its chain mask. Their invariant states that the copies differ only in the mutated register and
-the pipeline flops that copy it, and only while no shift can read them. It also keeps the read
-position inside the accumulator, because an unreachable position would read undefined bits. Each
-miter was also run once on a fault that changes behavior (the M014 load enable inverted, the chain
-count not loaded at a pattern start), and both runs failed.
+The M014 miter lets the flops, storage rows and clock gate latches without a reset power up free and
+apart in the two copies. Its invariant states that every flop with a reset is equal in both, that
+the pairing register differs only while no low half is held, and that the holding register differs
+only while it holds nothing. The FIFO rows need not match outside the stored range, so the invariant
+also bounds the pointers of the original's FIFO. Each synchronized copy of a pointer lags the
+pointer itself and leads the other side's pointer, at most the FIFO depth is stored, both sides
+enter reset together, and a side in reset is seen as empty by the other. The rows between the read
+and write pointers are equal in both copies, and each latch is equal while the network clock is low.
+On a shared machine the proof took 6 to 9 s. The slicer proofs assume that the flops without a reset
+power up the same in both copies, and that a request carries only LAUNCH, CFG, STATUS, UNLOAD, WRAP,
+WDATA or ABORT, which is all the network side sends. Without the second assumption a SHIFT request
+differs in its chain mask. Their invariant states that the copies differ only in the mutated
+register and the pipeline flops that copy it, and only while no shift can read them. It also keeps
+the read position inside the accumulator, because an unreachable position would read undefined bits.
+Each miter was also run once on a fault that changes behavior (the M014 load enable inverted, the
+chain count not loaded at a pattern start), and both runs failed. The M014 miter was also run on a
+copy that inverts the presented tester word, and a bounded run found the outputs apart at step 18.
 
 The M045 miter assumes the same power-up contents in both copies for the flops and buffer rows
 without a reset. Its invariant names every other flop of the writer, its buffer rows, the flops of

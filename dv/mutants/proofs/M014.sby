@@ -1,9 +1,10 @@
 [options]
 mode prove
+depth 3
 multiclock on
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS ctm_pkg.sv ctm_sync.sv ctm_reset_sync.sv ctm_clock_gate.sv ctm_regfile.sv ctm_async_fifo.sv ctm_tp_egress.sv ctm_tp_egress_mutant.sv ctm_tp_egress_miter.sv --top ctm_tp_egress_miter
