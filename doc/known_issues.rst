@@ -203,13 +203,12 @@ Weaknesses
      - the asynchronous FIFO proof took 607 s at a load of about 25. The limit of ``make formal`` is
        now 1800 s, and a heavily loaded run can still time a proof out, which counts as a failure.
    * - mutant proofs
-     - the M014 miter compares the egress's ready, lost count and FIFO writes, not the tester-side
-       outputs, which the same writes feed. The M027 and M028 miters assume that flops without a
-       reset power up alike in both copies and that the network side never sends a SHIFT request,
-       and their invariant names every slicer flop, so a renamed flop makes them fail until it is
-       updated. The M045 invariant names every flop of the ring writer in the same way. The four
-       proofs are SymbiYosys miters written for their rows, not eqy or mcy runs, so each rests on
-       its own miter and invariant.
+     - the M014 invariant names every flop of the tester port egress and of its FIFO, so a renamed
+       flop makes the proof fail until it is updated. The M027 and M028 miters assume that flops
+       without a reset power up alike in both copies and that the network side never sends a SHIFT
+       request, and their invariant names every slicer flop in the same way. The M045 invariant
+       names every flop of the ring writer. The four proofs are SymbiYosys miters written for their
+       rows, not eqy or mcy runs, so each rests on its own miter and invariant.
    * - mutants in the fabric
      - no row of the mutant table lies in ``rtl/fabric`` or ``rtl/top``. The fabric is covered by
        ``tb_fabric``, ``tb_fabric_ep`` and the formal proofs, but no deliberate fault there has been
