@@ -19,6 +19,7 @@ module tb_axi_host;
   localparam int unsigned RATE_PACKETS = 4000;
   localparam int unsigned UNLOAD_LENGTH = RSP_MAX - 2;
   localparam int unsigned CLOSE_IDLE = 16;
+  localparam int unsigned RESET_RING_SIZES[2] = '{64, 1024};
 
   typedef struct {
     longint unsigned offered;
@@ -249,6 +250,8 @@ module tb_axi_host;
   int unsigned     axi_reset_wptr;
   int unsigned     wptr_seen;
   bit              landed_check;
+  bit              empty_watch;
+  int unsigned     empty_full_cycles;
   int unsigned     b_handshakes;
   longint unsigned b_time;
 
@@ -373,6 +376,16 @@ module tb_axi_host;
     end
     wptr_seen = ring_wptr;
     if (!axi_rst_n && desc_ready) error("reader takes a descriptor in interconnect reset");
+  end
+
+  // An empty ring, the state that a network reset leaves, never reads as full
+  always begin
+    @(negedge clk);
+    #1;
+    if (empty_watch && ring_full) begin
+      empty_full_cycles++;
+      error($sformatf("empty ring reads as full (reset %0d)", !rst_n));
+    end
   end
 
   // Count the words that the writer takes, and log and place every burst that it offers
@@ -1295,6 +1308,35 @@ module tb_axi_host;
     end_scenario();
   endtask
 
+  // Network reset with an empty ring, during the reset and in every cycle after it, on the
+  // smallest ring and a larger one, then traffic to show that the ring runs from offset 0
+  task automatic run_writer_reset_not_full();
+    begin_scenario("writer empty ring across a network reset", 31);
+    empty_full_cycles = 0;
+    foreach (RESET_RING_SIZES[k]) begin
+      // Restart the ring before software polls it again, so it never sees the old pointer
+      software_on = 1'b0;
+      configure_ring(RING_BASE, RESET_RING_SIZES[k]);
+      repeat (4) @(negedge clk);
+      software_on = 1'b1;
+      drive_egress(9, 2);
+      wait_ring_drained();
+      $display("[%0d] %s: ring of %0d bytes drained to offset %0h, network reset", cycle, scenario,
+               ring_size, ring_wptr);
+      empty_watch = 1'b1;
+      network_reset();
+      repeat (20) @(negedge clk);
+      empty_watch = 1'b0;
+      if (ring_wptr != 0) error("write pointer kept through the network reset");
+      drive_egress(5, 2);
+      wait_ring_drained();
+      if (sent.size() != 0) error("responses after the reset missing");
+    end
+    $display("[%0d] %s: ring read as full in %0d cycles while empty", cycle, scenario,
+             empty_full_cycles);
+    end_scenario();
+  endtask
+
   // Ring registers rewritten between packets with writes in flight
   task automatic run_writer_ring_restart();
     int unsigned writes_in_flight;
@@ -1357,6 +1399,8 @@ module tb_axi_host;
     axi_reset_wptr = 0;
     wptr_seen = 0;
     landed_check = 1'b0;
+    empty_watch = 1'b0;
+    empty_full_cycles = 0;
     b_handshakes = 0;
     b_time = 0;
     #1;
@@ -1392,6 +1436,7 @@ module tb_axi_host;
       run_writer_early_close();
       run_writer_splits();
       run_writer_network_reset();
+      run_writer_reset_not_full();
       run_writer_rate(write_latency);
       run_writer_rate(write_latency, 1);
     end

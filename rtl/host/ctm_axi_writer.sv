@@ -58,6 +58,7 @@ module ctm_axi_writer
   localparam int unsigned WORD_IDX_W = $clog2(WORDS_PER_BEAT);
   localparam int unsigned RING_PTR_W = AXI_ADDR_W - BEAT_SHIFT;
   localparam int unsigned PAGE_BEAT_W = 12 - BEAT_SHIFT;
+  localparam int unsigned RING_MIN_BEATS = 4;
   localparam int unsigned BUFFER_BEATS = 32;
   localparam int unsigned ROW_W = $clog2(BUFFER_BEATS);
   localparam int unsigned ROW_COUNT_W = ROW_W + 1;
@@ -268,10 +269,11 @@ module ctm_axi_writer
     end
   end
 
-  // Register the ring geometry
+  // Register the ring geometry. The size resets to the smallest ring rather than to 0, because
+  // the restart slot of the first flush cycle after a reset is computed from it.
   always_ff @(posedge net_clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      size_last_q <= '0;
+      size_last_q <= RING_PTR_W'(RING_MIN_BEATS - 1);
       rptr_q      <= '0;
     end else begin
       size_last_q <= ring_size_i[AXI_ADDR_W-1:BEAT_SHIFT] - 1'b1;
@@ -280,7 +282,8 @@ module ctm_axi_writer
   end
 
   // Allocate ring slots beat by beat, keeping the slot after the next one ready. One beat always
-  // stays empty. A ring restart can take slot 1 as the next because a ring has at least 4 beats.
+  // stays empty. A reset or a ring restart can take slot 1 as the next because a ring has at least
+  // 4 beats, so an empty ring never reads as full.
   assign ring_room = alloc_next_q != rptr_q;
   assign ring_end = alloc_ptr_q == size_last_q;
   assign page_end = &alloc_addr_q[BEAT_SHIFT+:PAGE_BEAT_W];
@@ -290,7 +293,7 @@ module ctm_axi_writer
   always_ff @(posedge net_clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_ptr_q  <= '0;
-      alloc_next_q <= '0;
+      alloc_next_q <= RING_PTR_W'(1);
       alloc_addr_q <= '0;
     end else if (flush) begin
       alloc_ptr_q  <= restart_ptr;
@@ -722,6 +725,8 @@ module ctm_axi_writer
   `CTM_ASSERT(open_burst_short, net_clk_i, rst_ni,
               open_q |-> open_len_q < BURST_LEN_W'(BURST_BEATS - 1))
   `CTM_ASSERT(no_input_when_full, net_clk_i, rst_ni, full_o && !discard |-> !in_ready_o)
+  `CTM_ASSERT(full_only_with_data, net_clk_i, rst_ni, full_o |-> alloc_ptr_q != rptr_q)
+  `CTM_ASSERT_ASYNC(not_full_in_reset, net_clk_i, !rst_ni |-> !full_o)
   `CTM_ASSERT(no_input_when_stopped, net_clk_i, rst_ni, stopped_q |-> !in_ready_o)
   `CTM_ASSERT_ASYNC(no_input_in_reset, net_clk_i, !rst_ni |-> !in_ready_o)
   `CTM_ASSERT(axi_down_drops_input, net_clk_i, rst_ni,
