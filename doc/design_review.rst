@@ -442,3 +442,14 @@ reading of the RTL against the specification, the full-size target run and the m
        write held in that stage is dropped at the restart. The assertion
        ``common_still_after_domain_loss`` states it.
      - ``tb_endpoint`` (clock stop with a write and with a CLEAR in the write stage)
+   * - 48
+     - ENABLE is cleared in the middle of a descriptor and set again a few cycles later, with read
+       bursts still outstanding. The word gate followed the current ENABLE level only, so after the
+       cut the framer took the rest of the descriptor. A SYNC sequence in that tail made the framer
+       execute packets that software meant to abort.
+     - serious
+     - ``ctm_host`` keeps the descriptor cut from the cycle after ENABLE falls until the reader is
+       idle, and takes and drops its words, those of the outstanding bursts included. The
+       descriptor completes and is counted in DESC_DONE. The assertions
+       ``no_word_of_cut_descriptor`` and ``next_descriptor_not_cut`` state it.
+     - ``tb_mem_host`` directed test ``enable_recut``

@@ -1363,7 +1363,8 @@ have returned.
 
 While ENABLE is clear, the words that the reader delivers are dropped. A descriptor that is being
 read when ENABLE is cleared is read to its end, its remaining words are dropped, and it is counted
-in DESC_DONE as usual.
+in DESC_DONE as usual. Its words stay dropped when you set ENABLE again before it ends, so no word
+of it reaches the framer after the cut, and the next descriptor starts once it has completed.
 
 The framer hunts after every reset, cut and read error, so the first descriptor after one of these
 must begin with the SYNC sequence. Beginning every descriptor with it is the simplest way to meet
@@ -1384,6 +1385,8 @@ byte between RING_RPTR and RING_WPTR has landed. The ring is empty when RING_WPT
 The writer gives each beat its ring offset when it starts to collect it, ahead of RING_WPTR. The
 ring is full when the offset after the next beat's offset equals RING_RPTR, so one beat always
 stays empty and the ring holds at most RING_SIZE - 16 bytes. HOST_STATUS bit 5 shows this state.
+A network reset leaves the ring empty, so bit 5 reads 0 while the network is in reset and after it,
+and the reset raises no RING_FULL event.
 While the ring is full the writer waits, the responses back up into the network, and no response is
 lost. Read the responses between RING_RPTR and RING_WPTR and then write RING_RPTR past them to free
 the space.
@@ -1633,6 +1636,9 @@ Where host requests meet
      - the descriptor is abandoned, uncounted, and the queue is emptied
    * - ENABLE cleared while a descriptor is being read
      - the link is cut, the descriptor's remaining words are dropped and it completes
+   * - ENABLE cleared and set again while a descriptor is being read
+     - the link is cut once, the rest of the descriptor is dropped as if ENABLE had stayed clear,
+       it completes, and the next descriptor starts after it
    * - a read error in a descriptor that is followed by queued descriptors
      - the next descriptor starts after the aborted one's reads have returned, and the framer
        hunts for its SYNC sequence

@@ -159,9 +159,9 @@ cycle after the reset ends.
        and the flush clears it before the channel half is up again.
      - ``tb_mem_host`` directed tests ``net_reset``, ``srst`` and ``axi_reset``, and the AXI reset
        around a response's last word. ``tb_axi_host`` scenarios "writer AXI reset mid-packet",
-       "writer AXI reset around a response's last word" and "writer AXI reset around a
-       publishing write response". Assertions ``wptr_from_publish`` and
-       ``wptr_still_while_axi_down``.
+       "writer AXI reset around a response's last word", "writer AXI reset around a
+       publishing write response" and "writer empty ring across a network reset". Assertions
+       ``wptr_from_publish``, ``wptr_still_while_axi_down`` and ``not_full_in_reset``.
    * - domain resets (``ctm_reset_sync`` in ``ctm_top_pin``, ``ctm_top_mem`` and ``ctm_endpoint``)
      - assertion at once, release two edges of the domain's clock after the pin rises, and the
        pin itself in test mode
@@ -470,6 +470,16 @@ each rising and falling edge of the functional clock, from the first falling edg
 functional rising edge would only ever sample the low phase. With ``test_mode_i`` low every term
 above is unchanged, and the wrapper proof ties it low.
 
+Host word stream
+----------------
+
+``ctm_host`` passes the reader's words to the framer while ENABLE is set. The cycle after ENABLE
+falls carries the cut to the framer, and ``drop_q`` is set if the reader is busy then. While
+``drop_q`` is set the reader's words are taken and dropped, whatever ENABLE does, and it clears in
+the first cycle in which the reader is idle, which comes before the reader takes the next
+descriptor. The gate on the word valid is two flops, ENABLE and ``drop_q``, so it adds no logic
+level to the framer's input.
+
 Ring writer
 -----------
 
@@ -492,10 +502,12 @@ The write pointer and the stop flag sit in the network half, so an interconnect 
      - network
      - whether the egress is inside a response, counting the words that were dropped, and whether
        the rest of that response is dropped after a flush
-   * - ``alloc_ptr_q``, ``alloc_addr_q``
+   * - ``alloc_ptr_q``, ``alloc_next_q``, ``alloc_addr_q``
      - network
-     - ring offset and address of the next beat. Both are reloaded from RING_WPTR (or 0 at a ring
-       restart) while either half is down.
+     - ring offset of the next beat and of the one after it, and the next beat's address. They are
+       reloaded from RING_WPTR (or 0 at a ring restart) while either half is down. The reset value
+       is an empty ring (offsets 0 and 1), and ``size_last_q`` resets to the smallest ring, so the
+       ring never reads as full in reset or in the flush after it.
    * - ``u_buffer``
      - none
      - ``ctm_regfile`` of 32 rows of 128 bits, with a 2-bit last-word field per row in flops

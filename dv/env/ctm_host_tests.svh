@@ -36,6 +36,7 @@ class ctm_host_tests extends ctm_env_mem;
       "desc_full": test_desc_full();
       "net_reset": test_reset_burst("net_reset");
       "enable_cut": test_reset_burst("disable");
+      "enable_recut": test_reset_burst("reenable");
       "srst": test_reset_burst("srst");
       "axi_reset": test_reset_burst("axi_reset");
       "core_reset": test_reset_burst("core_reset");
@@ -842,6 +843,31 @@ class ctm_host_tests extends ctm_env_mem;
         apb.idle_max = 0;
         reg_set(RegCtrl, 32'h1);
         apb.idle_max = 2;
+      end
+      "reenable": begin
+        bit [31:0] done_before;
+        longint unsigned framer_before;
+        reg_read(RegDescDone, done_before);
+
+        // Clear ENABLE and set it again a few cycles later. The descriptor stays cut, so none of
+        // its words, the SYNC and the query of its tail included, reaches the framer again.
+        model.cut();
+        apb.idle_max = 0;
+        reg_set(RegCtrl, 32'h0);
+        framer_before = hif.framer_words;
+        reg_set(RegCtrl, 32'h1);
+        apb.idle_max = 2;
+        say($sformatf("ENABLE set again with %0d reads outstanding", mem.outstanding_reads));
+        limit = $realtime + 50us;
+        do begin
+          repeat (32) @(posedge hif.clk);
+          reg_read(RegDescDone, value);
+        end while (value == done_before && $realtime < limit);
+        check(value == done_before + 1, $sformatf(
+              "descriptor cut by ENABLE counted in DESC_DONE (%0d)", value - done_before));
+        check(hif.framer_words == framer_before, $sformatf(
+              "no word of the cut descriptor reaches the framer after ENABLE is set again (%0d)",
+              hif.framer_words - framer_before));
       end
       "core_reset": begin
         vif.core_rst_n[victim] = 0;

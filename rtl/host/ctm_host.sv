@@ -79,6 +79,9 @@ module ctm_host
 
   logic enable;
   logic enable_seen_q;
+  logic enable_cut;
+  logic drop_q;
+  logic pass;
 
   // Descriptors
   logic desc_valid;
@@ -204,11 +207,6 @@ module ctm_host
       .error_o    (write_error)
   );
 
-  // Drop the reader's words while the network is disabled
-  assign core_valid_o = read_valid && enable;
-  assign core_data_o  = read_data;
-  assign read_ready   = core_ready_i || !enable;
-
   // Cut the link when the network is disabled, as the tester port does
   always_ff @(posedge net_clk_i or negedge net_rst_ni) begin
     if (!net_rst_ni) begin
@@ -218,7 +216,25 @@ module ctm_host
     end
   end
 
-  assign core_cut_o  = read_cut || (enable_seen_q && !enable);
+  assign enable_cut = enable_seen_q && !enable;
+  assign core_cut_o = read_cut || enable_cut;
+
+  // Drop the rest of a descriptor once ENABLE has been cleared in it. Setting ENABLE again before
+  // the reader is idle must not resume it, because the framer would then take its tail after the
+  // cut and could find a SYNC sequence there.
+  always_ff @(posedge net_clk_i or negedge net_rst_ni) begin
+    if (!net_rst_ni) begin
+      drop_q <= 1'b0;
+    end else begin
+      drop_q <= reader_busy && (drop_q || enable_cut);
+    end
+  end
+
+  // Drop the reader's words while the network is disabled or the descriptor is cut
+  assign pass = enable && !drop_q;
+  assign core_valid_o = read_valid && pass;
+  assign core_data_o = read_data;
+  assign read_ready = core_ready_i || !pass;
 
   // Ignore the protection type
   assign unused_prot = ^s_pprot_i;
@@ -226,6 +242,14 @@ module ctm_host
   // Checks
   `CTM_ASSERT(no_word_with_cut, net_clk_i, net_rst_ni, core_cut_o |-> !core_valid_o)
   `CTM_ASSERT(no_word_while_disabled, net_clk_i, net_rst_ni, !enable |-> !core_valid_o)
+
+  // A descriptor cut by ENABLE stays cut until the reader is idle, and the next one starts clean
+  `CTM_ASSERT(enable_cut_held, net_clk_i, net_rst_ni,
+              (enable_cut || drop_q) && reader_busy |=> drop_q)
+  `CTM_ASSERT(no_word_of_cut_descriptor, net_clk_i, net_rst_ni, drop_q |-> !core_valid_o)
+  `CTM_ASSERT(next_descriptor_not_cut, net_clk_i, net_rst_ni,
+              desc_valid && desc_ready |-> !drop_q && !enable_cut)
+  `CTM_ASSERT(ring_not_full_in_net_reset, net_clk_i, reg_rst_ni, !net_rst_ni |-> !ring_full)
   `CTM_ASSERT(core_word_held, net_clk_i, net_rst_ni,
               core_valid_o && !core_ready_i |=> core_cut_o || core_valid_o)
   `CTM_ASSERT(core_data_held, net_clk_i, net_rst_ni,
