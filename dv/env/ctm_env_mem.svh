@@ -434,8 +434,8 @@ class ctm_env_mem extends ctm_env;
     bit [31:0] value;
     bit error;
     reg_read(RegHostStatus, value);
-    check(value[6] == 1'b1 && value[2:0] == 0, $sformatf(
-          "HOST_STATUS %08h under NET_SRST: queue empty, network in reset", value));
+    check(value[6] == 1'b1 && value[5] == 1'b0 && value[2:0] == 0, $sformatf(
+          "HOST_STATUS %08h under NET_SRST: queue and ring empty, network in reset", value));
     reg_read(RegStatus, value);
     check(value == 0, $sformatf("STATUS reads %08h under NET_SRST", value));
     reg_read(RegRingWptr, value);

@@ -728,10 +728,11 @@ class ctm_host_tests extends ctm_env_mem;
     beats_start = mem.read_beats;
     push_at(DirectBase + 64'hC_0000, words, 1'b0, 1'b1, accepted);
 
-    // Wait until reads are in flight well into the SHIFT, with a write burst open if one comes
+    // Wait until reads are in flight well into the SHIFT, with a write burst open if one comes.
+    // Setting ENABLE again must act while the descriptor is read, so it waits for no write.
     limit = $realtime + 20us;
     while ((mem.read_beats - beats_start < (fed + 400) / 4 || mem.outstanding_reads < 2 ||
-            mem.writes_open == 0) && $realtime < limit) begin
+            (mem.writes_open == 0 && kind != "reenable")) && $realtime < limit) begin
       @(posedge hif.clk);
     end
     say($sformatf(
@@ -761,6 +762,11 @@ class ctm_host_tests extends ctm_env_mem;
         reg_read(RegDescRefused, value);
         check(value == 1, $sformatf("DESC_REFUSED restarts from 0 and counts 1 (%0d)", value));
         apb.idle_max = 2;
+
+        // The reset leaves the ring empty, so no RING_FULL event follows it
+        repeat (8) @(posedge hif.clk);
+        irq_status(irq);
+        check(!irq[IrqRingFull], $sformatf("no RING_FULL after the network reset (%05b)", irq));
         refusals = 1;
         write_errors_expected = 0;
         pushed = 0;
