@@ -36,6 +36,7 @@ class ctm_host_tests extends ctm_env_mem;
       "desc_full": test_desc_full();
       "net_reset": test_reset_burst("net_reset");
       "enable_cut": test_reset_burst("disable");
+      "enable_recut": test_reset_burst("reenable");
       "srst": test_reset_burst("srst");
       "axi_reset": test_reset_burst("axi_reset");
       "core_reset": test_reset_burst("core_reset");
@@ -727,10 +728,11 @@ class ctm_host_tests extends ctm_env_mem;
     beats_start = mem.read_beats;
     push_at(DirectBase + 64'hC_0000, words, 1'b0, 1'b1, accepted);
 
-    // Wait until reads are in flight well into the SHIFT, with a write burst open if one comes
+    // Wait until reads are in flight well into the SHIFT, with a write burst open if one comes.
+    // Setting ENABLE again must act while the descriptor is read, so it waits for no write.
     limit = $realtime + 20us;
     while ((mem.read_beats - beats_start < (fed + 400) / 4 || mem.outstanding_reads < 2 ||
-            mem.writes_open == 0) && $realtime < limit) begin
+            (mem.writes_open == 0 && kind != "reenable")) && $realtime < limit) begin
       @(posedge hif.clk);
     end
     say($sformatf(
@@ -760,6 +762,11 @@ class ctm_host_tests extends ctm_env_mem;
         reg_read(RegDescRefused, value);
         check(value == 1, $sformatf("DESC_REFUSED restarts from 0 and counts 1 (%0d)", value));
         apb.idle_max = 2;
+
+        // The reset leaves the ring empty, so no RING_FULL event follows it
+        repeat (8) @(posedge hif.clk);
+        irq_status(irq);
+        check(!irq[IrqRingFull], $sformatf("no RING_FULL after the network reset (%05b)", irq));
         refusals = 1;
         write_errors_expected = 0;
         pushed = 0;
@@ -842,6 +849,31 @@ class ctm_host_tests extends ctm_env_mem;
         apb.idle_max = 0;
         reg_set(RegCtrl, 32'h1);
         apb.idle_max = 2;
+      end
+      "reenable": begin
+        bit [31:0] done_before;
+        longint unsigned framer_before;
+        reg_read(RegDescDone, done_before);
+
+        // Clear ENABLE and set it again a few cycles later. The descriptor stays cut, so none of
+        // its words, the SYNC and the query of its tail included, reaches the framer again.
+        model.cut();
+        apb.idle_max = 0;
+        reg_set(RegCtrl, 32'h0);
+        framer_before = hif.framer_words;
+        reg_set(RegCtrl, 32'h1);
+        apb.idle_max = 2;
+        say($sformatf("ENABLE set again with %0d reads outstanding", mem.outstanding_reads));
+        limit = $realtime + 50us;
+        do begin
+          repeat (32) @(posedge hif.clk);
+          reg_read(RegDescDone, value);
+        end while (value == done_before && $realtime < limit);
+        check(value == done_before + 1, $sformatf(
+              "descriptor cut by ENABLE counted in DESC_DONE (%0d)", value - done_before));
+        check(hif.framer_words == framer_before, $sformatf(
+              "no word of the cut descriptor reaches the framer after ENABLE is set again (%0d)",
+              hif.framer_words - framer_before));
       end
       "core_reset": begin
         vif.core_rst_n[victim] = 0;
