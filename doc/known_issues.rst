@@ -227,6 +227,14 @@ Weaknesses
        the shift control proof repeats the command buffer of ``ctm_ep_core`` that feeds the shift
        control, so a change there must be made in both, and the AXI writer and reader repeat the
        shape of their channel registers.
+   * - pattern start cut before its first word
+     - when a SHIFT packet is cut by a tester reset, TRST, a TAM disable, a network reset or NET_SRST
+       after a group's descriptor with pattern start set but before the group's first frame word,
+       each endpoint of the group counts an aborted pattern, and also an unchecked load when compare
+       is on and chain-valid is clear. The interface specification (SHIFT, Shift layout) starts a
+       pattern with the group's first word, so no pattern was open and neither count should move.
+       ``tb_top_hunt`` fails on seeds 3, 4, 6, 8, 9 and 10 for this alone (status word 3 only), and
+       passes on seed 1, which ``make test`` runs.
    * - testbench lint
      - the testbenches are linted with Verilator ``-Wall`` in ``make lint``, with the waivers and
        reasons in ``dv/lint_waivers.vlt``, but not with slang. ``tb_top_smoke`` and ``tb_mem_host``

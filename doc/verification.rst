@@ -61,12 +61,37 @@ within one endpoint is checked. Where a result depends on timing that the specif
 open, the model marks the field unknown and the scoreboard ignores it. Examples are the stall count
 outside the target run and the dropped count of a domain that has been down.
 
+A pattern start takes effect with the group's first frame word in the packet, as the SHIFT
+descriptor defines it. A SHIFT packet cut before that word therefore opens no pattern for the
+group, and the model counts no abort and no unchecked load for it.
+
 A network reset drops the rest of each endpoint's queue, including a LAUNCH that the endpoint has
 not executed yet, and that pattern is then aborted instead of captured. The model takes a launch as
 executed only once an answer from the same endpoint to a later command has arrived, because each
 endpoint executes its commands in order. At a network reset it marks the aborts of every endpoint
 with an unconfirmed launch unknown, and the capture count checked at the end may fall short of the
-model's by the number of captures that such resets could have dropped.
+model's by the number of captures that such resets could have dropped. When an endpoint still has
+an unconfirmed launch or an unanswered WRAP or UNLOAD, the pattern starts and END markers queued
+behind it may also have been dropped, so its unchecked count and its results become unknown too.
+
+The specification leaves a few more details open, and the model leaves the fields that they touch
+unknown:
+
+* No point is given at which an endpoint's status answer takes its missed flag and dropped count,
+  so a packet sent after the query can change what the answer reports. The model ignores the
+  missed flag or the dropped count of every answer that the endpoint still owes when a later packet
+  changes it.
+* Nor is one given at which the root takes its counts for a STATUS_RSP. A header error in the words
+  after a STATUS packet with ROOT set can therefore be counted in the root's answer, like the
+  accepted word count, and the model then ignores the header error count of that answer.
+* A down endpoint counts the commands addressed to it as dropped, but the specification does not
+  say whether the END of a SHIFT packet, which reaches every endpoint, or the abort of a discarded
+  packet is such a command. Nor does it say how many of the words still on their way when a domain
+  goes down with commands queued, or with a WRAP packet outstanding, reach the queue before the
+  flush. The model leaves the dropped count unknown from then until the next network reset.
+* A corrupted descriptor can name a group that the packet lists again. The model then leaves the
+  results, chains, scan pulse count, aborts and unchecked loads of that group's endpoints unknown,
+  because the endpoint may follow either descriptor.
 
 The model counts every word that the driver presents as a word accepted by the framer. Because the
 root can form its STATUS_RSP after a few more words have arrived, word 4 of that response is checked
@@ -81,7 +106,10 @@ time. A capture fault forces one flop to a fixed value after the last capture pu
 that fails appear at a known pattern, cycle and channel. The clock controller model answers
 ``cc_req_o`` with the requested capture pulses three core cycles apart and then a four-phase
 acknowledge with random delays. Both models flag a scan pulse without scan enable or during a
-launch, a request with scan enable high and a pulse count that changes during a request.
+launch, a request with scan enable high and a pulse count that changes during a request. The clock
+controller model also flags a request withdrawn before its acknowledge, unless a network reset by
+pin or by NET_SRST has come since it took the request. It then gives the request up, because a
+network reset may cut a capture handshake off.
 
 With the harness parameter ``WRAPPERS`` set, every endpoint of the last hop (ids 128 to 135 at full
 size, 4 and 5 in a 2 x 3 fabric) drives a ``ctm_wrapper`` through its wrapper ports, and ``wso_i``
@@ -103,7 +131,9 @@ while the core inputs would push or pop, and it treats a captured clock bit as u
 monitor then leaves the pin out of its level and shift checks under WS_BYPASS and until five
 functional clock rises after each switch. Instead it checks that the pin takes every functional
 clock edge and no other under WS_BYPASS, and that no high or low phase on the pin is shorter than
-half a functional clock period.
+half a functional clock period. With the pin tied low the clock counts as stopped, so after a WIR
+update off WS_BYPASS the monitor leaves the pin out of its level and shift checks until the
+STOP_PULSES-th counted WRCK pulse, when the held value must be on the pin.
 
 The harness checks these cores on the pins, apart from the design's own assertions. A monitor
 follows each wrapper's WIR, WBY and WBR on WRCK from the specification and compares
@@ -549,6 +579,20 @@ Testbenches
        UNLOAD of the same endpoint, with the order monitor and a check that every endpoint of the
        last hop had its WRCK runs ordered. Run it on several values of ``+seed``, which draws the
        clock phases
+   * - ``tb_top_hunt``
+     - 2 x 4, wrapped, chains of 4 x 21, 9 x 12 and 2 x 20
+     - constrained random programs drawn from the seed of the run (``SEED``, or ``+seed``), with
+       every core clock drawn from 100 to 600 MHz and groups drawn again at random with dividers 1
+       to 4 and compare on or off. Each of 120 steps (``+steps``) sends patterns in one to three
+       SHIFT packets, some with their last packets held back behind other traffic, LAUNCHes,
+       common-register writes to all or some domains, WRAP packets of one to four operations,
+       status queries, unloads, or a divider write inside an open pattern. Packets carry tester
+       clock pauses and CRC, descriptor, length and type errors at random. Among the steps are
+       clock stops with shift data or a WRAP still queued, core resets in the middle of a WRAP or
+       held across traffic, and tester, TRST, TAM disable, network and NET_SRST resets in the middle
+       of a SHIFT packet or between packets, each followed by an access right after. Quiet points
+       compare scan pulse and capture counts, ``common_o``, the wrapper pins and TAM_STATUS with the
+       model
 
 A test folder holds either a module of its own name that sets the parameters of ``ctm_tb_top`` or
 ``ctm_tb_top_mem``, or a file ``build`` that names the folder whose simulator it runs, with its

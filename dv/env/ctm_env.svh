@@ -811,6 +811,7 @@ class ctm_env;
       // counted from there, which is later than the reset itself
       "srst": begin
         open_cut(0);
+        net_reset_pending = 1;
         tap_ctrl(8'h03);
         cut_counting = 1;
         net_reset_done();
@@ -825,6 +826,8 @@ class ctm_env;
 
   // Responses still owed by the network die with it
   function void net_reset_done();
+    net_resets++;
+    net_reset_pending = 0;
     model.root_q.delete();
     for (int e = 0; e < cfg.num_ep; e++) model.ep_q[e].delete();
     model.net_reset();

@@ -24,6 +24,11 @@ package ctm_env_pkg;
   int unsigned fault_flop[MaxEp];
   bit fault_value[MaxEp];
 
+  // Network resets so far, and a NET_SRST on its way through the TAP, for the clock controller
+  // models, which accept a capture request cut off by a network reset
+  int unsigned net_resets;
+  bit net_reset_pending;
+
   // Scan pulses that the model orders ahead of each run of WRCK pulses, for the order monitor. A
   // hold stops the check while the model cannot tell which WRAP packets reach the pins.
   int unsigned wrap_scan_before[MaxEp][$];

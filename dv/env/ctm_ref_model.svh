@@ -91,6 +91,7 @@ class ctm_ep_model;
   int captures_confirmed;
   int captures_slack;
   int ctl_slack;
+  int unloads_open;
 
   // Capture fault
   bit fault_en;
@@ -268,6 +269,14 @@ class ctm_ref_model;
       if (value == 0 || value == SyncWord0 || value == SyncWord1 || value == SyncWord2) return;
       if (!header_ok(value)) begin
         header_errors = saturate16(header_errors + 1);
+
+        // The root may form an answer that it still owes after this word, so that answer may count
+        // this error or not
+        foreach (root_q[i]) begin
+          if (root_q[i].kind == RspStatus && root_q[i].care.size() > 1) begin
+            root_q[i].care[1][31:16] = 16'h0;
+          end
+        end
         discard(ErrHeader, {value[31:8], ErrHeader});
         synced = 0;
         sync_position = 0;
@@ -277,6 +286,10 @@ class ctm_ref_model;
       packet.delete();
       packet.push_back(value);
       expected_words = value[15:0] + 2;
+
+      // A SHIFT packet streams to the endpoints ahead of its CRC word, so a down endpoint can count
+      // its words before the packet ends, or when it is cut
+      if (value[31:28] == PktShift) every_end_dropped();
       return;
     end
     packet.push_back(value);
@@ -370,10 +383,29 @@ class ctm_ref_model;
     rsp.add(detail);
     root_q.push_back(rsp);
     for (int e = 0; e < num_ep; e++) abort(e);
+    every_end_dropped();
 
     // Name the cause when the packet lost was a LAUNCH
     if (code != ErrHeader && detail[31:28] == PktLaunch) begin
       for (int e = 0; e < num_ep; e++) if (!ep[e].down) ep[e].invalid_cause = "a lost LAUNCH";
+    end
+  endfunction
+
+  // The END of every SHIFT packet and the abort of every discarded packet go to each endpoint.
+  // The specification does not say whether a down endpoint counts them as dropped commands, so
+  // its dropped count is left open.
+  function void every_end_dropped();
+    for (int e = 0; e < num_ep; e++) if (ep[e].down) drop_unknown(e);
+  endfunction
+
+  // The specification does not say when a status answer takes the dropped count, so an answer
+  // still owed may count commands dropped after its query
+  function void drop_unknown(int e);
+    ep[e].dropped_known = 0;
+    foreach (ep_q[e][i]) begin
+      if (ep_q[e][i].kind != RspStatus || ep_q[e][i].care.size() != 5) continue;
+      ep_q[e][i].care[4] = '0;
+      if (ep_q[e][i].alternative != null) ep_q[e][i].alternative.care[4] = '0;
     end
   endfunction
 
@@ -409,12 +441,14 @@ class ctm_ref_model;
     int missed;
     bit [7:0] first_missed;
     ctm_exp rsp;
+    bit missed_before[MaxEp];
     all = packet[1][31];
     address = packet[1][7:0];
     value = packet[2][15:0];
     selection(2, all, selected);
     missed = 0;
     first_missed = 8'hFF;
+    for (int e = 0; e < num_ep; e++) missed_before[e] = ep[e].missed;
     for (int e = 0; e < num_ep; e++) begin
       ctm_ep_model s;
       s = ep[e];
@@ -427,7 +461,7 @@ class ctm_ref_model;
           missed++;
           if (first_missed == 8'hFF) first_missed = e;
           s.missed = 1;
-          s.dropped_known = 0;
+          drop_unknown(e);
           continue;
         end
         if (address == RegClear) begin
@@ -464,6 +498,17 @@ class ctm_ref_model;
         endcase
       end
     end
+    // The specification does not say when a status answer takes the missed flag, so an answer
+    // still owed may show this packet's flag instead of the one before it
+    for (int e = 0; e < num_ep; e++) begin
+      if (ep[e].missed == missed_before[e]) continue;
+      foreach (ep_q[e][i]) begin
+        if (ep_q[e][i].kind != RspStatus) continue;
+        ep_q[e][i].care[0][2] = 1'b0;
+        if (ep_q[e][i].alternative != null) ep_q[e][i].alternative.care[0][2] = 1'b0;
+      end
+    end
+
     rsp = new(RspCfgDone, RootId, $sformatf("CFG_DONE reg 'h%02h", address));
     rsp.sequence_number = write_tag;
     rsp.code = missed == 0 ? 0 : 1;
@@ -488,7 +533,7 @@ class ctm_ref_model;
       s = ep[e];
       if (!s.member || !groups[s.group_id]) continue;
       if (s.down) begin
-        s.dropped_known = 0;
+        drop_unknown(e);
         continue;
       end
       launch(e, pulses);
@@ -540,7 +585,7 @@ class ctm_ref_model;
     if (e >= num_ep) return;
     s = ep[e];
     if (s.down) begin
-      s.dropped_known = 0;
+      drop_unknown(e);
       return;
     end
     rsp = new(RspUnload, e, $sformatf("UNLOAD_DATA of endpoint %0d", e));
@@ -565,6 +610,7 @@ class ctm_ref_model;
     s.pulses += cycles;
     s.chain_valid = 0;
     s.invalid_cause = "an unload";
+    s.unloads_open++;
     expect_answer(e, rsp);
   endfunction
 
@@ -592,6 +638,7 @@ class ctm_ref_model;
   function void answered(int e, ctm_exp rsp);
     ctm_ep_model s;
     s = ep[e];
+    if (rsp.kind == RspUnload && s.unloads_open > 0) s.unloads_open--;
     if (rsp.launches_ahead > s.launches_confirmed) begin
       s.launches_confirmed = rsp.launches_ahead;
       s.captures_confirmed = rsp.captures_ahead;
@@ -694,7 +741,7 @@ class ctm_ref_model;
       hit("WRAP to a down domain");
       rsp.code = 3;
       rsp.down_only = 1;
-      s.dropped_known = 0;
+      drop_unknown(e);
       w.outstanding++;
       expect_answer(e, rsp);
       return;
@@ -815,16 +862,23 @@ class ctm_ref_model;
     bit sane;
     bit [31:0] group_words[8][$];
     int group_length[8];
-    groups = packet[0][19:16];
-    length = packet[0][15:0];
+    int declared;
+    bit partial_start;
+    groups   = packet[0][19:16];
+    declared = groups;
+    length   = packet[0][15:0];
     hit($sformatf("SHIFT packet with %0d groups", groups));
     payload = complete ? length : packet.size() - 1;
     frame = 0;
     sane = 1;
+    partial_start = 0;
     for (int k = 0; k < groups; k++) begin
       bit [31:0] d0;
       bit [31:0] d1;
+
+      // A cut inside the descriptors leaves the rest of them unread, and no frame word arrives
       if (1 + 2 * k + 1 >= packet.size()) begin
+        if (1 + 2 * k < packet.size()) partial_start = packet[1+2*k][7];
         groups = k;
         break;
       end
@@ -840,36 +894,56 @@ class ctm_ref_model;
       sent[k] = 0;
       if (width[k] == 0) sane = 0;
     end
-    if (!sane || frame == 0) begin
+    if (!sane) begin
       note("SHIFT packet with a zero frame width, endpoint state unknown");
       for (int e = 0; e < num_ep; e++) begin
-        ep[e].results_known = 0;
-        ep[e].chain_known   = 0;
-        ep[e].pulses_known  = 0;
+        ep[e].results_known   = 0;
+        ep[e].chain_known     = 0;
+        ep[e].pulses_known    = 0;
+        ep[e].aborts_known    = 0;
+        ep[e].unchecked_known = 0;
       end
-    end else begin
-      for (int i = 0; i < payload - 2 * groups; i++) begin
+    end else if (groups > 0) begin
+      for (int i = 0; i < payload - 2 * declared; i++) begin
         int slot;
         slot = i % frame;
         for (int k = 0; k < groups; k++) begin
           if (slot >= offset[k] && slot < offset[k] + width[k]) begin
-            if (sent[k] < words[k]) group_words[k].push_back(packet[1+2*groups+i]);
+            if (sent[k] < words[k]) group_words[k].push_back(packet[1+2*declared+i]);
             sent[k]++;
           end
         end
       end
       for (int e = 0; e < num_ep; e++) begin
         ctm_ep_model s;
+        int listed;
         s = ep[e];
         if (!s.member) continue;
+        listed = 0;
         for (int k = 0; k < groups; k++) begin
           if (id[k] != s.group_id) continue;
+          listed++;
           group_length[k] = s.length;
           if (s.down) begin
-            s.dropped_known = 0;
+            drop_unknown(e);
             continue;
           end
-          feed(e, start[k], pattern_id[k], group_words[k]);
+
+          // A pattern starts with its group's first word, so a cut before that word opens none
+          if (listed == 1 && (complete || !start[k] || group_words[k].size() != 0)) begin
+            feed(e, start[k], pattern_id[k], group_words[k]);
+          end
+        end
+
+        // Only a corrupted descriptor lists a group twice, and the specification does not say which
+        // of the two the endpoint follows
+        if (listed > 1 && !s.down) begin
+          note($sformatf("endpoint %0d: its group is listed twice in one SHIFT packet", e));
+          s.results_known = 0;
+          s.chain_known = 0;
+          s.pulses_known = 0;
+          s.aborts_known = 0;
+          s.unchecked_known = 0;
         end
       end
 
@@ -883,7 +957,16 @@ class ctm_ref_model;
       end
     end
 
+    // Note pattern starts cut off before their first word
+    if (!complete) begin
+      bit cut_start;
+      cut_start = partial_start;
+      for (int k = 0; k < groups; k++) if (start[k] && group_words[k].size() == 0) cut_start = 1;
+      if (cut_start) hit("SHIFT packet cut before the data of a starting group");
+    end
+
     // END marker
+    every_end_dropped();
     for (int e = 0; e < num_ep; e++) begin
       if (!complete) break;
       if (good) commit(e);
@@ -1026,6 +1109,16 @@ class ctm_ref_model;
         s.aborts_known = 0;
         s.captures_slack += s.captures - s.captures_confirmed;
       end
+
+      // Commands queued behind a launch, a WRAP or an unload that was still running may have been
+      // dropped with the queue, so the pattern starts and END verdicts among them may not have run
+      if (!s.down && (s.launches != s.launches_confirmed || s.wrap.outstanding > 0 ||
+                      s.unloads_open > 0)) begin
+        s.aborts_known = 0;
+        s.unchecked_known = 0;
+        s.results_known = 0;
+      end
+      s.unloads_open = 0;
       s.launches_confirmed = s.launches;
       s.captures_confirmed = s.captures;
       s.clear_pending();
@@ -1061,6 +1154,10 @@ class ctm_ref_model;
       s.unchecked_known = 0;
       s.pulses_known = 0;
     end
+
+    // Words still on their way when the domain goes down are dropped and counted, as many as have
+    // not reached the queue by then
+    if (!quiet || s.wrap.outstanding > 0) drop_unknown(e);
     s.aborts_known = 0;
     s.clear_pending();
     s.chain_valid = 0;

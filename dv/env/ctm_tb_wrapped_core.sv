@@ -131,7 +131,8 @@ module ctm_tb_wrapped_core #(
       .SAFE_IN     (SafeIn),
       .SAFE_OUT    (SafeOut),
       .SAFE_CELL2  (1'b0),
-      .FUNC_HALF_PS(FUNC_CLOCK_PS / 2)
+      .FUNC_HALF_PS(FUNC_CLOCK_PS / 2),
+      .CLOCK_PIN   (LIFO)
   ) u_monitor (
       .core_clk_i   (core_clk_i),
       .check_i      (check_i),

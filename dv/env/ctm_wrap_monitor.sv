@@ -8,6 +8,8 @@ module ctm_wrap_monitor #(
     parameter  logic        [  NUM_OUT-1:0] SAFE_OUT     = '0,
     parameter  logic        [NUM_CELL2-1:0] SAFE_CELL2   = '0,
     parameter  int unsigned                 FUNC_HALF_PS = 0,
+    parameter  bit                          CLOCK_PIN    = 1'b0,
+    parameter  int unsigned                 STOP_PULSES  = 16,
     localparam int unsigned                 Length       = NUM_IN + NUM_OUT + 2 * NUM_CELL2
 ) (
     input  logic                 core_clk_i,
@@ -62,11 +64,19 @@ module ctm_wrap_monitor #(
   bit                   clock_free;
   int unsigned          switch_rises;
 
+  // Stopped clock pin
+  bit                   stop_switching;
+  int unsigned          stop_count;
+  longint               stop_done_ps;
+
   initial begin
     errors_o = 0;
     held_o   = 0;
     bypass_seen = 1'b1;
     switch_rises = 0;
+    stop_switching = 1'b0;
+    stop_count = 0;
+    stop_done_ps = -1;
   end
 
   // Decode the instruction, unlisted codes as bypass
@@ -126,6 +136,32 @@ module ctm_wrap_monitor #(
     end
   end
 
+  // A clock pin whose functional clock is stopped takes its held value at the STOP_PULSES-th
+  // counted WRCK pulse after the WIR update that leaves WS_BYPASS, and is low until then. Pulses
+  // with SelectWIR high and UpdateWR pulses into the WBR are not counted.
+  always @(posedge wrck_i or negedge wrstn_i) begin
+    if (!wrstn_i) begin
+      stop_switching = 1'b0;
+    end else if (CLOCK_PIN && !ClockRuns) begin
+      if (select_wir_i && update_wr_i && !shift_wr_i) begin
+        logic [3:0] next_wir;
+        next_wir = wir_shift_q <= 4'h4 ? wir_shift_q : 4'h0;
+        if (next_wir == 4'h0) begin
+          stop_switching = 1'b0;
+        end else if (bypass) begin
+          stop_switching = 1'b1;
+          stop_count = 0;
+        end
+      end else if (stop_switching && !select_wir_i && !(update_wr_i && boundary)) begin
+        stop_count++;
+        if (stop_count == STOP_PULSES) begin
+          stop_switching = 1'b0;
+          stop_done_ps = $time;
+        end
+      end
+    end
+  end
+
   // Expected cell outputs and serial output
   always_comb begin
     for (int i = 0; i < NUM_IN; i++) begin
@@ -141,11 +177,13 @@ module ctm_wrap_monitor #(
     expected_wso = select_wir_i ? wir_shift_q[0] : (boundary ? wbr_q[0] : wby_q);
     wso_unknown  = !select_wir_i && boundary && wbr_unknown_q[0];
 
-    // Leave out a running clock pin while it follows its clock or switches
+    // Leave out a running clock pin while it follows its clock or switches, and a stopped one
+    // until it has counted its pulses
     cell2_care   = '1;
     if (ClockRuns) begin
       cell2_care[0] = !(clock_free || (!bypass && !safe && update_unknown_q[NUM_IN+NUM_OUT]));
     end
+    if (stop_switching) cell2_care[0] = 1'b0;
   end
 
   // Follow each switch of a running clock pin until five functional clock rises have passed. The
@@ -166,7 +204,8 @@ module ctm_wrap_monitor #(
   // Flag any wrapped output that moves while ShiftWR is high, apart from a free clock pin
   always @(core_in_i or func_out_i or core_cell2_i) begin
     bit pin_only;
-    pin_only = clock_free && core_in_i == core_in_last && func_out_i == func_out_last &&
+    pin_only = (clock_free || stop_switching || stop_done_ps == $time) &&
+        core_in_i == core_in_last && func_out_i == func_out_last &&
         (core_cell2_i ^ cell2_last) == NUM_CELL2'(1);
     core_in_last  = core_in_i;
     func_out_last = func_out_i;

@@ -1,0 +1,89 @@
+// Random mixed traffic under errors, pauses and resets
+
+module tb_top_hunt;
+  timeunit 1ps; timeprecision 1ps;
+  import ctm_env_pkg::*;
+  import tb_top_hunt_pkg::*;
+
+  localparam int unsigned Branches = 2;
+  localparam int unsigned Hops = 4;
+  localparam int unsigned NumEp = Branches * Hops;
+
+  // Four tiles of 4 chains, two of 9 chains (one shift cycle per queue entry) and the two wrapped
+  // cores of the last hop, whose chains are one cycle shorter than the tiles'
+  function automatic logic [135:0][4:0] chain_counts();
+    chain_counts = '{default: 5'd1};
+    for (int e = 0; e < NumEp; e++) chain_counts[e] = e < 4 ? 5'd4 : (e < 6 ? 5'd9 : 5'd2);
+  endfunction
+
+  function automatic logic [135:0][11:0] chain_lengths();
+    chain_lengths = '{default: 12'd1};
+    for (int e = 0; e < NumEp; e++) chain_lengths[e] = e < 4 ? 12'd21 : (e < 6 ? 12'd12 : 12'd20);
+  endfunction
+
+  localparam logic [135:0][4:0] Chains = chain_counts();
+  localparam logic [135:0][11:0] Lengths = chain_lengths();
+
+  ctm_tb_if tbif ();
+
+  ctm_tb_harness #(
+      .NUM_BRANCHES(Branches),
+      .HOPS        (Hops),
+      .EP_CHAINS   (Chains),
+      .EP_LENGTH   (Lengths),
+      .WRAPPERS    (1'b1)
+  ) u_harness (
+      .tbif(tbif)
+  );
+
+  initial begin
+    ctm_env_cfg cfg;
+    ctm_env env;
+    hunt_program traffic;
+    int unsigned seed;
+    int unsigned draw;
+    int steps;
+    real periods[6];
+    periods = '{1.667, 2.5, 3.333, 5.0, 7.5, 10.0};
+
+    // Take the seed of the run script unless one is given
+    seed = 1;
+    void'($value$plusargs("verilator+seed+%d", seed));
+    void'($value$plusargs("seed=%d", seed));
+    steps = 120;
+    void'($value$plusargs("steps=%d", steps));
+
+    // Draw every core clock between 100 and 600 MHz
+    cfg = new("tb_top_hunt", Branches, Hops);
+    cfg.wrappers = 1;
+    cfg.watchdog_cycles = 600 * 40 * longint'(steps) + 600000;
+    draw = seed * 32'h0019_660D + 32'h3C6E_F35F;
+    for (int e = 0; e < NumEp; e++) begin
+      cfg.chains[e] = Chains[e];
+      cfg.lengths[e] = Lengths[e];
+      draw = draw * 32'h0019_660D + 32'h3C6E_F35F;
+      cfg.core_period_ns[e] = periods[(draw>>16)%6];
+    end
+
+    env = new(tbif, cfg);
+    env.seed = seed;
+    env.ate.seed = 32'h1234_5678 ^ (seed * 32'h9E37_79B9);
+    if (env.ate.seed == 0) env.ate.seed = 1;
+    env.say($sformatf("seed %0d, %0d steps", seed, steps));
+    for (int e = 0; e < NumEp; e++) begin
+      env.say($sformatf(
+              "endpoint %0d: %0d chains of %0d, core clock %0.3f ns",
+              e,
+              Chains[e],
+              Lengths[e],
+              cfg.core_period_ns[e]
+              ));
+    end
+    env.start();
+    env.power_on();
+
+    traffic = new(env, seed);
+    traffic.run(steps);
+    env.end_test();
+  end
+endmodule

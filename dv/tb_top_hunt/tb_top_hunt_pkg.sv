@@ -1,0 +1,666 @@
+// Random mixed traffic programs
+
+package tb_top_hunt_pkg;
+  import ctm_env_pkg::*;
+
+  class hunt_group;
+    int id;
+    int eps[$];
+    int chains;
+    int length;
+    int divider;
+    bit compare;
+  endclass
+
+  // Draws program lines from a seed and runs them through the environment, so that the ATE
+  // compiler builds the packets and the reference model predicts every answer
+  class hunt_program;
+    ctm_env env;
+    int unsigned state;
+    int num_ep;
+    int first_wrapped;
+
+    // Endpoints of each chain shape, and the groups drawn over them
+    int shape_count;
+    int shape_eps[4][$];
+    hunt_group groups[$];
+    bit awaiting[16];
+
+    // Domains stopped or held in reset by the program
+    bit stopped[MaxEp];
+    bit held[MaxEp];
+    int tile_ctl_value;
+    int actions[string];
+
+    function new(ctm_env env, int unsigned seed);
+      this.env = env;
+      state = seed * 32'h9E37_79B9 ^ 32'h2545_F491;
+      if (state == 0) state = 1;
+      num_ep = env.cfg.num_ep;
+      first_wrapped = num_ep - env.cfg.num_branches;
+      tile_ctl_value = 16'h0100 + int'(seed % 251) * 16'h0100;
+      shape_count = 0;
+      for (int e = 0; e < num_ep; e++) begin
+        int found;
+        found = -1;
+        for (int k = 0; k < shape_count; k++) begin
+          int other;
+          other = shape_eps[k][0];
+          if (env.cfg.chains[e] == env.cfg.chains[other] &&
+              env.cfg.lengths[e] == env.cfg.lengths[other])
+            found = k;
+        end
+        if (found < 0) begin
+          found = shape_count;
+          shape_count++;
+        end
+        shape_eps[found].push_back(e);
+        stopped[e] = 0;
+        held[e] = 0;
+      end
+      foreach (awaiting[i]) awaiting[i] = 0;
+    endfunction
+
+    // ---------------------------------------------------------------------------------------------
+    // Random numbers
+
+    function int unsigned next();
+      state ^= state << 13;
+      state ^= state >> 17;
+      state ^= state << 5;
+      return state;
+    endfunction
+
+    function int below(int limit);
+      return limit <= 1 ? 0 : int'(next() % limit);
+    endfunction
+
+    function bit chance(int percent);
+      return below(100) < percent;
+    endfunction
+
+    function void count(string name);
+      if (actions.exists(name)) actions[name]++;
+      else actions[name] = 1;
+    endfunction
+
+    // Literals of unequal length in a conditional operator are padded, so choose between strings
+    function string either(bit condition, string first, string second);
+      if (condition) return first;
+      return second;
+    endfunction
+
+    function string ep_list(const ref int eps[$]);
+      string text;
+      text = "";
+      foreach (eps[i]) text = {text, either(i == 0, "", ","), $sformatf("%0d", eps[i])};
+      return text;
+    endfunction
+
+    function string group_names(const ref int ids[$]);
+      string text;
+      text = "";
+      foreach (ids[i]) text = {text, either(i == 0, "", ","), $sformatf("g%0d", ids[i])};
+      return text;
+    endfunction
+
+    function bit domain_free(int e);
+      return !stopped[e] && !held[e];
+    endfunction
+
+    function int domains_out();
+      int total;
+      total = 0;
+      for (int e = 0; e < num_ep; e++) total += stopped[e] + held[e];
+      return total;
+    endfunction
+
+    function hunt_group group_of(int e);
+      foreach (groups[i]) foreach (groups[i].eps[k]) if (groups[i].eps[k] == e) return groups[i];
+      return null;
+    endfunction
+
+    task line(string text);
+      env.run(text);
+    endtask
+
+    // ---------------------------------------------------------------------------------------------
+    // Packet options
+
+    // A tester clock pause inside the first packet, or a corrupted packet, or neither. The pause
+    // comes after half the packet or after 2 or 4 words, because a LAUNCH is only 3 words long and
+    // a SHIFT at least 6.
+    function string options(int packets, bit shift);
+      int roll;
+      roll = below(100);
+      if (roll < 10) begin
+        return $sformatf(" pause=%0d@1:%0d", 50 + below(3000), 2 * below(shift ? 3 : 2));
+      end
+      if (roll < 17) return $sformatf(" inject=crc@%0d", 1 + below(packets));
+      if (roll < 19) begin
+        if (shift) return $sformatf(" inject=desc@%0d", 1 + below(packets));
+        roll = below(3);
+        if (roll == 0) return " inject=len";
+        if (roll == 1) return " inject=type";
+        return " inject=typecrc";
+      end
+      return "";
+    endfunction
+
+    // ---------------------------------------------------------------------------------------------
+    // Groups
+
+    // Split every chain shape into one or two groups with their own divider and compare mode
+    task draw_groups();
+      bit used[16];
+      string text;
+      string members_text;
+      foreach (used[i]) used[i] = 0;
+      groups.delete();
+      foreach (awaiting[i]) awaiting[i] = 0;
+      for (int k = 0; k < shape_count; k++) begin
+        int members[$];
+        int parts;
+        int cut;
+        members = shape_eps[k];
+        for (int i = members.size() - 1; i > 0; i--) begin
+          int j;
+          int swap;
+          j = below(i + 1);
+          swap = members[i];
+          members[i] = members[j];
+          members[j] = swap;
+        end
+        parts = members.size() > 1 && chance(50) ? 2 : 1;
+        cut   = parts == 2 ? 1 + below(members.size() - 1) : members.size();
+        for (int p = 0; p < parts; p++) begin
+          hunt_group g;
+          g = new();
+          do g.id = below(16); while (used[g.id]);
+          used[g.id] = 1;
+          for (int i = p == 0 ? 0 : cut; i < (p == 0 ? cut : members.size()); i++) begin
+            g.eps.push_back(members[i]);
+          end
+          g.eps.sort();
+          g.chains  = env.cfg.chains[g.eps[0]];
+          g.length  = env.cfg.lengths[g.eps[0]];
+          g.divider = 1 + below(4);
+          g.compare = chance(85);
+          groups.push_back(g);
+          members_text = ep_list(g.eps);
+          text = $sformatf(
+              "group g%0d ep=%s chans=%0d len=%0d div=%0d",
+              g.id,
+              members_text,
+              g.chains,
+              g.length,
+              g.divider
+          );
+          line({text, either(g.compare, " cmp=on", " cmp=off")});
+        end
+      end
+    endtask
+
+    function void ready_groups(ref int ids[$]);
+      ids.delete();
+      foreach (groups[i]) if (!awaiting[groups[i].id]) ids.push_back(groups[i].id);
+    endfunction
+
+    function void awaiting_groups(ref int ids[$]);
+      ids.delete();
+      foreach (groups[i]) if (awaiting[groups[i].id]) ids.push_back(groups[i].id);
+    endfunction
+
+    // Keep each group with even odds, and at least one
+    function void pick(const ref int from[$], ref int picked[$]);
+      picked.delete();
+      foreach (from[i]) if (chance(55)) picked.push_back(from[i]);
+      if (picked.size() == 0 && from.size() != 0) picked.push_back(from[below(from.size())]);
+    endfunction
+
+    // ---------------------------------------------------------------------------------------------
+    // Actions
+
+    task launch(const ref int ids[$], input bit may_lose);
+      string text;
+      if (ids.size() == 0) return;
+      text = $sformatf("launch %s pulses=%0d", group_names(ids), 1 + below(3));
+      if (may_lose && chance(5)) text = {text, " inject=crc"};
+      else if (chance(5)) text = {text, $sformatf(" pause=%0d@1:2", 50 + below(1000))};
+      line(text);
+      foreach (ids[i]) awaiting[ids[i]] = 0;
+      count("launch");
+    endtask
+
+    task launch_all();
+      int ids[$];
+      awaiting_groups(ids);
+      launch(ids, 0);
+    endtask
+
+    // A pattern in one or more packets, sometimes with only its first packets sent now
+    task pattern();
+      int ready[$];
+      int ids[$];
+      int packets;
+      int hold;
+      string text;
+      ready_groups(ready);
+      if (ready.size() == 0) begin
+        launch_all();
+        return;
+      end
+      pick(ready, ids);
+      packets = 1 + below(3);
+      hold = packets > 1 && chance(35) ? 1 + below(packets - 1) : 0;
+      text = $sformatf("shift %s pat=atpg_%04d packets=%0d", group_names(ids), below(8), packets);
+      if (hold > 0) text = {text, $sformatf(" hold=%0d", hold)};
+      text = {text, options(hold > 0 ? hold : packets, 1)};
+      line(text);
+      foreach (ids[i]) awaiting[ids[i]] = 1;
+      count(either(hold > 0, "pattern, first packets only", "pattern"));
+      if (hold == 0 && chance(50)) launch(ids, 1);
+    endtask
+
+    task launch_some();
+      int waiting[$];
+      int ids[$];
+      awaiting_groups(waiting);
+      pick(waiting, ids);
+      launch(ids, 1);
+    endtask
+
+    // Common register write to every domain or to a random set
+    task common_write();
+      string text;
+      string target;
+      int roll;
+      int eps[$];
+      int value;
+      if (chance(50)) begin
+        target = "bcast dom=all";
+      end else begin
+        for (int e = 0; e < num_ep; e++) if (chance(50)) eps.push_back(e);
+        if (eps.size() == 0) eps.push_back(below(num_ep));
+        target = {"dom=", ep_list(eps)};
+      end
+      roll = below(100);
+      if (roll < 40) begin
+        // Every TILE_CTL value is new, so that the harness sees each landing as a change
+        tile_ctl_value = tile_ctl_value % 16'hFFFF + 1;
+        text = $sformatf("cfg %s reg=TILE_CTL val='h%04h", target, tile_ctl_value);
+      end else if (roll < 92) begin
+        value = next() & 16'hFFFF;
+        text  = $sformatf("cfg %s reg=COMMON%0d val='h%04h", target, 1 + below(3), value);
+      end else begin
+        text = $sformatf("cfg %s reg=CLEAR val=1", target);
+      end
+      line({text, options(1, 0)});
+      count("common register write");
+    endtask
+
+    // One to four wrapper operations in one WRAP packet, mostly to the wrapped cores
+    task wrap_ops();
+      int e;
+      int words;
+      int ops;
+      string text;
+      e = chance(90) ? first_wrapped + below(num_ep - first_wrapped) : below(first_wrapped);
+      words = 1;
+      ops = 1 + below(4);
+      text = "";
+      for (int k = 0; k < ops; k++) begin
+        string op;
+        int cost;
+        int bits;
+        int kind;
+        int code;
+        kind = below(10);
+        code = below(6);
+        case (kind)
+          0, 1: begin
+            case (code)
+              0: op = "wir WS_BYPASS";
+              1: op = "wir WS_EXTEST";
+              2: op = "wir WS_INTEST";
+              3: op = "wir WS_SAFE";
+              4: op = "wir WS_CLAMP";
+              default: op = $sformatf("wir 'h%0h", 5 + below(11));
+            endcase
+            cost = 3;
+          end
+          2: begin
+            op   = "wir read";
+            cost = 3;
+          end
+          3, 4: begin
+            bits = chance(50) ? env.model.ep[e].wrap.length() : 1 + below(chance(70) ? 64 : 600);
+            if (bits == 0) bits = 8;
+            op   = $sformatf("wbr load=random bits=%0d", bits);
+            cost = 1 + (bits + 31) / 32;
+          end
+          5: begin
+            op   = "wbr read";
+            cost = 1 + (env.model.ep[e].wrap.length() + 31) / 32;
+          end
+          6: begin
+            op   = either(chance(50), "update", "update wir");
+            cost = 1;
+          end
+          7: begin
+            op   = either(chance(50), "capture", "capture wir");
+            cost = 1;
+          end
+          8: begin
+            op   = "transfer";
+            cost = 1;
+          end
+          default: begin
+            op   = either(chance(50), "wreset", $sformatf("skip code=%0d", 6 + below(10)));
+            cost = 1;
+          end
+        endcase
+        if (words + cost > 60) break;
+        words += cost;
+        if (k == 0) begin
+          string tokens[$];
+          split(op, " ", tokens);
+          text = {tokens[0], $sformatf(" ep=%0d", e)};
+          for (int i = 1; i < tokens.size(); i++) text = {text, " ", tokens[i]};
+        end else begin
+          text = {text, "; ", op};
+        end
+      end
+      begin
+        string commands[$];
+        split(text, ";", commands);
+        commands[0] = {commands[0], options(1, 0)};
+        text = commands[0];
+        for (int i = 1; i < commands.size(); i++) text = {text, ";", commands[i]};
+      end
+      line(text);
+      count("wrapper operations");
+    endtask
+
+    task status_query();
+      int eps[$];
+      string text;
+      int kind;
+      kind = below(5);
+      case (kind)
+        0: text = "status fails";
+        1: text = "status all";
+        2: text = "status root";
+        default: begin
+          for (int e = 0; e < num_ep; e++) if (chance(40)) eps.push_back(e);
+          if (eps.size() == 0) eps.push_back(below(num_ep));
+          text = {"status ep=", ep_list(eps), either(chance(30), " root", "")};
+        end
+      endcase
+      line({text, options(1, 0)});
+      count("status query");
+    endtask
+
+    // Unload an endpoint that has no pattern open, since an unload inside a load moves its chains
+    task unload();
+      int eps[$];
+      int e;
+      for (int k = 0; k < num_ep; k++) begin
+        if (domain_free(k) && !env.model.ep[k].is_open() && !env.model.ep[k].down) eps.push_back(k);
+      end
+      if (eps.size() == 0) begin
+        status_query();
+        return;
+      end
+      e = eps[below(eps.size())];
+      line($sformatf("unload ep=%0d cycles=%0d", e, 1 + below(2 * env.cfg.lengths[e])));
+      count("unload");
+    endtask
+
+    // Ask every endpoint, wait for every answer and compare the pins with the model
+    task quiet_check();
+      line("status fails");
+      line("wait idle");
+      line("check counts");
+      line("check common");
+      line("check wrapper");
+      if (chance(50)) line("check tam");
+      count("quiet check");
+    endtask
+
+    // An answer from the endpoint confirms its launches, and waiting for it empties its queue, so
+    // that the model knows what the domain event cuts
+    task quiet_domain(int e);
+      line($sformatf("status ep=%0d", e));
+      line("wait idle");
+    endtask
+
+    // A WRAP that is still running when the domain goes away
+    task long_wrap(int e);
+      line($sformatf("wir ep=%0d WS_SAFE; wdr load=random bits=%0d", e, 600 + below(1100)));
+    endtask
+
+    // An access to the domain right after it comes back, then time for its heartbeat
+    task after_domain(int e);
+      int kind;
+      kind = below(3);
+      case (kind)
+        0: line($sformatf("status ep=%0d", e));
+        1: line($sformatf("wir ep=%0d read", e));
+        default: ;
+      endcase
+      line("settle");
+    endtask
+
+    task domain_event();
+      int candidates[$];
+      int e;
+      int roll;
+      int hold;
+      hunt_group g;
+
+      // Bring back a domain that the program took away. Every packet sent while it was away must
+      // have passed the fabric and been answered first, because the model takes each one as seen
+      // by a down domain.
+      for (int k = 0; k < num_ep; k++) if (!domain_free(k)) candidates.push_back(k);
+      if (candidates.size() != 0 && (domains_out() >= 2 || chance(50))) begin
+        e = candidates[below(candidates.size())];
+        line("status fails");
+        line("wait idle");
+        if (stopped[e]) begin
+          line($sformatf("clock start ep=%0d", e));
+          stopped[e] = 0;
+          count("core clock restarted");
+        end else begin
+          line($sformatf("core_reset ep=%0d release after=%0d", e, below(400)));
+          held[e] = 0;
+          count("core reset released");
+        end
+        after_domain(e);
+        return;
+      end
+
+      candidates.delete();
+      for (int k = 0; k < num_ep; k++) if (domain_free(k)) candidates.push_back(k);
+      e = candidates[below(candidates.size())];
+      g = group_of(e);
+      quiet_domain(e);
+      roll = below(3);
+      case (roll)
+        // Stop the clock with shift data or a WRAP still queued
+        0: begin
+          if (g != null && !awaiting[g.id] && chance(60)) begin
+            line($sformatf("shift g%0d pat=atpg_%04d", g.id, below(8)));
+            awaiting[g.id] = 1;
+          end else if (e >= first_wrapped) begin
+            long_wrap(e);
+          end
+          line($sformatf("clock stop ep=%0d busy", e));
+          stopped[e] = 1;
+          count("core clock stopped");
+        end
+
+        // Reset the core in the middle of a WRAP, or between commands
+        1: begin
+          if (e >= first_wrapped && chance(70)) long_wrap(e);
+          hold = 20 + below(400);
+          line($sformatf("core_reset ep=%0d ns=%0d after=%0d", e, hold, 20 + below(1500)));
+          count("core reset");
+          after_domain(e);
+        end
+        default: begin
+          line($sformatf("core_reset ep=%0d hold after=%0d", e, below(300)));
+          held[e] = 1;
+          count("core reset held");
+        end
+      endcase
+    endtask
+
+    // A reset or cut of the link, in the middle of a SHIFT packet or between packets
+    task link_event();
+      string kind;
+      string text;
+      int ready[$];
+      int ids[$];
+      int choice;
+      launch_all();
+      line("wait idle");
+      choice = below(5);
+      case (choice)
+        0: kind = "net_reset";
+        1: kind = "srst";
+        2: kind = "tp_reset";
+        3: kind = "trst";
+        default: kind = "disable";
+      endcase
+
+      // Answers and WRAP packets in flight when it hits. A tester reset drops the answers that are
+      // waiting in the output queue, and the model cannot tell which those are.
+      if (kind != "tp_reset") begin
+        if (chance(50)) status_query();
+        if (chance(50)) wrap_ops();
+      end
+      ready_groups(ready);
+      if (chance(70) && ready.size() != 0) begin
+        pick(ready, ids);
+        text = $sformatf("shift %s pat=atpg_%04d cut=%s@1", group_names(ids), below(8), kind);
+        if (chance(50)) text = {text, $sformatf(":%0d", 2 + 2 * below(2))};
+        line(text);
+        foreach (ids[i]) awaiting[ids[i]] = 1;
+        count({"cut by ", kind, " in a SHIFT packet"});
+      end else begin
+        line({"event ", kind});
+        count({kind, " between packets"});
+      end
+      line("sync");
+      if (chance(50)) line("status root");
+      if (kind == "net_reset" || kind == "srst") begin
+        for (int e = 0; e < num_ep; e++) if (chance(15)) line($sformatf("wir ep=%0d read", e));
+        line("settle");
+        draw_groups();
+      end
+    endtask
+
+    // New groups once every pattern has been launched
+    task regroup();
+      launch_all();
+      draw_groups();
+      count("regroup");
+    endtask
+
+    // A new divider for one member of a group with its pattern open, which aborts it there
+    task divider_write();
+      int waiting[$];
+      hunt_group g;
+      int e;
+      bit [7:0] divider;
+      bit [7:0] shape;
+      awaiting_groups(waiting);
+      if (waiting.size() == 0) begin
+        common_write();
+        return;
+      end
+      foreach (groups[i]) if (groups[i].id == waiting[0]) g = groups[i];
+      e = g.eps[below(g.eps.size())];
+      divider = 8'(1 + below(4));
+      shape = {2'b0, env.model.ep[e].compare, 5'(env.model.ep[e].chains)};
+      line($sformatf("cfg dom=%0d reg=EP_SHAPE val='h%02h%02h", e, divider, shape));
+      count("divider written during a pattern");
+    endtask
+
+    // ---------------------------------------------------------------------------------------------
+    // Program
+
+    task start();
+      int faults;
+      line("ir TAM_EN");
+      line("sync");
+      draw_groups();
+
+      // Stuck captures in one or two endpoints
+      faults = 1 + below(2);
+      repeat (faults) begin
+        int e;
+        int chain;
+        int flop;
+        e = below(num_ep);
+        chain = below(env.cfg.chains[e]);
+        flop = below(env.cfg.lengths[e]);
+        line($sformatf("fault set ep=%0d chain=%0d flop=%0d val=%0d", e, chain, flop, below(2)));
+      end
+      line("wait idle");
+    endtask
+
+    task step();
+      int roll;
+      int waiting[$];
+      awaiting_groups(waiting);
+      if (waiting.size() != 0 && chance(35)) begin
+        launch_some();
+        return;
+      end
+      roll = below(100);
+      if (roll < 26) pattern();
+      else if (roll < 40) common_write();
+      else if (roll < 56) wrap_ops();
+      else if (roll < 66) status_query();
+      else if (roll < 71) unload();
+      else if (roll < 79) quiet_check();
+      else if (roll < 88) domain_event();
+      else if (roll < 93) link_event();
+      else if (roll < 96) regroup();
+      else divider_write();
+    endtask
+
+    // Bring every domain back, launch what is open and compare everything once more
+    task finish();
+      launch_all();
+      line("status fails");
+      line("wait idle");
+      for (int e = 0; e < num_ep; e++) begin
+        if (stopped[e]) line($sformatf("clock start ep=%0d", e));
+        if (held[e]) line($sformatf("core_reset ep=%0d release", e));
+        stopped[e] = 0;
+        held[e] = 0;
+      end
+      line("settle");
+      line("status fails");
+      line("wait idle");
+      line("check counts");
+      line("check common");
+      line("check wrapper");
+      line("check tam");
+      foreach (actions[name]) env.say($sformatf("action %s: %0d", name, actions[name]));
+    endtask
+
+    task run(int steps);
+      start();
+      for (int i = 1; i <= steps; i++) begin
+        env.say($sformatf(
+                "step %0d of %0d, %0d passed, %0d failed", i, steps, env.passed, env.failed));
+        step();
+      end
+      finish();
+    endtask
+  endclass
+endpackage
