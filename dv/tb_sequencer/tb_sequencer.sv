@@ -15,6 +15,7 @@ module tb_sequencer;
   localparam int unsigned NE = NUM_EP;
   localparam longint WATCHDOG_CYCLES = 2_000_000;
   localparam int DRAIN_CYCLES = 20_000;
+  localparam int SEQUENCE_WRITES = 300;
 
   // Expected forward message
   class fwd_msg;
@@ -190,7 +191,7 @@ module tb_sequencer;
 
   // Reference model
   logic [15:0] model_errors;
-  logic [7:0] model_tag;
+  logic [15:0] model_tag;
   logic model_complete;
   logic [7:0] model_first;
   logic [7:0] model_missed;
@@ -264,15 +265,15 @@ module tb_sequencer;
     int missed;
     logic [7:0] first;
 
-    model_tag = model_tag + 8'd1;
+    model_tag = model_tag + 16'd1;
     targets   = payload[0][31] ? '1 : mask_from_words(payload, 2);
-    words.push_back(fw(1, 0, 0, {MSG_CFG, 4'd0, model_tag, 8'd0, payload[0][7:0]}));
+    words.push_back(fw(1, 0, 0, {MSG_CFG, 4'd0, model_tag[7:0], 8'd0, payload[0][7:0]}));
     words.push_back(fw(0, 0, 1, 32'd0));
     words.push_back(fw(0, 1, 0, payload[1]));
     expect_fwd(words, targets, "CFG");
 
     plan = new();
-    plan.tag = model_tag;
+    plan.tag = model_tag[7:0];
     plan.clear_delay = $urandom_range(2, 6);
     foreach (plan.done_delay[b]) plan.done_delay[b] = plan.clear_delay + $urandom_range(1, 60);
     for (int ep = 0; ep < NE; ep++) if (targets[ep]) candidates.push_back(ep);
@@ -299,7 +300,7 @@ module tb_sequencer;
     expect_root(
         '{
             tb_hdr(PKT_CFG_DONE, 4'd0, 16'd2),
-            {8'd0, model_tag, 7'd0, !model_complete, 8'hFF},
+            {model_tag, 7'd0, !model_complete, 8'hFF},
             {8'd0, payload[0][7:0], model_first, model_missed}
         },
         "CFG_DONE");
@@ -367,7 +368,7 @@ module tb_sequencer;
                   {8'd0, payload[0][7:0], 8'd0, 8'hFF},
                   {link_errors, model_errors},
                   {header_errors, lost_responses},
-                  {overflow, 8'd0, model_tag},
+                  {overflow, 8'd0, model_tag[7:0]},
                   {15'd0, model_complete, model_first, model_missed},
                   framer_words
               },
@@ -1083,6 +1084,23 @@ module tb_sequencer;
     end
   endtask
 
+  // CFG_DONE carries all 16 bits of the write count, past the 8-bit fabric tag
+  task automatic phase_sequence_wrap();
+    word_t payload[$];
+    $display("[%0d] phase: CFG_DONE sequence over %0d writes", cycle, SEQUENCE_WRITES);
+    set_traffic(10, 10, 10, 0);
+    apply_reset(2);
+    release_reset();
+    for (int i = 0; i < SEQUENCE_WRITES; i++) begin
+      payload.delete();
+      payload_cfg(payload, i % 2 == 0);
+      send(4'h1, 0, payload, 1, -1, "CFG");
+      while (drive_queue.size() > 40) @(posedge clk);
+    end
+    drain("sequence wrap");
+    check(model_tag == 16'(SEQUENCE_WRITES), $sformatf("model counted %0d writes", model_tag));
+  endtask
+
   // Back-to-back endpoint responses must leave the egress without a bubble
   task automatic phase_egress_rate();
     int words;
@@ -1157,6 +1175,7 @@ module tb_sequencer;
     synced = 1'b1;
     phase_random(300, 10, 60, 50, 30);
     phase_reset();
+    phase_sequence_wrap();
     phase_egress_rate();
     phase_saturation();
 

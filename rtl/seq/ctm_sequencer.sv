@@ -94,7 +94,7 @@ module ctm_sequencer
   logic [COUNT_W-1:0] body_left_q, body_left_d;
   word_t buffer_q[BUF_WORDS];
 
-  logic [7:0] cfg_tag_q, cfg_tag_d;
+  logic [15:0] cfg_tag_q, cfg_tag_d;
   logic cfg_busy_q, cfg_busy_d;
   logic cfg_done_seen_q;
   logic [7:0] cfg_addr_q, cfg_addr_d;
@@ -396,8 +396,8 @@ module ctm_sequencer
               step_d = STEP_MASK;
               case (kind_q)
                 CTL_CFG: begin
-                  push_word.data = {MSG_CFG, 4'd0, cfg_tag_q + 8'd1, 8'd0, cfg_ctl.addr};
-                  cfg_tag_d = cfg_tag_q + 8'd1;
+                  cfg_tag_d = cfg_tag_q + 16'd1;
+                  push_word.data = {MSG_CFG, 4'd0, cfg_tag_d[7:0], 8'd0, cfg_ctl.addr};
                   cfg_busy_d = 1'b1;
                   cfg_addr_d = cfg_ctl.addr;
                 end
@@ -459,7 +459,7 @@ module ctm_sequencer
         if (cfg_done_seen_q && !rsp_busy) begin
           rsp_load = 1'b1;
           rsp_load_word[0] = make_hdr(PKT_CFG_DONE, 4'd0, 16'd2);
-          rsp_load_word[1] = {8'd0, cfg_tag_q, 7'd0, !last_complete_q, SRC_ROOT};
+          rsp_load_word[1] = {cfg_tag_q, 7'd0, !last_complete_q, SRC_ROOT};
           rsp_load_word[2] = {8'd0, cfg_addr_q, last_first_q, last_missed_q};
           rsp_load_last[2] = 1'b1;
           state_d = ST_CFG_SEND;
@@ -481,7 +481,7 @@ module ctm_sequencer
           rsp_load_word[1] = {8'd0, status_ctl.tag, STS_OK, SRC_ROOT};
           rsp_load_word[2] = {link_errors_i, error_count_q};
           rsp_load_word[3] = {header_errors_i, lost_responses_i};
-          rsp_load_word[4] = {overflow_i, 8'd0, cfg_tag_q};
+          rsp_load_word[4] = {overflow_i, 8'd0, cfg_tag_q[7:0]};
           rsp_load_word[5] = {15'd0, last_complete_q, last_first_q, last_missed_q};
           rsp_load_word[6] = words_i;
           rsp_load_last[6] = 1'b1;
@@ -637,7 +637,7 @@ module ctm_sequencer
   assign fwd_o = out_q;
   assign fwd_branch_mask_o = branch_mask_q;
   assign cfg_issue_o = cfg_issue_q;
-  assign cfg_tag_o = cfg_tag_q;
+  assign cfg_tag_o = cfg_tag_q[7:0];
   assign rsp_valid_o = rsp_valid_q[0];
   assign rsp_o = '{last: rsp_last_q[0], data: rsp_word_q[0]};
   assign status_o = status_q;
@@ -665,10 +665,12 @@ module ctm_sequencer
   `CTM_ASSERT(rsp_load_when_free, clk_i, rst_ni, rsp_load |-> !rsp_busy)
   `CTM_ASSERT(done_only_for_write, clk_i, rst_ni, cfg_done_i |-> cfg_busy_q)
   `CTM_ASSERT(done_for_issued_tag, clk_i, rst_ni,
-              cfg_done_i |-> cfg_result_i.done && cfg_result_i.tag == cfg_tag_q)
+              cfg_done_i |-> cfg_result_i.done && cfg_result_i.tag == cfg_tag_q[7:0])
   `CTM_ASSERT(
       one_write_at_a_time, clk_i, rst_ni,
       cfg_busy_q |-> !(push_valid && push_word.sop && state_q == ST_ISSUE && kind_q == CTL_CFG))
+  `CTM_ASSERT(write_tag_steps_by_one, clk_i, rst_ni,
+              $changed(cfg_tag_q) |-> cfg_tag_q == $past(cfg_tag_q) + 16'd1)
   `CTM_ASSERT(response_fits, clk_i, rst_ni, rsp_load |-> rsp_load_last != '0)
 
   `CTM_COVER(shift_streams, clk_i, rst_ni, state_q == ST_SHIFT && frm_fire && out_take)
