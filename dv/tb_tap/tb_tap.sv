@@ -11,6 +11,10 @@ module tb_tap;
   localparam real NET_HALF = 0.833;
   localparam int unsigned CROSSING_CYCLES = 8;
   localparam int unsigned TRST_CYCLES = 5;
+  localparam real NET_PERIOD = 2.0 * NET_HALF;
+  localparam real BIT_SKEW = 0.4;
+  localparam real SHORT_TRST = 0.4;
+  localparam int unsigned PHASE_TRIES = 400;
   localparam int unsigned WATCHDOG_NET_CYCLES = 2_000_000;
   localparam int unsigned CTRL_W = 8;
   localparam logic [3:0] IR_IDCODE = 4'h1;
@@ -166,6 +170,11 @@ module tb_tap;
   bit in_reset_state = 1'b0;
 
   always @(posedge tam_en or negedge tam_en) tam_en_time = $realtime;
+
+  // Time of the last rising network edge
+  realtime net_edge_time = 0;
+
+  always @(posedge net_clk) net_edge_time = $realtime;
 
   // One TCK cycle, driven after the falling edge and sampled on the rising edge
   task automatic step(input bit tms_value, input bit tdi_value, output bit tdo_value);
@@ -454,6 +463,78 @@ module tb_tap;
     shift_ir(IR_IDCODE, captured);
     repeat (CROSSING_CYCLES) @(posedge net_clk);
     check(!tam_en, "tam_en_o stays low after TRST");
+
+    // TAM_STATUS across a count step whose bits arrive apart, as a network flop's outputs may
+    $display("[tap] TAM_STATUS across a skewed count step");
+    @(posedge net_clk);
+    status <= 32'h0000_0F00;
+    shift_ir(IR_TAM_STATUS, captured);
+    steps(1'b0, 8);
+    begin
+      realtime tck_edge;
+      realtime phase;
+      int unsigned tries;
+      tries = 0;
+      forever begin
+        tck_edge = $realtime + TCK_HALF;
+        phase = tck_edge - net_edge_time;
+        phase = phase - NET_PERIOD * $floor(phase / NET_PERIOD);
+        if ((phase > 0.15 && phase < 0.35) || tries == PHASE_TRIES) break;
+        steps(1'b0, 1);
+        tries++;
+      end
+      check(tries < PHASE_TRIES, $sformatf("TCK edge %.3f ns after a network edge", phase));
+
+      // Step the packet error count from 'h0F to 'h10 just after a network edge, with bit 12 late
+      fork
+        begin
+          #(tck_edge - phase - $realtime + 0.05);
+          status[11:8] = 4'h0;
+          #(BIT_SKEW);
+          status[12] = 1'b1;
+        end
+        shift_dr(32, 64'h0, out);
+      join
+    end
+    $display("[tap] packet error count byte reads 'h%02h", out[15:8]);
+    check(out[15:8] inside {8'h0F, 8'h10} && out[7:0] == 8'h00 && out[31:16] == 16'h0000,
+          $sformatf("TAM_STATUS reads %h, the old or the new count", out[31:0]));
+    shift_dr(32, 64'h0, out);
+    check(out[31:0] == 32'h0000_1000, $sformatf("TAM_STATUS then reads %h", out[31:0]));
+
+    // TRST pulses far shorter than a network cycle, at either toggle parity
+    $display("[tap] short TRST pulses");
+    for (int round = 0; round < 4; round++) begin
+      int unsigned waited;
+      real offset;
+      write_ctrl(8'h01, old);
+      if (round % 2 == 0) write_ctrl(8'h05, old);
+      wait_tam_en(1'b1, cycles);
+      check(tam_en, $sformatf("round %0d: enabled with %0d TAM_CTRL writes", round,
+                              1 + (round % 2 == 0)));
+      offset = 0.1 + 0.4 * round;
+      @(posedge net_clk);
+      #(offset);
+      trst_n = 1'b0;
+      #(SHORT_TRST);
+      trst_n = 1'b1;
+      waited = 0;
+      while (tam_en && waited < 100) begin
+        @(posedge net_clk);
+        waited++;
+      end
+      check(!tam_en && waited <= 5, $sformatf(
+            "round %0d: %.1f ns TRST %.1f ns after a network edge, tam_en_o low after %0d cycles",
+            round, SHORT_TRST, offset, waited));
+      repeat (2000) @(posedge net_clk);
+      check(!tam_en, $sformatf("round %0d: tam_en_o still low 2000 network cycles later", round));
+      @(negedge tck);
+      model_state = TEST_LOGIC_RESET;
+      in_reset_state = 1'b1;
+      steps(1'b0, 1);
+      write_ctrl(8'h00, old);
+      check(old == 8'h00, $sformatf("round %0d: TAM_CTRL cleared by the short TRST", round));
+    end
 
     check(tdo_edge_errors == 0 && tdo_changes > 100,
           "TDO and its enable change only on falling TCK edges");

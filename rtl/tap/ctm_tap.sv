@@ -210,26 +210,81 @@ module ctm_tap
   assign tdo_o = tdo_q;
   assign tdo_en_o = tdo_en_q;
 
-  // Bring the status summary into TCK
-  ctm_sync #(
-      .WIDTH($bits(word_t))
-  ) u_status_sync (
+  // Status snapshot handshake
+  logic  trst_hold_n;
+  logic  status_req_q;
+  logic  status_req_net;
+  logic  status_ack_q;
+  logic  status_ack_tck;
+  logic  status_take;
+  logic  status_load;
+  word_t status_snap_q;
+
+  // Stretch TRST over two network edges. The synchronizer asserts without a clock, so no pulse is
+  // too short for it. It also resets the network half of the status handshake, which a network
+  // reset leaves running so that TAM_STATUS shows the reset values of its sources.
+  ctm_reset_sync u_trst_net_sync (
+      .clk_i      (net_clk_i),
+      .rst_ni     (trst_ni),
+      .test_mode_i(test_mode_i),
+      .rst_no     (trst_hold_n)
+  );
+
+  // Take the snapshot and ask for the next one. The network side holds the snapshot from its
+  // acknowledge until the next request, so every bit that TCK samples belongs to one value.
+  ctm_sync u_status_ack_sync (
       .clk_i (tck_i),
       .rst_ni(trst_ni),
-      .d_i   (status_i),
-      .q_o   (status_tck)
+      .d_i   (status_ack_q),
+      .q_o   (status_ack_tck)
   );
+
+  assign status_take = status_ack_tck == status_req_q;
+
+  always_ff @(posedge tck_i or negedge trst_ni) begin
+    if (!trst_ni) begin
+      status_req_q <= 1'b1;
+      status_tck   <= '0;
+    end else if (status_take) begin
+      status_req_q <= !status_req_q;
+      status_tck   <= status_snap_q;
+    end
+  end
+
+  // Load the snapshot on a new request and hold it until the next one
+  ctm_sync u_status_req_sync (
+      .clk_i (net_clk_i),
+      .rst_ni(trst_hold_n),
+      .d_i   (status_req_q),
+      .q_o   (status_req_net)
+  );
+
+  assign status_load = status_req_net != status_ack_q;
+
+  always_ff @(posedge net_clk_i or negedge trst_hold_n) begin
+    if (!trst_hold_n) begin
+      status_ack_q <= 1'b0;
+    end else begin
+      status_ack_q <= status_req_net;
+    end
+  end
+
+  always_ff @(posedge net_clk_i) begin
+    if (status_load) begin
+      status_snap_q <= status_i;
+    end
+  end
 
   // Hold the soft reset off in scan test so that the network reset stays under pin control
   assign net_srst_o = ctrl_q.net_srst && !test_mode_i;
 
-  // Synchronize TRST, the update toggle and the enable level
+  // Synchronize the stretched TRST, the update toggle and the enable level
   ctm_sync #(
       .WIDTH(3)
   ) u_ctrl_sync (
       .clk_i (net_clk_i),
       .rst_ni(net_rst_ni),
-      .d_i   ({trst_ni, toggle_q, ctrl_q.enable}),
+      .d_i   ({trst_hold_n, toggle_q, ctrl_q.enable}),
       .q_o   ({trst_net, toggle_net, enable_net})
   );
 
@@ -266,9 +321,16 @@ module ctm_tap
   `CTM_ASSERT(tdo_enabled_in_shift, tck_i, trst_ni,
               tdo_en_o == ((state_q == SHIFT_IR) || (state_q == SHIFT_DR)))
   `CTM_ASSERT(state_known, tck_i, trst_ni, !$isunknown(state_q) && !$isunknown(ir_q))
-  `CTM_ASSERT(toggle_marks_change, tck_i, trst_ni, $changed(ctrl_q) == $changed(toggle_q))
+  `CTM_ASSERT(toggle_marks_change, tck_i, trst_ni,
+              $changed(ctrl_q) |-> $changed(toggle_q) ||
+              (state_q == TEST_LOGIC_RESET && ctrl_q == '0 && !toggle_q))
+  `CTM_ASSERT(toggle_only_with_change, tck_i, trst_ni,
+              $changed(toggle_q) |-> $changed(ctrl_q) || state_q == TEST_LOGIC_RESET)
   `CTM_ASSERT(ctrl_cleared_in_reset_state, tck_i, trst_ni,
               state_q == TEST_LOGIC_RESET |=> ctrl_q == '0)
   `CTM_ASSERT(enable_off_under_trst, net_clk_i, net_rst_ni, !trst_net |=> !tam_en_o)
+  `CTM_ASSERT(enable_off_after_trst_pulse, net_clk_i, net_rst_ni, !trst_hold_n |-> ##3 !tam_en_o)
+  `CTM_ASSERT(snapshot_held_while_taken, net_clk_i, trst_hold_n,
+              status_ack_q == status_req_net |=> $stable(status_snap_q))
 
 endmodule
