@@ -442,3 +442,32 @@ reading of the RTL against the specification, the full-size target run and the m
        write held in that stage is dropped at the restart. The assertion
        ``common_still_after_domain_loss`` states it.
      - ``tb_endpoint`` (clock stop with a write and with a CLEAR in the write stage)
+   * - 48
+     - TAM_CTRL is written with 8'h01 and then 8'h05, which leaves the update toggle at 0, and TRST
+       is pulsed low for 0.4 ns between two network edges. TRST clears TAM_CTRL without changing
+       the toggle, and the network side's synchronizer never samples TRST low, so ENABLE stays high,
+       the link is not cut and the partly received packet takes the next program's SYNC as payload.
+     - serious
+     - TRST asserts a reset synchronizer in the network clock without a clock edge, which holds its
+       output low over at least two network edges, and the enable logic takes that output instead
+       of TRST. The assertions ``enable_off_after_trst_pulse`` and ``toggle_marks_change`` state
+       it.
+     - ``tb_tap`` (0.4 ns TRST at four offsets from the network edge, at both toggle parities)
+   * - 49
+     - The packet error count steps from 8'h0F to 8'h10 with bit 12 reaching the TCK synchronizer
+       0.4 ns after the other changed bits, which the crossing's maximum delay of one network period
+       allows, and a TCK edge falls between them. TAM_STATUS reads 8'h00, neither the old nor the
+       new count.
+     - minor
+     - TAM_STATUS crosses as a snapshot that the network side loads on a request from TCK and holds
+       until TCK has taken it, so TCK samples only bits that have been still for a TCK period. The
+       assertion ``snapshot_held_while_taken`` states it.
+     - ``tb_tap`` (count step with skewed bits, the TCK edge placed between them)
+   * - 50
+     - 300 CFG packets follow a reset. CFG_DONE of write 256 reports sequence 0, because the
+       sequencer kept only the 8-bit fabric tag, while the specification and the reference model
+       count 16 bits.
+     - serious
+     - The sequencer counts writes in 16 bits, reports all of them in CFG_DONE and sends the low
+       byte as the fabric tag. The assertion ``write_tag_steps_by_one`` states it.
+     - ``tb_sequencer`` (300 CFG packets after a reset)

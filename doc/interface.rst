@@ -176,7 +176,7 @@ it is in reset. The table gives the effect of each reset asserted alone.
    * - ``trst_ni``
      - The TAP goes to Test-Logic-Reset, IR holds IDCODE and TAM_CTRL returns to zero, which
        disables the network and raises ``tp_stop_o``. The network sees ENABLE low within 5 network
-       cycles of TRST falling. A packet that the framer has partly received
+       cycles of TRST falling, however short the TRST pulse. A packet that the framer has partly received
        is aborted. Words already past the framer complete.
    * - ``tp_rst_ni``
      - ``tp_stop_o`` and ``tp_out_valid_o`` are held in their idle states (stop high, valid low). A
@@ -265,8 +265,10 @@ The network sees a new ENABLE value at most 8 network cycles plus 2 TCK cycles a
    * - 31:24
      - lost response count, low byte
 
-TAM_STATUS is a quasi-static summary. A field that changes during Capture-DR can read as its old or
-new value.
+TAM_STATUS is a quasi-static summary. Capture-DR takes all 32 bits from one value that the network
+held at most 8 TCK cycles earlier while TCK runs, so a field that changes reads as its old or its
+new value and never as a mix of the two. In the first 6 TCK cycles after TCK resumes from a stop,
+TAM_STATUS can still show a value from before the stop.
 
 Tester port
 -----------
@@ -902,7 +904,8 @@ header's length counts the source word and the data words.
      - code
      - data words
    * - CFG_DONE
-     - write tag, 1 for the first CFG packet after reset and incremented for every further one
+     - write tag, 1 for the first CFG packet after reset and incremented for every further one,
+       16 bits wide, so write 65536 reports 0
      - 0 complete, 1 incomplete
      - one: bits 23:16 register address, bits 15:8 first missed endpoint id (``8'hFF`` for none),
        bits 7:0 number of missed endpoints

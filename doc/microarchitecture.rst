@@ -93,19 +93,30 @@ cycle after the reset ends.
      - a tester reset keeps the count, a network reset clears it on both sides
      - ``u_delivered_sync``, ``u_tp_net_reset_sync``
      - ``tb_tp_port`` phases "tester reset" and "network reset" (lost count)
-   * - TAM_CTRL, TCK to network (``ctm_tap``, ``u_ctrl_sync``)
-     - TRST clears TAM_CTRL, and the network side lowers the enable within 5 network cycles. A
+   * - TAM_CTRL, TCK to network (``ctm_tap``, ``u_trst_net_sync``, ``u_ctrl_sync``)
+     - TRST clears TAM_CTRL and the update toggle. Because a short pulse can leave the toggle
+       unchanged and fall between two network edges, TRST also asserts ``u_trst_net_sync`` without a
+       clock, which holds ``trst_hold_n`` low over at least two network edges. ``u_ctrl_sync`` takes
+       it, and the network side lowers the enable within 4 network cycles of TRST falling. A
        network reset lowers the enable, and the network side reloads it from TAM_CTRL once it is
        out of reset.
      - ``u_ctrl_sync``
      - ``tb_tap_resets`` phases "network reset during TAM_CTRL writes" and "TRST during TAM_CTRL
-       writes"
-   * - TAM_STATUS, network to TCK (``ctm_tap``, ``u_status_sync``)
-     - a network reset shows the reset values of the status sources. TRST clears the synchronizer,
-       which refills within two TCK cycles.
-     - ``u_status_sync``
+       writes", and ``tb_tap`` phase "short TRST pulses" (0.4 ns at four offsets from the network
+       edge, at both toggle parities)
+   * - TAM_STATUS, network to TCK (``ctm_tap``, ``u_status_req_sync``, ``u_status_ack_sync``)
+     - The status word crosses as a snapshot with a two-phase handshake. When the acknowledge
+       returns to TCK, ``status_tck`` takes ``status_snap_q`` and toggles ``status_req_q``. The
+       network side loads ``status_snap_q`` from ``status_i`` when it sees the request change and
+       acknowledges in the same cycle, so the snapshot holds still for the whole time TCK may sample
+       it. One round takes 3 to 4 TCK cycles. Both halves of the handshake reset only with TRST
+       (the network half through ``u_trst_net_sync``), so a network reset leaves it running and
+       TAM_STATUS shows the reset values of the status sources. After TRST, ``status_tck`` reads
+       zero until the first round completes, within 4 TCK cycles.
+     - ``u_status_req_sync`` and ``status_ack_q`` on the network side, ``u_status_ack_sync`` on the
+       TCK side
      - ``tb_tap_resets`` phases "network reset during TAM_STATUS reads" and "TRST during TAM_CTRL
-       writes"
+       writes", and ``tb_tap`` phase "TAM_STATUS across a skewed count step"
    * - command queue, network to core (``ctm_endpoint``, ``u_cmd_fifo``)
      - The network side is not ready and is down, and its free count reads the full depth. The core
        side sees no valid, and the flush follows through ``u_flush_sync``.
@@ -211,7 +222,7 @@ The forward lane carries ``fwd_t`` beats: a 32-bit word, ``sop`` on the first wo
      - header arg
      - words after the header
    * - ``MSG_CFG``
-     - write tag
+     - write tag, the low byte of the 16-bit CFG_DONE sequence
      - register address in bits 7:0
      - mask word, value word
    * - ``MSG_SHIFT``
