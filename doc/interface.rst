@@ -266,8 +266,8 @@ The network sees a new ENABLE value at most 8 network cycles plus 2 TCK cycles a
      - lost response count, low byte
 
 TAM_STATUS is a quasi-static summary. Capture-DR takes all 32 bits from one value that the network
-held at most 8 TCK cycles earlier while TCK runs, so a field that changes reads as its old or its
-new value and never as a mix of the two. In the first 6 TCK cycles after TCK resumes from a stop,
+held at most 10 TCK cycles earlier while TCK runs, so a field that changes reads as its old or its
+new value and never as a mix of the two. In the first 9 TCK cycles after TCK resumes from a stop,
 TAM_STATUS can still show a value from before the stop.
 
 Tester port

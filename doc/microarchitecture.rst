@@ -104,17 +104,20 @@ cycle after the reset ends.
      - ``tb_tap_resets`` phases "network reset during TAM_CTRL writes" and "TRST during TAM_CTRL
        writes", and ``tb_tap`` phase "short TRST pulses" (0.4 ns at four offsets from the network
        edge, at both toggle parities)
-   * - TAM_STATUS, network to TCK (``ctm_tap``, ``u_status_req_sync``, ``u_status_ack_sync``)
-     - The status word crosses as a snapshot with a two-phase handshake. When the acknowledge
-       returns to TCK, ``status_tck`` takes ``status_snap_q`` and toggles ``status_req_q``. The
-       network side loads ``status_snap_q`` from ``status_i`` when it sees the request change and
-       acknowledges in the same cycle, so the snapshot holds still for the whole time TCK may sample
-       it. One round takes 3 to 4 TCK cycles. Both halves of the handshake reset only with TRST
+   * - TAM_STATUS, network to TCK (``ctm_tap``, ``u_status_sync``, ``u_status_req_sync``,
+       ``u_status_ack_sync``)
+     - The status word crosses as a snapshot with a two-phase handshake. The network side loads
+       ``status_snap_q`` from ``status_i`` when it sees the request change and acknowledges in the
+       same cycle, and the snapshot then holds still until the next request. ``u_status_sync``
+       carries the snapshot into TCK. The acknowledge passes ``u_status_ack_sync`` and one more flop
+       (``status_ack_seen_q``), so when it has arrived every bit of ``u_status_sync`` has settled.
+       ``status_tck`` then takes the snapshot and ``status_req_q`` toggles. One round takes 4 to 5
+       TCK cycles. Both halves of the handshake reset only with TRST
        (the network half through ``u_trst_net_sync``), so a network reset leaves it running and
        TAM_STATUS shows the reset values of the status sources. After TRST, ``status_tck`` reads
-       zero until the first round completes, within 4 TCK cycles.
-     - ``u_status_req_sync`` and ``status_ack_q`` on the network side, ``u_status_ack_sync`` on the
-       TCK side
+       zero until the first round completes, within 5 TCK cycles.
+     - ``u_status_req_sync`` and ``status_ack_q`` on the network side, ``u_status_sync`` and
+       ``u_status_ack_sync`` on the TCK side
      - ``tb_tap_resets`` phases "network reset during TAM_STATUS reads" and "TRST during TAM_CTRL
        writes", and ``tb_tap`` phase "TAM_STATUS across a skewed count step"
    * - command queue, network to core (``ctm_endpoint``, ``u_cmd_fifo``)

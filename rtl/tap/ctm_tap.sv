@@ -216,6 +216,8 @@ module ctm_tap
   logic  status_req_net;
   logic  status_ack_q;
   logic  status_ack_tck;
+  logic  status_ack_seen_q;
+  word_t status_sync_tck;
   logic  status_take;
   logic  status_load;
   word_t status_snap_q;
@@ -231,7 +233,17 @@ module ctm_tap
   );
 
   // Take the snapshot and ask for the next one. The network side holds the snapshot from its
-  // acknowledge until the next request, so every bit that TCK samples belongs to one value.
+  // acknowledge until the next request. The acknowledge passes one flop more than the snapshot
+  // does, so that every bit of the synchronized snapshot has settled when it is taken.
+  ctm_sync #(
+      .WIDTH($bits(word_t))
+  ) u_status_sync (
+      .clk_i (tck_i),
+      .rst_ni(trst_ni),
+      .d_i   (status_snap_q),
+      .q_o   (status_sync_tck)
+  );
+
   ctm_sync u_status_ack_sync (
       .clk_i (tck_i),
       .rst_ni(trst_ni),
@@ -239,15 +251,19 @@ module ctm_tap
       .q_o   (status_ack_tck)
   );
 
-  assign status_take = status_ack_tck == status_req_q;
+  assign status_take = status_ack_seen_q == status_req_q;
 
   always_ff @(posedge tck_i or negedge trst_ni) begin
     if (!trst_ni) begin
-      status_req_q <= 1'b1;
-      status_tck   <= '0;
-    end else if (status_take) begin
-      status_req_q <= !status_req_q;
-      status_tck   <= status_snap_q;
+      status_ack_seen_q <= 1'b0;
+      status_req_q      <= 1'b1;
+      status_tck        <= '0;
+    end else begin
+      status_ack_seen_q <= status_ack_tck;
+      if (status_take) begin
+        status_req_q <= !status_req_q;
+        status_tck   <= status_sync_tck;
+      end
     end
   end
 
