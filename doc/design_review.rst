@@ -460,7 +460,7 @@ reading of the RTL against the specification, the full-size target run and the m
        new count.
      - minor
      - TAM_STATUS crosses as a snapshot that the network side loads on a request from TCK and holds
-       until TCK has taken it, so TCK takes only bits that have been still for two TCK periods. The
+       until TCK has taken it, so TCK takes only bits that have settled through a synchronizer. The
        assertion ``snapshot_held_while_taken`` states it.
      - ``tb_tap`` (count step with skewed bits, the TCK edge placed between them)
    * - 50
