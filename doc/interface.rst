@@ -782,8 +782,7 @@ lowers ``scan_en_o``, drives ``cc_pulses_o`` with the pulse count and raises ``c
 cycle later. The clock controller fires the capture pulses and then raises ``cc_ack_i``. The endpoint
 lowers ``cc_req_o``, and the controller lowers ``cc_ack_i``. ``cc_pulses_o`` is stable while
 ``cc_req_o`` is high. No scan pulse fires during a launch. ``scan_en_o`` rises again at the next
-pattern start. A launch with no pattern open, such as a second LAUNCH after the first, still runs its
-capture handshake.
+pattern start.
 
 Unload
 ~~~~~~

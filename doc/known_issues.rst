@@ -232,6 +232,14 @@ Weaknesses
        the shift control proof repeats the command buffer of ``ctm_ep_core`` that feeds the shift
        control, so a change there must be made in both, and the AXI writer and reader repeat the
        shape of their channel registers.
+   * - launch with no pattern open
+     - the interface specification does not say whether a LAUNCH that finds no pattern open runs its
+       capture. ``tb_endpoint``-level probing showed that the endpoint runs the capture handshake for
+       a second LAUNCH after a completed one, and that the launch clears chain-valid. The reference
+       model expects no capture in that case, and trying it in the model made ``tb_top_hunt`` fail
+       on seed 1 after a group write and a network reset, so the RTL's behaviour there is not
+       settled either. The top-level tests send a LAUNCH with no pattern open only in
+       ``tb_top_hunt``.
    * - pattern start cut before its first word
      - when a SHIFT packet is cut by a tester reset, TRST, a TAM disable, a network reset or NET_SRST
        after a group's descriptor with pattern start set but before the group's first frame word,

@@ -588,6 +588,9 @@ class ctm_ref_model;
       drop_unknown(e);
       return;
     end
+
+    // Shift nothing and answer nothing for zero cycles
+    if (cycles == 0) return;
     rsp = new(RspUnload, e, $sformatf("UNLOAD_DATA of endpoint %0d", e));
     value = 0;
     mask = 0;
