@@ -234,8 +234,9 @@ Weaknesses
        shape of their channel registers.
    * - launch with no pattern open
      - the interface specification does not say whether a LAUNCH that finds no pattern open runs its
-       capture. ``tb_endpoint``-level probing showed that the endpoint runs the capture handshake for
-       a second LAUNCH after a completed one, and that the launch clears chain-valid. The reference
+       capture. A directed simulation of the endpoint alone, which is not in the suite, showed that
+       the endpoint runs the capture handshake for a second LAUNCH after a completed one, and the
+       launch clears chain-valid. The reference
        model expects no capture in that case, and trying it in the model made ``tb_top_hunt`` fail
        on seed 1 after a group write and a network reset, so the RTL's behaviour there is not
        settled either. The top-level tests send a LAUNCH with no pattern open only in

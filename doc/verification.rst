@@ -343,11 +343,15 @@ Testbenches
        is checked against the words that the egress took, paired as they must be sent. Only whole
        words of the cut stream may follow the reset, none after the first tester edge, and the next
        word must head a response offered from the first cycle after the reset. A tester word is
-       presented in the first cycle after each reset too.
+       presented in the first cycle after each reset too. The overflow count is held through tester
+       resets, counts on after them, stays within its bounds across a tester reset in the middle of
+       an overflow burst, and is cleared by a network reset.
    * - ``tb_tap``
      - unit
      - every instruction, the 32 transitions against a table, Test-Logic-Reset from every state,
-       TRST, TDO timing and its rest value, the TAM_CTRL crossing
+       TRST, TDO timing and its rest value, the TAM_CTRL crossing, TRST pulses of 0.4 ns at four
+       offsets from the network edge, and a TAM_STATUS read across a count step whose bits arrive
+       skewed
    * - ``tb_tap_resets``
      - unit
      - the TAP's two crossings under one-sided resets: the network reset pin alone in the middle of
@@ -379,7 +383,8 @@ Testbenches
        before to 4 after a publishing write response, with RING_WPTR checked against the old and the
        whole new value and every beat it covers checked as landed, and the ring rate at 500 cycles
        from AW to B with the egress streaming unload data back to back and with one idle cycle after
-       each response. ``+write_rate`` with ``+write_latency=N`` runs only the ring rate.
+       each response, and an empty ring that never reads as full during or after a network reset on
+       64- and 1024-byte rings. ``+write_rate`` with ``+write_latency=N`` runs only the ring rate.
    * - ``tb_axi_rate``, ``tb_axi_rate_burst``
      - unit
      - ``tb_axi_host`` with ``+rate`` or ``+rate_burst``: the reader's rate with 500 cycles from
@@ -389,7 +394,7 @@ Testbenches
      - unit
      - every packet type with the broadcast root and the egress, random masks, CFG holding later
        packets, CFG_DONE, ERROR and abort after each bad packet, SHIFT cut-through rate, root
-       status, egress CRC against zlib, resets
+       status, egress CRC against zlib, resets, and the CFG_DONE sequence over 300 writes
    * - ``tb_fabric``
      - unit
      - 8 x 17, 2 x 3 and 1 x 8, every word at every endpoint in order, mask substitution, endpoint
@@ -403,8 +408,8 @@ Testbenches
    * - ``tb_endpoint``
      - unit
      - random group layouts, CFG acknowledgments with the domain up, down and masked, each status
-       answered once, heartbeat timeout, a write taken just before a clock stop never lands, network
-       reset, WRAP packets through a testbench wrapper (queue entries and WRAP_DATA chunks, empty and
+       answered once, heartbeat timeout, a write or a CLEAR taken just before a clock stop never lands
+       (stopped in the command buffer and in the write stage), network reset, WRAP packets through a testbench wrapper (queue entries and WRAP_DATA chunks, empty and
        cut-short packets, WRAP between shift packets), WRAP to a down domain, core reset and clock
        stop in mid-packet (domain-down answer numbered after the chunks sent), WRAP in the first
        cycle after the core reset, one word per network cycle into a 16-chain group with compare,
@@ -550,7 +555,8 @@ Testbenches
        RW1C, interrupts enabled and not), SLVERR and DECERR in the middle of a packet with the next
        descriptor, a ring write answered with SLVERR that stops the ring (no publication, a later
        response held in the network, restart by RING_BASE), RING_FULL with a 64-byte ring and no
-       response lost, four queued descriptors and a refused fifth, ENABLE cleared in mid-descriptor,
+       response lost, four queued descriptors and a refused fifth, ENABLE cleared in mid-descriptor
+       and set again with reads outstanding (no further word of that descriptor reaches the framer),
        and each of ``net_rst_ni``, NET_SRST, ``axi_rst_ni`` and one ``core_rst_ni`` alone with eight
        reads and a write in flight, each followed by an APB access in the first cycle after and a
        new descriptor, and ``axi_rst_ni`` asserted in each of the eight cycles from four before to
@@ -610,7 +616,7 @@ slash is looked up in ``dv/tests/cases``. A comma-separated list of programs run
 The memory-fed testbenches take a comma-separated list with ``+programs=LIST``, where a name ending
 in ``.tam`` is a program and any other name is a directed test of ``tb_mem_host`` (``regs``,
 ``stream``, ``stream_burst``, ``ring_rate``, ``read_error``, ``write_error``, ``ring_full``,
-``desc_full``, ``enable_cut``, ``net_reset``, ``srst``, ``axi_reset``, ``core_reset`` and
+``desc_full``, ``enable_cut``, ``enable_recut``, ``net_reset``, ``srst``, ``axi_reset``, ``core_reset`` and
 ``axi_reset_cut``). For example:
 
 .. code-block:: sh
