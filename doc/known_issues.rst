@@ -233,14 +233,15 @@ Weaknesses
        control, so a change there must be made in both, and the AXI writer and reader repeat the
        shape of their channel registers.
    * - launch with no pattern open
-     - the interface specification does not say whether a LAUNCH that finds no pattern open runs its
-       capture. A directed simulation of the endpoint alone, which is not in the suite, showed that
-       the endpoint runs the capture handshake for a second LAUNCH after a completed one, and the
-       launch clears chain-valid. The reference
-       model expects no capture in that case, and trying it in the model made ``tb_top_hunt`` fail
-       on seed 1 after a group write and a network reset, so the RTL's behaviour there is not
-       settled either. The top-level tests send a LAUNCH with no pattern open only in
-       ``tb_top_hunt``.
+     - the interface specification does not say whether a LAUNCH runs its capture when no pattern
+       is open. The endpoint skips the capture from any abort, reset or domain loss until the next
+       pattern start. Otherwise it captures, also with no pattern open and for a pattern that is not
+       completely loaded, which it closes. Such a launch clears chain-valid and counts nothing. The
+       reference model captures only a completely loaded pattern and keeps chain-valid after a
+       second LAUNCH, so a top-level test that sends a second LAUNCH or an UNLOAD followed by a
+       LAUNCH would fail. A directed endpoint simulation, not in the suite, shows the endpoint's
+       behaviour. The unit model of ``tb_endpoint`` also expects an answer to an UNLOAD of zero
+       cycles, which that testbench never sends.
    * - pattern start cut before its first word
      - when a SHIFT packet is cut by a tester reset, TRST, a TAM disable, a network reset or NET_SRST
        after a group's descriptor with pattern start set but before the group's first frame word,
