@@ -891,10 +891,10 @@ Both folders lie outside the ``dv/tb_*`` list, so ``make test`` leaves them out.
 ``gate_smoke`` alone with ``scripts/run_test.sh gate_smoke`` once ``CTM_GATE_NETLIST`` names a
 netlist. Without one, its preparation step fails.
 
-On the current design the netlist has 160,308 cells, among them 8,935 flops with asynchronous
-reset, 25,857 flops without reset and 304 clock gates, most of them on the storage rows of
+On commit f63cd35 the netlist has 160,651 cells, among them 8,978 flops with asynchronous
+reset, 25,883 flops without reset and 304 clock gates, most of them on the storage rows of
 ``ctm_regfile``. ``make gate`` ran both checks on it with seed 1, on a shared machine beside two
-unit layouts, and closed with ``2 passed, 0 failed``. No output port was left unknown after reset.
+unit layouts and a full-size simulation, and closed with ``2 passed, 0 failed``. No output port was left unknown after reset.
 
 .. list-table::
    :header-rows: 1
@@ -907,10 +907,10 @@ unit layouts, and closed with ``2 passed, 0 failed``. No output port was left un
      - 12 min
    * - ``gate_smoke``, conversion, build and run
      - 229 passed, 0 failed
-     - 11 min
+     - 16 min
    * - ``gate_reset``, build and run
      - 19 passed, 0 failed
-     - 1 min
+     - 2 min
 
 Sign-off runs
 -------------
@@ -1085,17 +1085,16 @@ that the constraints assume at the neighbours' inputs.
 Full-size synthesis
 ~~~~~~~~~~~~~~~~~~~
 
-The figures of this section were measured by ``make synth`` on commit 6d903da. The six Yosys runs took from 43 s (the flat endpoint) to 6 min 45 s (the fabric with its
-hierarchy kept) and used at most 0.9 GB each. Timing the flat fabric takes about 4 minutes and
-1.3 GB, and each of the other parts is timed in under a minute.
+The figures of this section were measured by ``make synth`` on commit f63cd35. The six Yosys runs
+took from 2 min 24 s (the endpoint with its hierarchy kept) to 15 min 25 s (the fabric with its
+hierarchy kept) and used at most 0.9 GB each, on a machine that was running two unit layouts and a
+full-size simulation at the same time. The whole target took 19 min 49 s and at most 1.3 GB.
 
 ``make synth`` gives the worst slack per clock over the three parts below, in picoseconds and over
-every path, ports included. No path fails setup at either corner. Between flops the worst hold
-slack is +67 ps at the slow corner and +31 ps at the fast corner, on the two-flop synchronizers, so
-every negative hold figure in the table is on a port. Before layout the clocks are ideal and no
-buffers are inserted, so a flop next to a port cannot meet the port's hold window. The core
-clock's figure is set by the gated wrapper clock (``wrck_o``), which leaves the endpoint through its
-clock gate.
+every path, ports included, and the worst slack between flops. No path fails setup at either
+corner. Between flops the worst hold slack is +67 ps at the slow corner and +31 ps at the fast
+corner, so every negative hold figure in the table is on a port. Before layout the clocks are ideal
+and no buffers are inserted, so a flop next to a port cannot meet the port's hold window.
 
 .. list-table::
    :header-rows: 1
@@ -1105,59 +1104,36 @@ clock gate.
      - setup, fast corner
      - hold, slow corner
      - hold, fast corner
+     - setup between flops, slow and fast corner
    * - network, 600 MHz
-     - +432
+     - +460
      - +885
      - -8
      - -44
+     - +460, +1103
    * - core, 600 MHz
-     - +487
+     - +474
      - +494
      - -71
      - -77
+     - +474, +1122
    * - tester, 300 MHz
-     - +2361
+     - +2447
      - +2563
      - -3
      - -45
+     - +2474, +2930
    * - TCK, 50 MHz
      - +5911
      - +5960
      - +67
      - +31
+     - +9727, +9873
 
-The worst setup path between flops of each clock is the same at both corners. Its start and end
-points below were found with OpenSTA on the flat netlists and the constraints that ``make synth``
-times.
-
-.. list-table::
-   :header-rows: 1
-
-   * - clock
-     - slow corner
-     - fast corner
-     - path
-   * - network
-     - +432
-     - +1086
-     - framer, ``slot_q[37]`` to ``words_o[31]``
-   * - core
-     - +779
-     - +1250
-     - endpoint, the shift control's ``since_q[2]`` to the compare unit's ``stalls_o[1]``
-   * - tester
-     - +2361
-     - +2874
-     - tester port ingress, ``overflow_gray_q[14]`` to ``overflow_gray_q[9]``
-   * - TCK
-     - +9776
-     - +9898
-     - TAP, ``state_q[5]`` to ``tdo_o``, which is captured on the falling edge
-
-The crossings carry 46,300 constrained endpoints at full size (339 in each endpoint and 196 in the
-root, none in the fabric). Their worst slack is +1021 ps at the slow corner and +1359 ps at the
-fast corner, both in the endpoint. No path between two clocks is timed as a synchronous path, and
-no path fails within a clock domain, so no unit needed a further pipeline stage.
+The crossings carry 46,302 constrained endpoints at full size (339 in each endpoint and 198 in the
+root, none in the fabric). Their worst slack is +980 ps at the slow corner and +1338 ps at the fast
+corner, both in the endpoint. No path between two clocks is timed as a synchronous path, and no
+path fails within a clock domain, so no unit needed a further pipeline stage.
 
 The parts and their units have these cell counts. The unit rows come from the runs that keep the
 hierarchy. The full-size figure in the README's Results table is 136 flat endpoints plus the flat fabric
@@ -1169,7 +1145,7 @@ and root.
    * - unit
      - cells
    * - endpoint
-     - 21,782
+     - 21,768
    * - endpoint slicer
      - 4,684
    * - endpoint network side
@@ -1181,7 +1157,7 @@ and root.
    * - endpoint response queue
      - 582
    * - endpoint core side, with shift, compare, cfg and wrapper control
-     - 8,877
+     - 8,863
    * - endpoint shift control
      - 1,339
    * - endpoint response compare
@@ -1199,15 +1175,15 @@ and root.
    * - fabric root
      - 5,982
    * - root, without the endpoints and the fabric
-     - 21,414
+     - 21,746
    * - TAP
-     - 496
+     - 739
    * - tester port ingress
-     - 4,143
+     - 4,149
    * - framer
-     - 1,685
+     - 1,682
    * - sequencer
-     - 10,662
+     - 10,748
    * - broadcast root
      - 1,064
    * - egress
@@ -1215,11 +1191,11 @@ and root.
    * - tester port egress
      - 2,504
    * - endpoint, flat
-     - 22,258
+     - 22,178
    * - fabric, flat
      - 192,152
    * - root, flat
-     - 21,137
+     - 21,513
 
 Formal
 ------

@@ -153,21 +153,21 @@ synthesis, before placement, with ideal clocks and unbuffered resets.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| worst setup slack, network clock, slow corner, layout configuration | 0 ps or more at 600 MHz | +430 ps | `make timing` |
-| worst setup slack, core clocks, slow corner, layout configuration | 0 ps or more at 600 MHz | +230 ps | `make timing` |
-| worst setup slack, tester clock, slow corner, layout configuration | 0 ps or more at 300 MHz | +2447 ps | `make timing` |
+| worst setup slack, network clock, slow corner, layout configuration | 0 ps or more at 600 MHz | +461 ps | `make timing` |
+| worst setup slack, core clocks, slow corner, layout configuration | 0 ps or more at 600 MHz | +323 ps | `make timing` |
+| worst setup slack, tester clock, slow corner, layout configuration | 0 ps or more at 300 MHz | +2410 ps | `make timing` |
 | worst setup slack, TCK, slow corner, layout configuration | 0 ps or more at 50 MHz | +5911 ps | `make timing` |
 | worst hold slack between flops, both corners, layout configuration | 0 ps or more | +31 ps | `make timing` |
-| clock crossings with a maximum delay, layout configuration | every crossing | 2908 endpoints, worst +877 ps | `make timing` |
-| cells of the layout configuration | | 205,394 | `make timing` |
+| clock crossings with a maximum delay, layout configuration | every crossing | 2910 endpoints, worst +912 ps | `make timing` |
+| cells of the layout configuration | | 206,614 | `make timing` |
 | layout of every unit of the layout configuration, routed at both corners | every net routed, no DRC, no negative slack | 12 units pass, worst setup +66.6 ps (endpoint, slow corner), worst hold +4.7 ps (host, fast corner) | `make pnr` |
 | CI run: lint, elab, formal, mutants and tests side by side on 8 cores, then coverage, from a clean clone with an empty HOME | half an hour | 2034 s with a cold compiler cache, every check passed. The target is missed. The mutants took the longest, and the tests with coverage ended at 1523 s | `.ci/run` |
 | RTL lines and branches run by the tests | 90 % each | 99.3 % of 2,998 lines, 98.4 % of 1,162 branches, 43 of 47 cover points | `make coverage` |
 | formal proofs | every proof passes | 25 SymbiYosys tasks and 8 Verilator runs pass (`33 passed, 0 failed`), three of the tasks bounded (the hop at DEPTH 4, inside and at the end of a branch, and the broadcast root at eight branches), 766 s in the CI run | `make formal` |
 | mutants | every one killed, proved equivalent or waived (at most two) | 58 rows: 52 killed, 4 proved equivalent, 2 waived | `make mutants-ci` |
-| synthesized netlist of the `tb_top_smoke` size: smoke test, and every output known after reset from X | both pass | 160,308 cells, `2 passed, 0 failed` | `make gate` |
-| cells of the full-size block (136 endpoints, the fabric and the root) | | 3,240,377 | `make synth` |
-| worst slack at full size, every clock, both corners | 0 ps or more at the stated clocks, every crossing with a maximum delay | setup +432 ps (network clock, slow corner), hold between flops +31 ps, 46,300 crossing endpoints with a maximum delay, worst +1021 ps | `make synth` |
+| synthesized netlist of the `tb_top_smoke` size: smoke test, and every output known after reset from X | both pass | 160,651 cells, `2 passed, 0 failed` | `make gate` |
+| cells of the full-size block (136 endpoints, the fabric and the root) | | 3,229,873 | `make synth` |
+| worst slack at full size, every clock, both corners | 0 ps or more at the stated clocks, every crossing with a maximum delay | setup +460 ps (network clock, slow corner), hold between flops +31 ps, 46,302 crossing endpoints with a maximum delay, worst +980 ps | `make synth` |
 | broadcast write model | no violation, under 5 minutes | 3.1 million states, 47 s on four threads | `make model` |
 | fabric credit model | no violation, under 5 minutes | 186,000 states, 53 s on four threads | `make model` |
 | payload efficiency, 128 tiles in broadcast and four cores | at least 94 % | 97.51 % (seed 1, before the storage changes), 97.27 % in the CI-sized run | `make targets-full`, `make test` (`tb_top_targets`) |
