@@ -39,33 +39,34 @@ Targets not met
        each burst keeps its slot for its latency plus its 16 beats, so no reader with eight
        outstanding bursts can reach full rate at 500 cycles (design review row 27).
    * - ``.ci/run`` within half an hour
-     - 2034 s from a clean clone with a cold compiler cache, every check passed
-     - missed. The tests with coverage ended at 1523 s. The mutant runs ended last, because they
-       wait for the tests' builds in the compiler cache and then run four equivalence proofs of up
-       to several minutes each.
+     - on the current design lint, elab, formal and the mutants passed by 1705 s, and the tests were
+       still building the top-level testbenches at 2054 s. The previous design took 2034 s in all
+     - missed. The tests, now with ``tb_top_hunt``, set the end of the run. They wait for the
+       mutants' builds in the compiler cache, which the mutants fill first.
 
-The three targets of the interface specification (Performance) were met in the last full-size
-run. The stall target was missed with up to 317 stalls per endpoint over the full mixed set until
-the changes of design review row 26, after which ``make targets-full`` (seed 1, before the storage changes) counted
-no stall. Only seed 1 has been run at full size, and the stall margin of the cores rests on the ATE
-compiler's estimate of the tile period.
+The three targets of the interface specification (Performance) are met by ``make targets-full`` on
+seeds 1, 2 and 3 on the release design, each with ``2363 passed, 0 failed``, no shift stall, 97.51 %
+payload efficiency and a broadcast write of at most 76.0 network cycles against 76.1. The stall
+target was missed with up to 317 stalls per endpoint over the full mixed set until the changes of
+design review row 26. The stall margin of the cores rests on the ATE compiler's estimate of the tile
+period, and the broadcast figure passes by 0.1 network cycle in a measurement that moves in steps of
+2 network cycles. It includes 2 cycles of the egress holding register that the testbench does not
+take off, so it is an upper bound.
 
 Features not built or not passing
 ---------------------------------
 
+Every feature of the interface specification is built.
+
 .. list-table::
    :header-rows: 1
 
-   * - feature
+   * - sign-off run
      - state
-   * - ``make synth`` at full size and ``make timing``
-     - not run on the current design. Their figures in the README come from the design before the
-       storage changes (``make synth``) and before the reset-crossing changes (``make timing``).
-       Every unit of ``make pnr`` is timed after routing on the current design instead.
-   * - ``make targets-full``
-     - not run on the current design. Seed 1 was run before the storage changes, and seeds 2 and 3
-       have never been run at full size. The CI-sized ``tb_top_targets`` run passes on the current
-       design.
+   * - ``make pnr`` of the host, the sequencer and the tester port ingress on the current design
+     - stopped in detailed routing for lack of time. Their last layouts passed (the host with +368.4
+       ps of setup and +4.7 ps of hold slack) but were made before their fixes of design review rows
+       48, 49 and 52 and of the ring writer's reset values, so release 1.0 is not claimed yet.
 
 Weaknesses
 ----------
@@ -225,8 +226,9 @@ Weaknesses
      - both top-level harnesses still map the same endpoint ports into ``ctm_tb_endpoints``, and
        ``ctm_tb_top`` and ``ctm_tb_top_mem`` repeat their parameter headers. ``tb_top_targets`` keeps
        its own module for its stall census, and ``tb_top_wrap_behind`` keeps its own for its layout
-       of 16 chains and per-core clock periods. The Gray-code helpers of ``ctm_async_fifo``,
-       ``ctm_tp_ingress`` and ``ctm_tp_egress`` are left as they are, ``tb_tap_resets`` repeats the
+       of 16 chains and per-core clock periods. ``tb_top_hunt`` repeats the chain-layout functions
+       of these two and the xorshift draw of ``tb_fabric_ep``'s package. The Gray-code helpers of
+       ``ctm_async_fifo``, ``ctm_tp_ingress`` and ``ctm_tp_egress`` are left as they are, ``tb_tap_resets`` repeats the
        JTAG tasks of ``tb_tap``, the wrapper proof's testbench keeps its own closing block, and the
        gate-level shell repeats the port list of ``ctm_top_pin`` to wrap the netlist. The harness of
        the shift control proof repeats the command buffer of ``ctm_ep_core`` that feeds the shift

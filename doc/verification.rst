@@ -921,14 +921,21 @@ and the figures of each unit and clock are given here.
 Layout
 ~~~~~~
 
-``make pnr`` runs each unit alone (see the README, Using the repository) and ``scripts/pnr_summary.sh`` judges it. For this table
-the units were run one or two at a time with ``make pnr-UNIT`` on one commit, and the summary script
-judged all twelve together (``12 passed, 0 failed``). Slacks are in
-picoseconds after routing, with extracted parasitics and propagated clocks. The run time is the sum
-of the flow's steps on a machine shared with one to three other unit layouts and, for some units, the
-gate-level checks. Every unit was laid out from the RTL of this release. The endpoint, the sequencer
-and the TAP were routed before the constraints bounded the reset synchronizer crossings, and their
-routed databases were timed again with the final ``syn/constraint.sdc``, which changed no slack.
+``make pnr`` runs each unit alone (see the README, Using the repository) and
+``scripts/pnr_summary.sh`` judges it. Slacks are in picoseconds after routing, with extracted
+parasitics and propagated clocks, and the run time is the sum of the flow's steps. The last column
+gives the design that each unit was laid out from.
+
+The units marked f63cd35 were run with ``make pnr-UNIT`` on that commit (the endpoint on commit
+5135bfe, whose endpoint RTL, primitives, package and constraints equal those of f63cd35), and the
+summary script judged them together (``2 passed, 0 failed``). They shared the machine with other unit layouts,
+full-size simulations and synthesis, which is why the endpoint took 190 minutes against about 55
+on a quiet machine. The layouts of the host, the sequencer and the tester port ingress on f63cd35
+were stopped in detailed routing for lack of time, and the other units were not run again. Their rows come from the previous layout run, which
+judged all twelve units together (``12 passed, 0 failed``). The units marked same RTL were laid out
+from RTL and constraints equal to those of f63cd35. The host, the sequencer and the tester port
+ingress have changed since (design review rows 48, 49 and 52 and the ring writer's reset values),
+so their rows are not figures of this design.
 
 .. list-table::
    :header-rows: 1
@@ -944,17 +951,19 @@ routed databases were timed again with the final ``syn/constraint.sdc``, which c
      - router DRC
      - minutes
      - result
+     - laid out from
    * - endpoint
-     - 21,570
-     - 7,247.3
-     - 48.0 %
-     - +66.6
-     - +286.3
-     - +30.3
-     - +15.7
+     - 21,677
+     - 7,256.5
+     - 48.1 %
+     - +66.0
+     - +277.2
+     - +37.8
+     - +18.9
      - 0
-     - 61.2
+     - 190.3
      - pass
+     - f63cd35
    * - sequencer
      - 9,209
      - 4,596.4
@@ -966,6 +975,7 @@ routed databases were timed again with the final ``syn/constraint.sdc``, which c
      - 0
      - 25.2
      - pass
+     - earlier, RTL changed since
    * - fabric root
      - 919
      - 274.8
@@ -977,6 +987,7 @@ routed databases were timed again with the final ``syn/constraint.sdc``, which c
      - 0
      - 4.7
      - pass
+     - earlier, same RTL
    * - hop
      - 1,785
      - 519.3
@@ -988,6 +999,7 @@ routed databases were timed again with the final ``syn/constraint.sdc``, which c
      - 0
      - 6.4
      - pass
+     - earlier, same RTL
    * - last hop
      - 1,650
      - 483.0
@@ -999,6 +1011,7 @@ routed databases were timed again with the final ``syn/constraint.sdc``, which c
      - 0
      - 5.8
      - pass
+     - earlier, same RTL
    * - tester port ingress
      - 4,756
      - 1,625.0
@@ -1010,6 +1023,7 @@ routed databases were timed again with the final ``syn/constraint.sdc``, which c
      - 0
      - 23.7
      - pass
+     - earlier, RTL changed since
    * - framer
      - 1,815
      - 583.9
@@ -1021,6 +1035,7 @@ routed databases were timed again with the final ``syn/constraint.sdc``, which c
      - 0
      - 5.1
      - pass
+     - earlier, same RTL
    * - tester port egress
      - 2,697
      - 970.8
@@ -1032,6 +1047,7 @@ routed databases were timed again with the final ``syn/constraint.sdc``, which c
      - 0
      - 11.6
      - pass
+     - earlier, same RTL
    * - egress
      - 932
      - 282.0
@@ -1043,6 +1059,7 @@ routed databases were timed again with the final ``syn/constraint.sdc``, which c
      - 0
      - 3.5
      - pass
+     - earlier, same RTL
    * - broadcast root
      - 324
      - 95.0
@@ -1054,17 +1071,19 @@ routed databases were timed again with the final ``syn/constraint.sdc``, which c
      - 0
      - 2.2
      - pass
+     - earlier, same RTL
    * - TAP
-     - 501
-     - 177.9
-     - 54.4 %
-     - +1124.3
-     - +1234.0
-     - +18.5
-     - +9.0
+     - 750
+     - 273.9
+     - 52.3 %
+     - +1101.4
+     - +1222.4
+     - +17.8
+     - +18.2
      - 0
-     - 3.3
+     - 7.7
      - pass
+     - f63cd35
    * - host (memory-fed, four ``fakeregfile_128x64`` macros)
      - 25,579
      - 11,333.9
@@ -1076,10 +1095,11 @@ routed databases were timed again with the final ``syn/constraint.sdc``, which c
      - 0
      - 67.4
      - pass
+     - earlier, RTL changed since
 
 The endpoint's worst setup path at the slow corner runs from a port, and its worst path between
-flops has +525.5 ps on the core clock. Every crossing is constrained (345 in the endpoint), and
-the shortest clock-to-port delay of a network output is 19.6 ps in the endpoint against the 11 ps
+flops has +522.4 ps on the core clock. Every crossing is constrained (345 in the endpoint), and
+the shortest clock-to-port delay of a network output is 20.4 ps in the endpoint against the 11 ps
 that the constraints assume at the neighbours' inputs.
 
 Full-size synthesis
@@ -1437,8 +1457,10 @@ open-burst flag changed instead, the same miter fails in its base case.
 What was run
 ------------
 
-The testbenches below were built and run by ``make test`` on the design as committed, with seed 1
-and random initial state, in the last ``.ci/run`` (2034 s, every check passed). The two rate runs
+The testbenches below were built and run by ``make test`` with seed 1 and random initial state, in
+the last complete ``.ci/run`` (2034 s, every check passed). That run was made before the fixes of
+design review rows 47 to 52 and before ``tb_top_hunt`` was added, and the ``.ci/run`` of the
+current design had not finished its tests when this table was written. The two rate runs
 fail and are listed in Known issues, Failing tests.
 
 .. list-table::
