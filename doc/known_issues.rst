@@ -41,8 +41,8 @@ Targets not met
    * - ``.ci/run`` within half an hour
      - on the current design lint, elab, formal and the mutants passed by 1705 s, and the tests were
        still building the top-level testbenches at 2054 s. The previous design took 2034 s in all
-     - missed. The tests, now with ``tb_top_hunt``, set the end of the run. They wait for the
-       mutants' builds in the compiler cache, which the mutants fill first.
+     - missed. The tests, now with ``tb_top_hunt``, set the end of the run. Why they took longer
+       than in the previous run has not been looked into.
 
 The three targets of the interface specification (Performance) are met by ``make targets-full`` on
 seeds 1, 2 and 3 on the release design, each with ``2363 passed, 0 failed``, no shift stall, 97.51 %
