@@ -2,7 +2,7 @@ Known issues
 ============
 
 This list holds the features not yet built, the targets not met, the tests that fail and the
-weaknesses known from probes, reviews and reasoning. ``make test`` reads the failing
+weaknesses known from tests, reviews and reasoning. ``make test`` reads the failing
 tests from the list below and reports them without failing the run.
 
 Failing tests
@@ -11,14 +11,10 @@ Failing tests
 Each line names a testbench that fails on the design as it stands, with the reason. Lines of the
 form ``:tb_name: reason`` are read by ``make test``.
 
-:tb_mem_rate: with the first read beat 500 network cycles after its request, the memory-fed
-   reader feeds the framer 0.990 words per cycle (``tb_mem_host`` with ``+programs=stream``), not the
-   one word per cycle of the memory-fed target. Eight outstanding bursts of 64 words cover at most
-   512 cycles, which at 500 cycles of latency leaves no room for the burst itself (design review
-   rows 10 and 27).
-:tb_axi_rate: the same measurement on the reader alone (``tb_axi_host`` with ``+rate``) gives
-   0.9906 words per cycle at 500 cycles. ``tb_axi_host`` measures full rate on the reader alone at
-   484 cycles.
+:tb_mem_rate: the memory-fed reader feeds the framer fewer than one word per network cycle with
+   the first read beat 500 cycles after its request (Targets not met).
+:tb_axi_rate: the same measurement on the reader alone misses one word per cycle in the same way
+   (Targets not met).
 
 Targets not met
 ---------------
@@ -31,27 +27,26 @@ Targets not met
      - state
    * - memory-fed reader at one word per network cycle with 500 cycles of read latency
      - 0.990 words per cycle into the framer at the top level (``tb_mem_rate``) and 0.9906 on the
-       reader alone (``tb_axi_rate``), with the first beat 500 cycles after its request. Full rate
-       at 495 cycles at the top level and at 484 cycles on the reader alone. When each burst is
-       outstanding 500 cycles in all, from its AR handshake to RLAST, the reader alone gives 1.0000
-       words per cycle (``tb_axi_rate_burst``).
+       reader alone (``tb_axi_rate``), with the first beat 500 cycles after its request, in the
+       ``make test`` run before the fixes of design review rows 47 to 52. Full rate holds up to 495
+       cycles at the top level and 484 cycles on the reader alone. When each burst is outstanding
+       500 cycles in all, from its AR handshake to RLAST, the reader alone gives 1.0000 words per
+       cycle (``tb_axi_rate_burst``).
      - missed under the first reading. Eight outstanding bursts of 256 bytes hold 512 words, and
        each burst keeps its slot for its latency plus its 16 beats, so no reader with eight
        outstanding bursts can reach full rate at 500 cycles (design review row 27).
    * - ``.ci/run`` within half an hour
-     - on the current design lint, elab, formal and the mutants passed by 1705 s, and the tests were
-       still building the top-level testbenches at 2054 s. The previous design took 2034 s in all
-     - missed. The tests, now with ``tb_top_hunt``, set the end of the run. Why they took longer
-       than in the previous run has not been looked into.
+     - 2716 s from a clean clone on the current design, every check passing
+     - missed. In an earlier run on the same code, lint, elab, formal and the mutants had passed by
+       1705 s while the tests were still running, so ``make test`` and ``make coverage`` after it set
+       the end. The design before ``tb_top_hunt`` was added took 2034 s, and the cause of the rise
+       has not been looked into.
 
-The three targets of the interface specification (Performance) are met by ``make targets-full`` on
-seeds 1, 2 and 3 on the release design, each with ``2363 passed, 0 failed``, no shift stall, 97.51 %
-payload efficiency and a broadcast write of at most 76.0 network cycles against 76.1. The stall
-target was missed with up to 317 stalls per endpoint over the full mixed set until the changes of
-design review row 26. The stall margin of the cores rests on the ATE compiler's estimate of the tile
-period, and the broadcast figure passes by 0.1 network cycle in a measurement that moves in steps of
-2 network cycles. It includes 2 cycles of the egress holding register that the testbench does not
-take off, so it is an upper bound.
+The other three targets of the interface specification (Performance) are met by
+``make targets-full`` on seeds 1, 2 and 3 (README, Results). The stall margin of the cores rests on
+the ATE compiler's estimate of the tile period. The broadcast write passes by 0.1 network cycle in a
+measurement that moves in steps of 2 network cycles, and the measured figure is an upper bound
+(Verification, Figures).
 
 Features not built or not passing
 ---------------------------------
@@ -64,9 +59,9 @@ Every feature of the interface specification is built.
    * - sign-off run
      - state
    * - ``make pnr`` of the host, the sequencer and the tester port ingress on the current design
-     - stopped in detailed routing for lack of time. Their last layouts passed (the host with +368.4
+     - not yet run, so release 1.0 is not claimed. Their last layouts passed (the host with +368.4
        ps of setup and +4.7 ps of hold slack) but were made before their fixes of design review rows
-       48, 49 and 52 and of the ring writer's reset values, so release 1.0 is not claimed yet.
+       48, 49 and 52 and of the ring writer's reset values.
 
 Weaknesses
 ----------
@@ -80,8 +75,8 @@ Weaknesses
      - ``make timing`` and ``make synth`` report negative hold slack on ports, because the
        constraints give the ports a hold window of 83 ps against the ideal clock, which the flops
        next to them cannot meet before layout. ``make synth`` shows it at both corners
-       (Verification, Sign-off runs). Between flops every clock meets hold. After
-       layout every unit of ``make pnr`` meets hold at both corners, ports included.
+       (Verification, Sign-off runs). Between flops every clock meets hold. After layout every unit
+       of ``make pnr`` met hold at both corners in its last layout, ports included.
    * - timing of resets
      - before layout, ``make timing`` and ``make synth`` use ideal clocks and unbuffered resets and
        check no recovery or removal. After layout the reset ports of every unit are false paths. A
@@ -128,8 +123,8 @@ Weaknesses
        cell. No gate-level simulation checks it.
    * - writer buffer read
      - the writer's W register loads through a 32-to-1 select of 128-bit rows, more than the one
-       8-way select per stage of the timing budget. The routed host meets setup with +368.4 ps at
-       the slow corner (``make pnr``), so the select is left as it is.
+       8-way select per stage of the timing budget. The last layout of the host met setup with
+       +368.4 ps at the slow corner (``make pnr``), so the select is left as it is.
    * - stopped ring
      - after a write error the egress, and through it the return lane, is held until you write
        RING_BASE or RING_SIZE or reset the network. Responses taken but not yet published when the
@@ -163,11 +158,10 @@ Weaknesses
        ``tb_mem_host`` asserts the AXI reset 1 ps after an edge, so a reset that lands on the edge
        itself is not simulated.
    * - storage of the endpoint
-     - the command queue keeps 32 entries of 52 bits in flops, written through one clock gate per
-       row, and is the largest part of the endpoint. The slicer accumulator is 80 bits, the response
-       queue 4 entries and the assembly buffer of ``ctm_ep_rsp`` 5 words. The buffer is kept,
-       because it keeps responses whole on the return path when the core domain goes down. The
-       layout configuration is past what the layout flow routes here as one block.
+     - the command queue of 32 entries of 52 bits in flops is the largest part of the endpoint, and
+       the assembly buffer of ``ctm_ep_rsp`` is kept so that responses stay whole when the core
+       domain goes down (Microarchitecture, Command queue). The layout configuration is past what
+       the layout flow routes here as one block.
    * - aborts after a network reset with an unconfirmed launch
      - when a program resets the network before an endpoint has answered a command sent after its
        last LAUNCH, the reference model cannot tell whether that pattern was captured or aborted.
@@ -188,21 +182,12 @@ Weaknesses
      - the 218 ps read clock-to-output time of the register file macros is checked by static timing
        only, not by the simulation model in ``dv/models``.
    * - bounded and narrowed proofs
-     - ``make formal`` proves the hop at DEPTH 4, inside and at the end of a branch, only to 20
-       solver steps, and the broadcast root at eight branches only to 12 cycles. The unbounded hop
-       proof compares bit 0 of each word, the broadcast root proof masks its tag, missed-count and
-       id fields to 3 bits, and the FIFO proof uses 2-bit data. The root fork is proved at 3 and 8
-       branches of 2 hops at a buffer depth of 2 and at 3 branches of 3 hops at a depth of 4, and
-       compares only the tag bits and data bits 0 to HOPS. The acknowledgment chain is proved on one
-       branch of 3 hops and two branches of 4 hops. The shift control is proved at 2 chains with a
-       4-entry queue and at 4 chains with an 8-entry queue, with patterns of up to 6 and 10 cycles,
-       unloads of up to 3 cycles and dividers up to 2, and its first-pulse hold check takes the hold
-       time-out from the design's own counter. The wrapper proof has one input cell, one output cell
-       and two two-bit cells, one of them on a clock pin, at STOP_PULSES 4 and 16, with test mode
-       tied low. The hop's return path is not proved.
+     - ``make formal`` proves the hop at DEPTH 4 only to 20 solver steps and the broadcast root at
+       eight branches only to 12 cycles, and several proofs compare only some data bits or run at
+       reduced sizes (Verification, Formal). The hop's return path is not proved.
    * - formal time limit
      - the asynchronous FIFO proof took 607 s at a load of about 25. The limit of ``make formal`` is
-       now 1800 s, and a heavily loaded run can still time a proof out, which counts as a failure.
+       1800 s, and a heavily loaded run can still time a proof out, which counts as a failure.
    * - mutant proofs
      - the M014 invariant names every flop of the tester port egress and of its FIFO, so a renamed
        flop makes the proof fail until it is updated. The M027 and M028 miters assume that flops
