@@ -806,7 +806,7 @@ The results are placed in ``build/coverage``:
 
 Exclusions are listed in the Verilator control file ``dv/coverage/exclusions.vlt``, each with its
 reason. It also turns coverage off for the testbench and the generated tile netlists. Lines are
-not excluded only because no test reaches them, and no RTL line is excluded today. Because the
+not excluded only because no test reaches them, and no RTL line is excluded. Because the
 control file is read at build time, a change to it takes effect at the next ``make test``.
 
 The counters add about 15 % to the generated C++ of a top-level testbench (20.5 MB against
@@ -818,25 +818,10 @@ that they reuse the compiled files of the tests from the compiler cache.
 
 ``make coverage`` needs ``lcov`` (Debian package ``lcov``) besides Verilator.
 
-On 2026-12-20 the testbenches were built with coverage and run with seed 1 on the committed
-design, and ``make coverage`` read the data at 20:38 UTC. ``tb_top_targets`` is left out, as stated
-above. The four cover points of ``tb_top_unload_pause`` were added after this run.
-
-.. list-table::
-   :header-rows: 1
-
-   * - figure
-     - result
-   * - RTL lines
-     - 99.4 % (2735 of 2751)
-   * - RTL branches
-     - 98.6 % (1044 of 1059)
-   * - cover points of the test plan
-     - 43 of 47 hit
-   * - lowest line figure
-     - ``ctm_sequencer.sv``, 98.1 % of 321
-   * - lowest branch figures
-     - ``ctm_reset_sync.sv``, 75.0 % of 4, and ``ctm_ep_wrap.sv``, 94.7 % of 76
+On the current design ``make coverage`` passed in ``.ci/run`` on the data of that run's
+``make test``, with seed 1 and ``tb_top_targets`` left out as stated above. The lines and the
+branches of ``rtl/`` each reached the 90 % target, and all 47 cover points of the test plan were
+hit.
 
 Memory macro models
 -------------------
@@ -862,9 +847,10 @@ the reader's flop array.
      - the ``shift.tam`` program of ``tb_mem_shift`` through the memory-fed build
 
 With seed 1, ``tb_axi_host_macro`` closed with ``20 passed, 0 failed`` and ``tb_mem_host_macro``
-with ``436 passed, 0 failed``, the count of ``tb_mem_shift`` on the flop array. With ``+rate``,
-``tb_axi_host_macro`` measures 0.9906 words per cycle at 500 cycles of read latency, the figure of
-``tb_axi_rate``, so the macros keep the reader's rate.
+with ``436 passed, 0 failed``, the count of ``tb_mem_shift`` on the flop array. No make target runs the
+reader's rate on the macros. By hand, ``TEST_ARGS=+rate scripts/run_test.sh tb_axi_host_macro``
+measured 0.9906 words per cycle at 500 cycles of read latency, the figure of ``tb_axi_rate``, so the
+macros keep the reader's rate.
 
 Gate-level checks
 -----------------
@@ -915,8 +901,9 @@ unit layouts and a full-size simulation, and closed with ``2 passed, 0 failed``.
 Sign-off runs
 -------------
 
-``make pnr`` and ``make synth`` run outside CI. The README's Results table gives their summary,
-and the figures of each unit and clock are given here.
+``make pnr``, ``make synth``, ``make timing`` and ``make targets-full`` run outside CI, like
+``make gate`` (Gate-level checks). The README's Results table gives their summary and the figures of
+``make timing``, and the figures of each unit, clock and seed of the others are given here.
 
 Layout
 ~~~~~~
@@ -928,14 +915,13 @@ gives the design that each unit was laid out from.
 
 The units marked f63cd35 were run with ``make pnr-UNIT`` on that commit (the endpoint on commit
 5135bfe, whose endpoint RTL, primitives, package and constraints equal those of f63cd35), and the
-summary script judged them together (``2 passed, 0 failed``). They shared the machine with other unit layouts,
-full-size simulations and synthesis, which is why the endpoint took 190 minutes against about 55
-on a quiet machine. The layouts of the host, the sequencer and the tester port ingress on f63cd35
-were stopped in detailed routing for lack of time, and the other units were not run again. Their rows come from the previous layout run, which
-judged all twelve units together (``12 passed, 0 failed``). The units marked same RTL were laid out
-from RTL and constraints equal to those of f63cd35. The host, the sequencer and the tester port
-ingress have changed since (design review rows 48, 49 and 52 and the ring writer's reset values),
-so their rows are not figures of this design.
+summary script judged them together (``2 passed, 0 failed``). They shared the machine with other
+unit layouts, full-size simulations and synthesis, which is why the endpoint took 190 minutes
+against about 55 on a quiet machine. The other rows come from the previous layout run, which judged
+all twelve units together (``12 passed, 0 failed``). The units marked same RTL were laid out from
+RTL and constraints equal to those of f63cd35. The host, the sequencer and the tester port ingress
+have changed since that run (design review rows 48, 49 and 52 and the ring writer's reset values)
+and have not been laid out on f63cd35, so their rows are not figures of this design.
 
 .. list-table::
    :header-rows: 1
@@ -1217,6 +1203,38 @@ and root.
    * - root, flat
      - 21,513
 
+Full-size targets
+~~~~~~~~~~~~~~~~~
+
+``make targets-full`` runs ``tb_top_targets`` with ``+full`` on the seed in ``SEED``, and it was run
+on commit f63cd35 with seeds 1, 2 and 3. On each seed the broadcast write to 136 domains took at
+most 76.0 network cycles (88.0 at the ports) against the target of 76.1, with the crossings of the
+table under Figures taken off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - seed
+     - closing line
+     - payload efficiency
+     - shift stalls
+     - serial writes (network cycles)
+   * - 1
+     - 2363 passed, 0 failed
+     - 97.51 %
+     - 0
+     - 8597.1
+   * - 2
+     - 2363 passed, 0 failed
+     - 97.51 %
+     - 0
+     - 8583.1
+   * - 3
+     - 2363 passed, 0 failed
+     - 97.51 %
+     - 0
+     - 8571.1
+
 Formal
 ------
 
@@ -1356,10 +1374,10 @@ Each ``.sby`` file also has a cover task, which shows that the marked word reach
 that the queues fill, that the bounds of the waiting properties are reached, and that the wrapper
 shifts and transfers with its clock pin settled, so none of the proofs holds vacuously.
 
-``make formal`` passed all 25 tasks and the eight testbenches (``33 passed, 0 failed``) in 766 s
-in the last ``.ci/run``, beside the other CI jobs on 8 cores. In an earlier run it took 862 s with
-``FORMAL_JOBS=3`` at a load of about 25. The async FIFO proof
-is the longest, at 607 s, followed by the root fork at 8 branches at 221 s and the shift control at
+``make formal`` passed all 25 tasks and the eight testbenches (``33 passed, 0 failed``) in the
+``.ci/run`` of the current design, beside the other CI jobs on 8 cores. Earlier runs beside the CI
+jobs took from 766 s to 1339 s, and one with ``FORMAL_JOBS=3`` at a load of about 25 took 862 s. The
+async FIFO proof is the longest, at 607 s, followed by the root fork at 8 branches at 221 s and the shift control at
 QUEUE_DEPTH 8 at 134 s.
 The proofs were also run once on a one-line fault in each unit, and each of them failed: a merge
 that never locks to its owner, a lane match without ``done`` in the broadcast root, a free count one
@@ -1457,11 +1475,14 @@ open-burst flag changed instead, the same miter fails in its base case.
 What was run
 ------------
 
-The testbenches below were built and run by ``make test`` with seed 1 and random initial state, in
-the last complete ``.ci/run`` (2034 s, every check passed). That run was made before the fixes of
-design review rows 47 to 52 and before ``tb_top_hunt`` was added, and the ``.ci/run`` of the
-current design had not finished its tests when this table was written. The two rate runs
-fail and are listed in Known issues, Failing tests.
+On the current design ``.ci/run`` passed from a clean clone in 2716 s, on commit 311123a, whose
+code equals that of f63cd35. Its ``make test`` built and ran every testbench with seed 1 and random
+initial state, ``tb_top_hunt`` and ``tb_top_unload_pause`` included, and every one passed but the
+two rate tests listed in Known issues (Failing tests), which do not fail the run.
+
+The closing lines below come from the ``.ci/run`` before the fixes of design review rows 47 to 52
+(2034 s, every check passed), which did not yet hold ``tb_top_hunt`` or ``tb_top_unload_pause``.
+The two rate tests failed in it as listed.
 
 .. list-table::
    :header-rows: 1
@@ -1551,25 +1572,16 @@ fail and are listed in Known issues, Failing tests.
 500 cycles after AW, against 0.999 at the shortest write latency, so the egress and not the writer
 sets the rate. ``tb_mem_rate_burst`` measured 1.000 words per network cycle into the framer with
 each read burst returning its last beat 500 cycles after AR, beside the 0.990 of ``tb_mem_rate``
-with the first beat 500 cycles after AR. ``tb_top_wrap_behind`` also passed with ``+seed=1`` to
-``+seed=12``.
+with the first beat 500 cycles after AR. The default ``tb_top_targets`` run measured a payload
+efficiency of 97.27 % (5562 of 5718 words), no shift stall at any endpoint, and at most 76.0
+network cycles (88.0 at the ports) for the broadcast write to 136 domains, against 94 %, 0 and 76.1
+cycles. ``tb_top_wrap_behind`` also passed with ``+seed=1`` to ``+seed=12``.
 
-``tb_top_unload_pause`` was added after that run and has not been through ``.ci/run``. It was built
-alone without coverage on the design as committed and closed with ``1737 passed, 0 failed`` with
-seeds 1 to 4, each given as ``SEED``, which draw the random initial state, the
-clock phases and the pauses. ``tb_top_resets``, ``tb_top_egress_reset``, ``tb_top_held_reset`` and
-``tb_top_errors`` were run again on the same simulator and closed with their lines of the table
-above. The CFG sent while tile 1 unloads completed within 49 to 55 network cycles (60 to 66 at the
-ports) against the broadcast write target of about 76 cycles.
+Before it joined ``.ci/run``, ``tb_top_unload_pause`` was built alone without coverage and closed
+with ``1737 passed, 0 failed`` with seeds 1 to 4, each given as ``SEED``, which draw the random
+initial state, the clock phases and the pauses. ``tb_top_resets``, ``tb_top_egress_reset``,
+``tb_top_held_reset`` and ``tb_top_errors`` were run again on the same simulator and closed with
+their lines of the table above. The CFG sent while tile 1 unloads completed within 49 to 55 network
+cycles (60 to 66 at the ports) against the broadcast write target of about 76 cycles.
 
-The default ``tb_top_targets`` run measured a payload efficiency of 97.27 % (5562 of 5718 words),
-no shift stall at any endpoint, and at most 76.0 network cycles (88.0 at the ports) for the
-broadcast write to 136 domains, against 94 %, 0 and 76.1 cycles. The crossings taken off are those
-of the table under Figures.
-
-The run with ``+full`` (``make targets-full``, seed 1), made before the storage rows, the slicer
-accumulator and the response storage changed and not repeated since, closed with ``2363 passed, 0 failed``. It
-counted no shift stall at any endpoint, a payload efficiency of 97.51 % (27450 of 28152 words), at
-most 75.0 network cycles (86.0 at the ports) for the broadcast write, and 8595.1 network cycles for
-the same writes sent one domain at a time. Other seeds were not run at full size.
-
+The runs with ``+full`` are given in Sign-off runs (Full-size targets).
