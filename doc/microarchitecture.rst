@@ -1,9 +1,11 @@
 Microarchitecture
 =================
 
-This document describes the network-internal formats and the ports between units. What is seen at
-the ports of the block is specified in the interface specification, and the package ``ctm_pkg``
-holds every type named here.
+The units of the block pass their traffic as typed beats: ``frm_t`` from the framer to the
+sequencer, ``fwd_t`` on the forward lane, ``rsp_t`` on the return path, and ``cmd_t`` and ``rsp_t``
+through the queues between each endpoint's network and core sides. Every type named here is
+defined in the package ``ctm_pkg``. What you see at the ports of the block is specified in the
+interface specification.
 
 Resets and clocks
 -----------------
