@@ -847,8 +847,8 @@ the reader's flop array.
      - the ``shift.tam`` program of ``tb_mem_shift`` through the memory-fed build
 
 With seed 1, ``tb_axi_host_macro`` closed with ``20 passed, 0 failed`` and ``tb_mem_host_macro``
-with ``436 passed, 0 failed``, the count of ``tb_mem_shift`` on the flop array. No make target runs the
-reader's rate on the macros. By hand, ``TEST_ARGS=+rate scripts/run_test.sh tb_axi_host_macro``
+with ``436 passed, 0 failed``, the count of ``tb_mem_shift`` on the flop array. No make target
+runs the reader's rate on the macros. By hand, ``TEST_ARGS=+rate scripts/run_test.sh tb_axi_host_macro``
 measured 0.9906 words per cycle at 500 cycles of read latency, the figure of ``tb_axi_rate``, so the
 macros keep the reader's rate.
 
@@ -1376,9 +1376,9 @@ shifts and transfers with its clock pin settled, so none of the proofs holds vac
 
 ``make formal`` passed all 25 tasks and the eight testbenches (``33 passed, 0 failed``) in the
 ``.ci/run`` of the current design, beside the other CI jobs on 8 cores. Earlier runs beside the CI
-jobs took from 766 s to 1339 s, and one with ``FORMAL_JOBS=3`` at a load of about 25 took 862 s. The
-async FIFO proof is the longest, at 607 s, followed by the root fork at 8 branches at 221 s and the shift control at
-QUEUE_DEPTH 8 at 134 s.
+jobs took from 766 s to 1339 s, and one with ``FORMAL_JOBS=3`` at a load of about 25 took 862 s.
+The async FIFO proof is the longest, at 607 s, followed by the root fork at 8 branches at 221 s and
+the shift control at QUEUE_DEPTH 8 at 134 s.
 The proofs were also run once on a one-line fault in each unit, and each of them failed: a merge
 that never locks to its owner, a lane match without ``done`` in the broadcast root, a free count one
 too high and a flush on the write reset alone in the async FIFO, and in the hop a word released
