@@ -78,7 +78,8 @@ internal formats in [Microarchitecture](doc/microarchitecture.rst), and the test
 Release 1.0 is not claimed yet, because the host, the sequencer and the tester port ingress have
 not been laid out on the current design. Every other run that the release needs has passed on the
 current RTL, constraints and tests, which are those of commit f63cd35 (the later commits change
-only the documents). `.ci/run` ran on commit 311123a, and every other run on f63cd35 itself.
+only the documents). `.ci/run` ran on commit 311123a, and the other runs on f63cd35 or, for some
+unit layouts, on identical RTL (Verification, Sign-off runs).
 
 | run | result |
 |---|---|
@@ -86,7 +87,7 @@ only the documents). `.ci/run` ran on commit 311123a, and every other run on f63
 | `make synth` | every clock meets setup at both corners at full size |
 | `make timing` | every clock meets setup at both corners in the layout configuration |
 | `make gate` | `2 passed, 0 failed` |
-| `make pnr` | nine of the twelve units pass on the current RTL, the endpoint and the TAP on f63cd35 (`2 passed, 0 failed`) and the other seven in an earlier run from identical RTL. The host, the sequencer and the tester port ingress have not been laid out on the current design |
+| `make pnr` | nine of the twelve units pass on the current RTL, the endpoint and the TAP in one run (`2 passed, 0 failed`) and the other seven in an earlier run from identical RTL. The host, the sequencer and the tester port ingress have not been laid out on the current design |
 | `make targets-full`, seeds 1, 2 and 3 | `2363 passed, 0 failed` on each seed |
 
 The Known issues document lists the missed targets, the failing tests and the known weaknesses.
