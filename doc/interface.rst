@@ -1340,6 +1340,12 @@ is 1. The network counts as in reset, and HOST_STATUS bit 6 reads 1, while its r
 and in the first cycle after the release. After you clear NET_SRST, read HOST_STATUS until bit 6 is
 0 before you push a descriptor, because a push that acts earlier is refused.
 
+HOST_STATUS bit 4 is 1 in every cycle in which the reader holds a descriptor or has a read burst
+outstanding (see `Reads`_). A network reset abandons the descriptor but not its bursts, so the bit
+stays 1 after the reset, also while NET_SRST is still set, until the last outstanding burst has
+returned its last beat. It reads 0 from the eighth cycle after that handshake when no descriptor has
+been taken since. Wait for bit 4 to read 0 before you reuse the memory of an abandoned descriptor.
+
 Descriptors
 ~~~~~~~~~~~
 
@@ -1371,9 +1377,9 @@ read when ENABLE is cleared is read to its end, its remaining words are dropped,
 in DESC_DONE as usual. Its words stay dropped when you set ENABLE again before it ends, so no word
 of it reaches the framer after the cut, and the next descriptor starts once it has completed.
 
-The framer hunts after every reset, cut and read error, so the first descriptor after one of these
-must begin with the SYNC sequence. Beginning every descriptor with it is the simplest way to meet
-this rule.
+The framer hunts after every network reset, cut and read error, so the first descriptor after one of
+these must begin with the SYNC sequence. Beginning every descriptor with it is the simplest way to
+meet this rule.
 
 Response ring
 ~~~~~~~~~~~~~
@@ -1570,7 +1576,10 @@ follow them are reset by ``axi_rst_ni`` only.
        lost.
    * - ``axi_rst_ni``
      - The descriptor being read is aborted as for a read error, with a cut and an error report, and
-       DESC_ERROR counts it. The next descriptor is read normally.
+       DESC_ERROR counts it. The next descriptor is read normally. With no descriptor being read,
+       which includes a descriptor whose last word the framer has accepted, the reset cuts nothing.
+       The framer keeps its packet boundary, the root counts no link error and no descriptor
+       counter moves.
      - Number the rising edges of ``net_clk_i`` from the assertion, the first edge after it being
        edge 1 (a reset that asserts at an edge can take that edge as edge 1). The writer sees the
        reset through a two-flop synchronizer, so words offered at edges 1 and 2 are taken by the

@@ -19,6 +19,10 @@ form ``:tb_name: reason`` are read by ``make test``.
 :tb_axi_rate: the same measurement on the reader alone (``tb_axi_host`` with ``+rate``) gives
    0.9906 words per cycle at 500 cycles. ``tb_axi_host`` measures full rate on the reader alone at
    484 cycles.
+:tb_mem_host: HOST_STATUS bit 4 stays 1 under NET_SRST after the last read burst of the
+   abandoned descriptor has returned (``srst_drain`` still reads it 1 some 1200 cycles later), where
+   the interface specification (Memory-fed build, Host registers) clears it from the eighth cycle
+   after the last beat. Every other check of ``tb_mem_host`` passes.
 
 Targets not met
 ---------------
@@ -174,10 +178,6 @@ Weaknesses
        It then stops checking the endpoint's abort count and allows its capture count to fall short
        by the captures that the reset could have dropped. ``egress_reset.tam`` confirms each launch
        with a status answer first, so its checks stay exact.
-   * - interconnect reset with no descriptor being read
-     - the interface specification does not say whether ``axi_rst_ni`` cuts the link when no
-       descriptor is being read, so ``tb_mem_host`` does not compare the root's link error count
-       after its first AXI reset.
    * - network input model of the unit layouts
      - a unit's network inputs are timed as if the neighbour's network flops were clocked at the
        latency of this unit's own ungated network flops, as one balanced tree would give in the

@@ -191,9 +191,10 @@ scoreboard run unchanged. It replaces the tester driver and monitor with these:
   outside the response shows up as a changed fill word.
 * ``ENABLE`` and ``NET_SRST`` of CTRL take the place of TAM_CTRL, and STATUS the place of
   TAM_STATUS. A cut by ``disable``, ``net_reset`` or ``srst`` in a program is applied after the
-  descriptor that holds the first part of the packet has completed. TRST and tester resets do not
-  exist in this build, and a tester clock pause becomes a descriptor queue that runs dry in the
-  middle of a packet.
+  descriptor that holds the first part of the packet has completed. While NET_SRST holds the
+  network, HOST_STATUS must show the reader busy whenever the memory model still has a read burst
+  open. TRST and tester resets do not exist in this build, and a tester clock pause becomes a
+  descriptor queue that runs dry in the middle of a packet.
 
 The AXI memory model is a sparse store of 128-bit beats with random read latency, random write
 response latency, and random ``arready``, ``rvalid``, ``awready``, ``wready`` and ``bvalid`` stalls.
@@ -559,9 +560,10 @@ Testbenches
        and set again with reads outstanding (no further word of that descriptor reaches the framer),
        and each of ``net_rst_ni``, NET_SRST, ``axi_rst_ni`` and one ``core_rst_ni`` alone with eight
        reads and a write in flight, each followed by an APB access in the first cycle after and a
-       new descriptor, and ``axi_rst_ni`` asserted in each of the eight cycles from four before to
-       three after the one in which the egress offers a response's last word (``axi_reset_cut``,
-       described below)
+       new descriptor, NET_SRST held until the abandoned descriptor's reads have returned with
+       HOST_STATUS read throughout (``srst_drain``), and ``axi_rst_ni`` asserted in each of the
+       eight cycles from four before to three after the one in which the egress offers a
+       response's last word (``axi_reset_cut``, described below)
    * - ``tb_mem_ring_rate``
      - 2 x 3, memory-fed
      - ``tb_mem_host`` with ``ring_rate``: all endpoints unloading at once at 600 MHz into a 16 KB
@@ -616,8 +618,8 @@ slash is looked up in ``dv/tests/cases``. A comma-separated list of programs run
 The memory-fed testbenches take a comma-separated list with ``+programs=LIST``, where a name ending
 in ``.tam`` is a program and any other name is a directed test of ``tb_mem_host`` (``regs``,
 ``stream``, ``stream_burst``, ``ring_rate``, ``read_error``, ``write_error``, ``ring_full``,
-``desc_full``, ``enable_cut``, ``enable_recut``, ``net_reset``, ``srst``, ``axi_reset``, ``core_reset`` and
-``axi_reset_cut``). For example:
+``desc_full``, ``enable_cut``, ``enable_recut``, ``net_reset``, ``srst``, ``srst_drain``, ``axi_reset``,
+``core_reset`` and ``axi_reset_cut``). For example:
 
 .. code-block:: sh
 
@@ -661,9 +663,14 @@ compared with the model and its CRC with zlib. The ring from offset 0 up to RING
 answers word for word and in their order, and the answers ahead of the first missing one must end at
 the RING_WPTR read after the reset. Of the later answers, exactly those with a word taken at or
 before edge 2 must be missing, which always includes the cut answer. A restart by RING_BASE then
-follows, and STATUS and CFG packets must land whole from offset 0 through the ring reader. The
-specification does not say whether an AXI reset cuts the link when no descriptor is being read, so
-the root's link error count is not compared after the first reset.
+follows, and STATUS and CFG packets must land whole from offset 0 through the ring reader. Every
+reset comes after the framer has taken the whole program, so no descriptor is being read. DESC_DONE
+must count the program once, DESC_ERROR must not move, and the root's link error count in every
+later root answer must equal the model's, which counts no cut.
+
+``srst_drain`` sets NET_SRST with read bursts outstanding and holds it until the memory model has
+returned the last of them, reading HOST_STATUS throughout. Bit 4 must read 1 in every read that
+returns while a burst is still open, and 0 in a read made eight cycles after the last beat.
 
 The design of ``tb_top_targets`` is always built at full size. Its default run is the reduced one
 that CI uses: the broadcast latency and ``targets_ci.tam``, which loads two tile patterns against

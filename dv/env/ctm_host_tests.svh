@@ -3,6 +3,7 @@
 class ctm_host_tests extends ctm_env_mem;
   localparam bit [3:0] IdleGroup = 4'd15;
   localparam int FullRateLatency = 494;
+  localparam int ReaderIdleCycles = 8;
 
   // Directed descriptors sit apart from the feeder's stream area
   localparam longint unsigned DirectBase = 64'h1800_0000;
@@ -38,6 +39,7 @@ class ctm_host_tests extends ctm_env_mem;
       "enable_cut": test_reset_burst("disable");
       "enable_recut": test_reset_burst("reenable");
       "srst": test_reset_burst("srst");
+      "srst_drain": test_reset_burst("srst_drain");
       "axi_reset": test_reset_burst("axi_reset");
       "core_reset": test_reset_burst("core_reset");
       "axi_reset_cut": test_axi_reset_cut();
@@ -729,10 +731,12 @@ class ctm_host_tests extends ctm_env_mem;
     push_at(DirectBase + 64'hC_0000, words, 1'b0, 1'b1, accepted);
 
     // Wait until reads are in flight well into the SHIFT, with a write burst open if one comes.
-    // Setting ENABLE again must act while the descriptor is read, so it waits for no write.
+    // Setting ENABLE again must act while the descriptor is read, and the drain under NET_SRST
+    // needs reads only, so neither waits for a write.
     limit = $realtime + 20us;
     while ((mem.read_beats - beats_start < (fed + 400) / 4 || mem.outstanding_reads < 2 ||
-            (mem.writes_open == 0 && kind != "reenable")) && $realtime < limit) begin
+            (mem.writes_open == 0 && kind != "reenable" && kind != "srst_drain")) &&
+           $realtime < limit) begin
       @(posedge hif.clk);
     end
     say($sformatf(
@@ -776,7 +780,7 @@ class ctm_host_tests extends ctm_env_mem;
         tap_enable();
         hold_tx = 0;
       end
-      "srst": begin
+      "srst", "srst_drain": begin
         host_hold = 1;
         poll_ring();
         ring_hold = 1;
@@ -789,6 +793,7 @@ class ctm_host_tests extends ctm_env_mem;
         tap_ctrl(8'h03);
         net_reset_done();
         check_srst();
+        if (kind == "srst_drain") drain_under_srst();
         #100ns;
         apb.idle_max = 0;
         reg_set(RegCtrl, 32'h1);
@@ -925,6 +930,64 @@ class ctm_host_tests extends ctm_env_mem;
     say("NET_SRST takes hold");
   endtask
 
+  // Hold NET_SRST until the abandoned descriptor's reads have returned, reading HOST_STATUS
+  // throughout. Bit 4 must stay 1 while a burst is outstanding and read 0 once the last has
+  // returned.
+  task drain_under_srst();
+    bit [31:0] value;
+    int reads;
+    int idle_reads;
+    realtime limit;
+    reads = 0;
+    idle_reads = 0;
+    limit = $realtime + 20us;
+    while (mem.outstanding_reads > 0 && $realtime < limit) begin
+      reg_read(RegHostStatus, value);
+      if (mem.outstanding_reads > 0) begin
+        reads++;
+        if (!value[4]) idle_reads++;
+      end
+    end
+    say($sformatf(
+        "NET_SRST held while reads drain: %0d reads of HOST_STATUS, %0d with bit 4 clear",
+        reads,
+        idle_reads
+        ));
+    check(reads > 0 && idle_reads == 0, $sformatf(
+          "HOST_STATUS shows the reader busy under NET_SRST while reads are outstanding (%0d of %0d reads)",
+          reads - idle_reads,
+          reads
+          ));
+    check(mem.outstanding_reads == 0, $sformatf(
+          "every read of the abandoned descriptor returns under NET_SRST (%0d open)",
+          mem.outstanding_reads
+          ));
+
+    // Idle from the eighth cycle after the last beat
+    repeat (ReaderIdleCycles) @(posedge hif.clk);
+    reg_read(RegHostStatus, value);
+    check(!value[4] && value[6], $sformatf(
+          "HOST_STATUS %08h under NET_SRST shows the reader idle %0d cycles after the last read beat",
+          value,
+          mem.cycle - mem.last_read_cycle
+          ));
+
+    // Report how long a busy bit lasts, still under NET_SRST
+    if (value[4]) begin
+      string seen;
+      limit = $realtime + 2us;
+      apb.idle_max = 0;
+      while (value[4] && $realtime < limit) reg_read(RegHostStatus, value);
+      apb.idle_max = 2;
+      seen = value[4] ? "still 1" : "first read 0";
+      say($sformatf(
+          "HOST_STATUS bit 4 %s %0d cycles after the last read beat, NET_SRST still set",
+          seen,
+          mem.cycle - mem.last_read_cycle
+          ));
+    end
+  endtask
+
   // Queries owed by an endpoint whose domain went down under traffic may be answered either way,
   // and the commands it dropped meanwhile depend on timing
   function void loosen_queries(int e);
@@ -962,7 +1025,6 @@ class ctm_host_tests extends ctm_env_mem;
   localparam longint unsigned CutBase = DirectBase + 64'h10_0000;
 
   ctm_ring_input_log ring_log;
-  bit link_errors_free;
   int cut_programs;
   longint cut_pace[$];
 
@@ -986,8 +1048,6 @@ class ctm_host_tests extends ctm_env_mem;
     while (model.root_q.size() > root_queued) expected.push_back(model.root_q.pop_back());
     for (int e = 0; e < cfg.num_ep; e++)
     while (model.ep_q[e].size() > ep_queued[e]) expected.push_back(model.ep_q[e].pop_back());
-    if (link_errors_free)
-      foreach (expected[i]) if (expected[i].source == RootId) expected[i].care[0][31:16] = 16'h0;
   endfunction
 
   function bit cut_agrees(ctm_exp expected, ctm_rsp rsp);
@@ -1226,6 +1286,10 @@ class ctm_host_tests extends ctm_env_mem;
     longint release_edge;
     longint framer_start;
     bit [31:0] wptr_reset;
+    bit [31:0] done_before;
+    bit [31:0] errors_before;
+    bit [31:0] done_after;
+    bit [31:0] errors_after;
     string label;
     realtime limit;
     label = reset ? $sformatf("offset %0d", offset) : "no reset";
@@ -1234,6 +1298,8 @@ class ctm_host_tests extends ctm_env_mem;
     mem.calm();
     cut_ring_restart();
     cut_program(words, expected);
+    reg_read(RegDescDone, done_before);
+    reg_read(RegDescError, errors_before);
     ring_log.clear();
     ring_log.recording = 1;
     framer_start = hif.framer_words;
@@ -1268,7 +1334,6 @@ class ctm_host_tests extends ctm_env_mem;
             words.size()
             ));
       hif.axi_rst_n = 1'b0;
-      link_errors_free = 1;
 
       // Read RING_WPTR at edge 2 of the reset, then release it
       apb.idle_max = 0;
@@ -1313,6 +1378,16 @@ class ctm_host_tests extends ctm_env_mem;
     repeat (400) @(posedge hif.clk);
     reg_read(RegRingWptr, value);
     ring_log.recording = 0;
+
+    // The descriptor had completed before the reset, so the reset moves no descriptor counter
+    reg_read(RegDescDone, done_after);
+    reg_read(RegDescError, errors_after);
+    check(done_after == done_before + 1 && errors_after == errors_before, $sformatf(
+          "%s: DESC_DONE counts the program once and DESC_ERROR stays (%0d, %0d)",
+          label,
+          done_after - done_before,
+          errors_after - errors_before
+          ));
 
     // Check the handshakes against the flush. The writer finishes the answer that it had
     // started by edge 2, taking each word as it is offered, then starts no answer until the
@@ -1416,10 +1491,8 @@ class ctm_host_tests extends ctm_env_mem;
         "status root"
         });
 
-    // The specification does not say whether an AXI reset with no descriptor being read cuts the
-    // link, so the root's link error count is not compared
-    foreach (model.root_q[i])
-      if (model.root_q[i].kind == RspStatus) model.root_q[i].care[0][31:16] = 0;
+    // An AXI reset with no descriptor being read cuts nothing, so the model's link error count
+    // stands in the root answers
     owed = model.outstanding();
     ring_hold = 0;
     host_hold = 0;

@@ -8,7 +8,7 @@ module tb_mem_host;
       .WATCHDOG(1500000),
       .PROGRAMS({
         "regs,read_error,write_error,ring_full,desc_full,",
-        "enable_cut,enable_recut,net_reset,srst,axi_reset,core_reset,axi_reset_cut"
+        "enable_cut,enable_recut,net_reset,srst,axi_reset,core_reset,axi_reset_cut,srst_drain"
       })
   ) u_top ();
 endmodule
