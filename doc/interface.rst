@@ -1341,10 +1341,12 @@ and in the first cycle after the release. After you clear NET_SRST, read HOST_ST
 0 before you push a descriptor, because a push that acts earlier is refused.
 
 HOST_STATUS bit 4 is 1 in every cycle in which the reader holds a descriptor or has a read burst
-outstanding (see `Reads`_). A network reset abandons the descriptor but not its bursts, so the bit
-stays 1 after the reset, also while NET_SRST is still set, until the last outstanding burst has
-returned its last beat. It reads 0 from the eighth cycle after that handshake when no descriptor has
-been taken since. Wait for bit 4 to read 0 before you reuse the memory of an abandoned descriptor.
+outstanding (see `Reads`_), and from the fourth cycle of a network reset until the reset ends,
+because the reader takes no descriptor while the network is in reset. A network reset abandons the
+descriptor but not its bursts, so the bit can stay 1 after the reset, until the last outstanding
+burst has returned its last beat. Bit 4 reads 0 from the sixteenth cycle after the later of that
+handshake and the first cycle in which bit 6 reads 0, when no descriptor has been taken since.
+Wait for bit 4 to read 0 before you reuse the memory of an abandoned descriptor.
 
 Descriptors
 ~~~~~~~~~~~

@@ -19,10 +19,6 @@ form ``:tb_name: reason`` are read by ``make test``.
 :tb_axi_rate: the same measurement on the reader alone (``tb_axi_host`` with ``+rate``) gives
    0.9906 words per cycle at 500 cycles. ``tb_axi_host`` measures full rate on the reader alone at
    484 cycles.
-:tb_mem_host: HOST_STATUS bit 4 stays 1 under NET_SRST after the last read burst of the
-   abandoned descriptor has returned (``srst_drain`` still reads it 1 some 1200 cycles later), where
-   the interface specification (Memory-fed build, Host registers) clears it from the eighth cycle
-   after the last beat. Every other check of ``tb_mem_host`` passes.
 
 Targets not met
 ---------------

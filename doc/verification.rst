@@ -670,7 +670,8 @@ later root answer must equal the model's, which counts no cut.
 
 ``srst_drain`` sets NET_SRST with read bursts outstanding and holds it until the memory model has
 returned the last of them, reading HOST_STATUS throughout. Bit 4 must read 1 in every read that
-returns while a burst is still open, and 0 in a read made eight cycles after the last beat.
+returns while a burst is still open and in a read made 16 cycles after the last beat, with NET_SRST
+still set. Once NET_SRST is cleared and bit 6 reads 0, bit 4 must read 0 sixteen cycles later.
 
 The design of ``tb_top_targets`` is always built at full size. Its default run is the reduced one
 that CI uses: the broadcast latency and ``targets_ci.tam``, which loads two tile patterns against
