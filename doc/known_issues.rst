@@ -168,10 +168,6 @@ Weaknesses
        It then stops checking the endpoint's abort count and allows its capture count to fall short
        by the captures that the reset could have dropped. ``egress_reset.tam`` confirms each launch
        with a status answer first, so its checks stay exact.
-   * - interconnect reset with no descriptor being read
-     - the interface specification does not say whether ``axi_rst_ni`` cuts the link when no
-       descriptor is being read, so ``tb_mem_host`` does not compare the root's link error count
-       after its first AXI reset.
    * - network input model of the unit layouts
      - a unit's network inputs are timed as if the neighbour's network flops were clocked at the
        latency of this unit's own ungated network flops, as one balanced tree would give in the
