@@ -762,15 +762,17 @@ Aborts and chain-valid
 A SHIFT packet whose CRC fails, and every other discarded packet or framing error, aborts the open
 pattern of every endpoint, whether or not its group was in the packet. A pattern is also aborted by a
 write to its endpoint's group registers, by a network reset and when its domain goes down. An aborted
-pattern's pending results are discarded, its further data and its launch are skipped until the next
-pattern start of its group, and the abort is counted. A write to a group register when no pattern is
-open counts no abort.
+pattern's pending results are discarded and the abort is counted. Every such event and every reset
+also makes the endpoint skip its group's further data and every LAUNCH until the group's next
+pattern start, whether or not a pattern was open. Only the abort of an open pattern is counted, so a
+discarded packet or a write to a group register when no pattern is open counts no abort.
 
 A pattern is open from its pattern start until its launch or its abort, so a pattern that has been
 completely loaded but not launched is still open. Each endpoint keeps a chain-valid flag. It is
 cleared by every abort (also when no pattern is open), every reset, loss of domain, unload of one
-or more cycles, write to EP_GROUP, EP_SHAPE or EP_LENGTH and launch with no pattern open, and set
-only by the launch of a pattern that was completely loaded and whose packets all checked. A load with compare on that starts while the flag is clear
+or more cycles, write to EP_GROUP, EP_SHAPE or EP_LENGTH and launch with no pattern open or of a
+pattern not completely loaded. It is set only by the launch of a pattern that was completely loaded
+and whose packets all checked. A load with compare on that starts while the flag is clear
 has its compares suppressed and counts as unchecked when it starts, because the chains do not hold a
 captured response. A load with compare off never counts as unchecked.
 
@@ -783,6 +785,13 @@ cycle later. The clock controller fires the capture pulses and then raises ``cc_
 lowers ``cc_req_o``, and the controller lowers ``cc_ack_i``. ``cc_pulses_o`` is stable while
 ``cc_req_o`` is high. No scan pulse fires during a launch. ``scan_en_o`` rises again at the next
 pattern start.
+
+A LAUNCH runs its capture unless the endpoint skips it after an abort, a reset or a loss of domain
+(see `Aborts and chain-valid`_). It also runs when no pattern is open, for example a second LAUNCH
+after the one that closed the pattern or a LAUNCH after an UNLOAD, and for a pattern that is not
+completely loaded, which it closes. Such a launch counts neither an abort nor an unchecked load, but
+it clears chain-valid, so the next load with compare on counts as unchecked. Its capture pulses and
+handshake are those of any launch.
 
 Unload
 ~~~~~~
@@ -1050,8 +1059,11 @@ Where requests meet
      - answered once, with the domain-down code
    * - a CFG write to a domain that goes down before it acknowledges
      - reported missed, and the write never lands afterwards
-   * - a LAUNCH for a group whose pattern is aborted
+   * - a LAUNCH for a group whose pattern is aborted, or that has had no pattern start since an
+       abort, a reset or a loss of domain
      - skipped by that group's endpoints
+   * - any other LAUNCH for a group with no pattern open or with a pattern not completely loaded
+     - captures, closes a pattern not completely loaded, clears chain-valid and counts nothing
    * - an UNLOAD while the tester output is paused
      - unload shifting waits, and once the endpoint's queue is full the stream stops too until the
        tester reads again. Nothing is lost. To keep the stream moving for the other endpoints, send

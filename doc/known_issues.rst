@@ -234,16 +234,10 @@ Weaknesses
        the shift control proof repeats the command buffer of ``ctm_ep_core`` that feeds the shift
        control, so a change there must be made in both, and the AXI writer and reader repeat the
        shape of their channel registers.
-   * - launch with no pattern open
-     - the interface specification does not say whether a LAUNCH runs its capture when no pattern
-       is open. The endpoint skips the capture from any abort, reset or domain loss until the next
-       pattern start. Otherwise it captures, also with no pattern open and for a pattern that is not
-       completely loaded, which it closes. Such a launch clears chain-valid and counts nothing. The
-       reference model captures only a completely loaded pattern and keeps chain-valid after a
-       second LAUNCH, so a top-level test that sends a second LAUNCH or an UNLOAD followed by a
-       LAUNCH would fail. A directed endpoint simulation, not in the suite, shows the endpoint's
-       behaviour. The unit model of ``tb_endpoint`` also expects an answer to an UNLOAD of zero
-       cycles, which that testbench never sends.
+   * - zero-cycle unload in the endpoint testbench
+     - the unit model of ``tb_endpoint`` expects an answer to an UNLOAD of zero cycles, which the
+       interface specification (Unload) rules out. ``tb_endpoint`` never sends one, so its runs are
+       not affected.
    * - pattern start cut before its first word
      - when a SHIFT packet is cut by a tester reset, TRST, a TAM disable, a network reset or NET_SRST
        after a group's descriptor with pattern start set but before the group's first frame word,

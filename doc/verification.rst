@@ -67,6 +67,11 @@ A pattern start takes effect with the group's first frame word in the packet, as
 descriptor defines it. A SHIFT packet cut before that word therefore opens no pattern for the
 group, and the model counts no abort and no unchecked load for it.
 
+A capture with no pattern open, or of a pattern not completely loaded, leaves the model's chain
+contents unknown, because the model does not hold the tile logic. The exception is a further
+capture on a captured pattern in an endpoint without a capture fault, whose result the pattern
+generator gives while the pulses add up to three or fewer.
+
 A network reset drops the rest of each endpoint's queue, including a LAUNCH that the endpoint has
 not executed yet, and that pattern is then aborted instead of captured. The model takes a launch as
 executed only once an answer from the same endpoint to a later command has arrived, because each
@@ -261,8 +266,9 @@ Program commands
    * - ``shift gA,gB pat=atpg_K [packets=P] [hold=H] [defer]``
      - starts pattern K in the listed groups. ``packets`` splits it, ``hold`` sends only the first
        H packets now and ``defer`` leaves the data to ride along with later packets
-   * - ``launch gA,gB pulses=P``
-     - sends what the groups still owe, then the LAUNCH
+   * - ``launch gA,gB pulses=P [now]``
+     - sends what the groups still owe, then the LAUNCH. With ``now`` the LAUNCH goes alone and
+       closes a pattern that has been sent only in part
    * - ``status [all|root|fails|ep=LIST]``, ``unload ep=E cycles=M``, ``wrap ep=E words=W``
      - control packets
    * - ``inject=crc|desc|len|type|typecrc|fit[@n]``
@@ -467,7 +473,10 @@ Testbenches
        flipped length bit, a lost LAUNCH whose next load is unchecked, an unknown type and a length
        that does not fit, an unknown type with a bad CRC (reported as CRC), WRAP packets of 63 and
        64 words, each with its ERROR response and followed by a clean program, root counters,
-       TAM_STATUS
+       TAM_STATUS. Then LAUNCHes with no pattern open: a second LAUNCH after a captured pattern
+       (its chains unloaded after three pulses in all), an UNLOAD followed by a LAUNCH and a LAUNCH
+       of a pattern sent only in part, each capturing and followed by an unchecked load, and
+       LAUNCHes skipped after a discarded packet and after an EP_LENGTH write with no pattern open
    * - ``tb_top_resets``
      - 2 x 3
      - tester clock paused mid-packet, tester reset, TRST and TAM disable during shift, network
@@ -740,6 +749,9 @@ testbenches that must hit them, and ``make coverage`` fails when an event is not
      - ``tb_top_shift``, ``tb_top_errors``
    * - unchecked load after an abort, a reset and a lost LAUNCH
      - ``tb_top_errors``, ``tb_top_resets``
+   * - capture with no pattern open, also on a captured pattern, and of a pattern not completely
+       loaded, the unchecked load after each, and an abort with no pattern open
+     - ``tb_top_errors``
    * - domain-down status answer, from a stopped clock and from a core reset
      - ``tb_top_bcast``, ``tb_top_resets``, and ``tb_top_held_reset`` for the core reset
    * - UNLOAD_DATA in more than one chunk

@@ -444,7 +444,8 @@ class ctm_ate;
     if (!defer) emit_shift(primary, packets, out, hold);
   endfunction
 
-  function void launch(const ref int ids[$], input int pulses, ref ctm_packet out[$]);
+  function void launch(const ref int ids[$], input int pulses, input bit now,
+                       ref ctm_packet out[$]);
     bit primary[16];
     bit [15:0] mask;
     bit [31:0] payload[$];
@@ -455,7 +456,9 @@ class ctm_ate;
       primary[ids[i]] = 1;
       mask[ids[i]] = 1;
     end
-    emit_shift(primary, 1, out);
+
+    // Send what the groups still owe, unless the LAUNCH is to cut their pattern short
+    if (!now) emit_shift(primary, 1, out);
     foreach (ids[i]) begin
       ctm_group g;
       g = groups[ids[i]];

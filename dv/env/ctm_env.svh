@@ -1229,7 +1229,7 @@ class ctm_env;
       end
       "launch": begin
         group_list(tokens[1], ids);
-        ate.launch(ids, option(tokens, "pulses", "1").atoi(), packets);
+        ate.launch(ids, option(tokens, "pulses", "1").atoi(), flag(tokens, "now"), packets);
       end
       "flush": ate.flush(packets);
       "status": begin

@@ -1,5 +1,7 @@
 // Transaction-level reference model
 
+// With no pattern open a LAUNCH captures in PatIdle and is skipped in PatSkip, which every abort,
+// reset and domain loss enters until the group's next pattern start
 typedef enum int {
   PatIdle,
   PatLoading,
@@ -73,6 +75,9 @@ class ctm_ep_model;
   bit chain_known;
   chain_bits_t loaded[Chans];
 
+  // Capture pulses that the chains have taken since the load of the pattern, 0 when unknown
+  int captured_pulses;
+
   // Counters checked against the tile models
   int pulses;
   bit pulses_known;
@@ -133,7 +138,7 @@ class ctm_ep_model;
     clear_results();
     chain_valid = 0;
     chain_valid_known = 1;
-    state = PatIdle;
+    state = PatSkip;
     clear_pending();
   endfunction
 
@@ -418,8 +423,10 @@ class ctm_ref_model;
     if (s.is_open()) begin
       hit("pattern aborted");
       s.aborts = saturate16(s.aborts + 1);
-      s.state  = PatSkip;
+    end else if (s.state == PatIdle) begin
+      hit("abort with no pattern open");
     end
+    s.state = PatSkip;
     s.clear_pending();
   endfunction
 
@@ -550,6 +557,7 @@ class ctm_ref_model;
         s.captures++;
         s.chain_valid = 1;
         s.state = PatIdle;
+        s.captured_pulses = 0;
         if (s.stimulus_ok && s.chain_known && patterns.has(
                 s.chains, s.tile_length, s.pattern, pulses
             )) begin
@@ -557,19 +565,45 @@ class ctm_ref_model;
             s.chain[c] = patterns.get(s.chains, s.tile_length, s.pattern, pulses, c);
           end
           if (s.fault_en) s.chain[s.fault_chain][s.fault_flop] = s.fault_value;
+          else s.captured_pulses = pulses;
         end else begin
           s.chain_known = 0;
         end
       end
+
+      // A launch of a pattern not completely loaded closes it and captures anyway
       PatLoading: begin
-        note($sformatf("endpoint %0d launched with an incomplete pattern", e));
-        s.launches++;
-        s.results_known = 0;
+        hit("capture of a pattern not completely loaded");
+        blind_capture(s, "a launch of an incomplete pattern");
         s.chain_known = 0;
         s.state = PatIdle;
       end
-      default: ;
+
+      // With no pattern open the chains take further pulses on what they hold
+      PatIdle: begin
+        hit("capture with no pattern open");
+        blind_capture(s, "a launch with no pattern open");
+        if (s.captured_pulses > 0 && s.chain_known && !s.fault_en &&
+            patterns.has(s.chains, s.tile_length, s.pattern, s.captured_pulses + pulses)) begin
+          s.captured_pulses += pulses;
+          for (int c = 0; c < s.tile_chains; c++) begin
+            s.chain[c] = patterns.get(s.chains, s.tile_length, s.pattern, s.captured_pulses, c);
+          end
+          hit("capture on a captured pattern");
+        end else begin
+          s.chain_known = 0;
+        end
+      end
+      default: hit("launch skipped");
     endcase
+  endfunction
+
+  // Capture that validates nothing and counts no abort
+  function void blind_capture(ctm_ep_model s, string cause);
+    s.launches++;
+    s.captures++;
+    s.chain_valid = 0;
+    s.invalid_cause = cause;
   endfunction
 
   function void unload_packet();
@@ -610,6 +644,7 @@ class ctm_ref_model;
       for (int c = 0; c < s.tile_chains; c++) s.chain[c] = {s.chain[c][MaxLen-2:0], 1'b0};
     end
     if (filled != 0) rsp.add(value, mask | ~((32'd1 << filled) - 1));
+    s.captured_pulses = 0;
     s.pulses += cycles;
     s.chain_valid = 0;
     s.invalid_cause = "an unload";
@@ -1068,6 +1103,7 @@ class ctm_ref_model;
       if (s.buffer[c] != s.loaded[c][s.tile_length-1-t]) s.stimulus_ok = 0;
     end
     if (t == s.length - 1 && s.length >= s.tile_length) s.chain_known = 1;
+    s.captured_pulses = 0;
     s.pulses++;
     s.cycle++;
   endfunction
@@ -1100,10 +1136,8 @@ class ctm_ref_model;
     for (int e = 0; e < num_ep; e++) begin
       ctm_ep_model s;
       s = ep[e];
-      if (!s.down && s.is_open()) begin
-        s.aborts = saturate16(s.aborts + 1);
-        s.state  = PatSkip;
-      end
+      if (!s.down && s.is_open()) s.aborts = saturate16(s.aborts + 1);
+      s.state = PatSkip;
 
       // An endpoint may still hold a launch that no answer has confirmed. The reset then drops it
       // with the queue, so that pattern is aborted instead of captured.
@@ -1148,10 +1182,7 @@ class ctm_ref_model;
     ctm_ep_model s;
     s = ep[e];
     if (s.down) return;
-    if (s.is_open()) begin
-      s.state = PatSkip;
-      s.aborts_known = 0;
-    end
+    s.state = PatSkip;
     if (!quiet) begin
       s.results_known = 0;
       s.unchecked_known = 0;
@@ -1182,7 +1213,7 @@ class ctm_ref_model;
     s.down = 0;
     s.maybe_down = 1;
     s.come_up_pending = 1;
-    if (s.state != PatIdle) s.state = PatSkip;
+    s.state = PatSkip;
   endfunction
 
   function void core_reset(int e);
