@@ -223,10 +223,30 @@ Weaknesses
      - when a SHIFT packet is cut by a tester reset, TRST, a TAM disable, a network reset or NET_SRST
        after a group's descriptor with pattern start set but before the group's first frame word,
        each endpoint of the group counts an aborted pattern, and also an unchecked load when compare
-       is on and chain-valid is clear. The interface specification (SHIFT, Shift layout) starts a
+       is on and chain-valid is clear. A descriptor with pattern start and no words for the group
+       opens a pattern in the same way. The interface specification (SHIFT, Shift layout) starts a
        pattern with the group's first word, so no pattern was open and neither count should move.
-       ``tb_top_hunt`` fails on seeds 3, 4, 6, 8, 9 and 10 for this alone (status word 3 only), and
-       passes on seed 1, which ``make test`` runs.
+       Only the two status counts are affected, and the chains, the compare results and chain-valid
+       are as specified. ``tb_top_hunt`` fails for this alone (status word 3 only) on seeds 3, 4, 6,
+       8, 9 and 10 and on 115 of seeds 11 to 200, and passes on seed 1, which ``make test`` runs. A
+       change of the endpoint's slicer that opens the pattern when the group's first word arrives
+       passes ``tb_top_hunt`` on seeds 1 to 10 and ``tb_endpoint`` on seeds 1 and 2, but it is not
+       part of the design yet, because the full-size synthesis, the gate-level checks, the endpoint
+       layout and the full-size target runs would have to be repeated on it.
+   * - capture handshake cut by a network reset
+     - the clock controller model of the top-level harness reads the network reset count at the
+       edge where it takes a capture request, so a request that rises in the first core cycle after
+       a network reset and is then cut off, as the interface specification (Clocks and resets)
+       allows, is reported as a protocol error. A variant of ``tb_top_hunt`` with more LAUNCHes and
+       resets (seed 431, not in the suite) shows it, and the tests of ``make test`` do not meet it.
+   * - seeds of ``tb_fabric_ep``
+     - on seed 2 the network reset scenario of ``tb_fabric_ep`` resets the network after endpoints 0
+       and 2 have finished their pattern, and the test fails its own check that the pattern was
+       still running. ``make test`` runs seed 1, which passes.
+   * - timing of ``core_reset`` in ``tb_mem_host``
+     - the ``core_reset`` test waits for a write burst to be open beside the reads before it resets
+       the core domain, and misses that window when the tests ahead of it in the list take other
+       times. It then fails falsely. The order of the list in ``tb_mem_host`` keeps it in its window.
    * - testbench lint
      - the testbenches are linted with Verilator ``-Wall`` in ``make lint``, with the waivers and
        reasons in ``dv/lint_waivers.vlt``, but not with slang. ``tb_top_smoke`` and ``tb_mem_host``
