@@ -1,5 +1,23 @@
 // Top-level test environment
 
+// Chain layouts in up to three bands of endpoint ids. Band b holds the ids below ends[b] that no
+// earlier band holds, and the ids past the last band have one chain of one cell.
+typedef int unsigned bands_t[3];
+
+function automatic logic [MaxEp-1:0][4:0] banded_chains(bands_t ends, bands_t counts);
+  banded_chains = '{default: 5'd1};
+  for (int e = 0; e < MaxEp; e++) begin
+    for (int b = 2; b >= 0; b--) if (e < ends[b]) banded_chains[e] = 5'(counts[b]);
+  end
+endfunction
+
+function automatic logic [MaxEp-1:0][11:0] banded_lengths(bands_t ends, bands_t lengths);
+  banded_lengths = '{default: 12'd1};
+  for (int e = 0; e < MaxEp; e++) begin
+    for (int b = 2; b >= 0; b--) if (e < ends[b]) banded_lengths[e] = 12'(lengths[b]);
+  end
+endfunction
+
 class ctm_env_cfg;
   string name;
   int num_branches;
@@ -22,6 +40,15 @@ class ctm_env_cfg;
       chains[e] = 1;
       lengths[e] = 1;
       core_period_ns[e] = 5.0;
+    end
+  endfunction
+
+  // Take the chain layout of the harness for the endpoints in use
+  function void set_layout(logic [MaxEp-1:0][4:0] layout_chains,
+                           logic [MaxEp-1:0][11:0] layout_lengths);
+    for (int e = 0; e < num_ep; e++) begin
+      chains[e]  = 32'(layout_chains[e]);
+      lengths[e] = 32'(layout_lengths[e]);
     end
   endfunction
 endclass

@@ -13,7 +13,7 @@ function automatic logic [135:0][4:0] chain_counts();
     chain_counts[6] = 5'd4;
     chain_counts[7] = 5'd1;
   end else begin
-    for (int e = 0; e < 136; e++) chain_counts[e] = e >= NumEp - NUM_BRANCHES ? 5'd2 : 5'd4;
+    chain_counts = banded_chains('{NumEp - NUM_BRANCHES, MaxEp, MaxEp}, '{4, 2, 2});
   end
 endfunction
 
@@ -26,9 +26,8 @@ function automatic logic [135:0][11:0] chain_lengths();
     chain_lengths[6] = 12'd2;
     chain_lengths[7] = 12'd3;
   end else begin
-    for (int e = 0; e < 136; e++) begin
-      chain_lengths[e] = e >= NumEp - NUM_BRANCHES ? 12'(CORE_LENGTH) : 12'(TILE_LENGTH);
-    end
+    chain_lengths = banded_lengths('{NumEp - NUM_BRANCHES, MaxEp, MaxEp},
+                                   '{TILE_LENGTH, CORE_LENGTH, CORE_LENGTH});
   end
 endfunction
 
@@ -40,9 +39,8 @@ function automatic ctm_env_pkg::ctm_env_cfg new_cfg();
   new_cfg = new(NAME, NUM_BRANCHES, HOPS);
   new_cfg.wrappers = WRAPPERS;
   if (WATCHDOG != 0) new_cfg.watchdog_cycles = WATCHDOG;
+  new_cfg.set_layout(Chains, Lengths);
   for (int e = 0; e < NumEp; e++) begin
-    new_cfg.chains[e] = 32'(Chains[e]);
-    new_cfg.lengths[e] = 32'(Lengths[e]);
     new_cfg.core_period_ns[e] = e >= NumEp - NUM_BRANCHES ? 1.667 : 5.0;
   end
 endfunction

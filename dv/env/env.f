@@ -1,6 +1,7 @@
 +incdir+${CTM_ROOT}/dv/env
 ${CTM_ROOT}/dv/env/ctm_env_dpi.c
 ${CTM_ROOT}/dv/env/ctm_tb_if.sv
+${CTM_ROOT}/dv/env/ctm_random_pkg.sv
 ${CTM_ROOT}/dv/env/ctm_env_pkg.sv
 ${CTM_ROOT}/dv/env/ctm_tile_model.sv
 ${CTM_ROOT}/dv/env/ctm_clock_ctrl_model.sv

@@ -15,6 +15,8 @@ ${CTM_ROOT}/rtl/endpoint/ctm_ep_net.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_slicer.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_rsp.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_endpoint.sv
++incdir+${CTM_ROOT}/dv/env
+${CTM_ROOT}/dv/env/ctm_random_pkg.sv
 ${CTM_ROOT}/dv/tb_fabric_ep/tb_fep_pkg.sv
 ${CTM_ROOT}/dv/tb_fabric_ep/tb_fep_slot.sv
 ${CTM_ROOT}/dv/tb_fabric_ep/tb_fabric_ep.sv

@@ -4,6 +4,7 @@
 
 module tb_fabric_ep;
   import ctm_pkg::*;
+  import ctm_random_pkg::*;
   import tb_fep_pkg::*;
 
   localparam int NET_HALF = 833;
@@ -40,7 +41,7 @@ module tb_fabric_ep;
   logic [NE-1:0][NUM_COMMON-1:0][COMMON_W-1:0] common;
 
   // Testbench state
-  rng_c rng;
+  ctm_random rng;
   ep_model_c model[NE];
   chain_c group_chain[NUM_GROUP_IDS];
   int group_length[NUM_GROUP_IDS];
@@ -240,7 +241,7 @@ module tb_fabric_ep;
     message = new();
     message.name = "CFG";
     message.add(msg_header(MSG_CFG, 8'(cfg_tag), {8'h00, address}));
-    message.add(rng.word(), 1'b1);
+    message.add(rng.next(), 1'b1);
     message.add({16'h0000, value});
     message.close();
     message.masks = mask_of(eps);
@@ -314,7 +315,7 @@ module tb_fabric_ep;
     message = new();
     message.name = "STATUS";
     message.add(msg_header(MSG_STATUS, 8'(status_tag), 16'h0000));
-    message.add(rng.word(), 1'b1);
+    message.add(rng.next(), 1'b1);
     message.close();
     message.masks = mask_of(eps);
     count = $countones(eps);

@@ -2,6 +2,7 @@
 
 package tb_fep_pkg;
   import ctm_pkg::*;
+  import ctm_random_pkg::*;
 
   localparam int unsigned NB = 2;
   localparam int unsigned HOP_COUNT = 4;
@@ -21,48 +22,15 @@ package tb_fep_pkg;
   typedef logic [CHAIN_MAX-1:0] chain_bits_t;
   typedef logic [NB-1:0][HOP_COUNT-1:0] branch_mask_t;
 
-  // Seeded random numbers
-  class rng_c;
-    int unsigned state;
-
-    function new(int unsigned seed);
-      state = (seed == 0) ? 32'h1234_5678 : seed;
-    endfunction
-
-    function int unsigned next();
-      state ^= state << 13;
-      state ^= state >> 17;
-      state ^= state << 5;
-      return state;
-    endfunction
-
-    function int range(int low, int high);
-      return low + int'(next() % (high - low + 1));
-    endfunction
-
-    function bit chance(int percent);
-      return (next() % 100) < percent;
-    endfunction
-
-    function word_t word();
-      return next();
-    endfunction
-  endclass
-
   // Capture response shared by the chain models and the reference model
   chain_bits_t capture_keys[CHANS];
   int capture_flips[int][$];
 
   function automatic void init_capture_keys();
-    int unsigned state;
-    state = 32'h9E37_79B9;
+    ctm_random keys;
+    keys = new(32'h9E37_79B9);
     for (int chain = 0; chain < CHANS; chain++) begin
-      for (int flop = 0; flop < CHAIN_MAX; flop++) begin
-        state ^= state << 13;
-        state ^= state >> 17;
-        state ^= state << 5;
-        capture_keys[chain][flop] = state[7];
-      end
+      for (int flop = 0; flop < CHAIN_MAX; flop++) capture_keys[chain][flop] = 1'(keys.next() >> 7);
     end
   endfunction
 
@@ -208,7 +176,8 @@ package tb_fep_pkg;
     word_t words[$];
   endclass
 
-  function automatic message_c shift_message(shift_part_c parts[$], rng_c rng, bit good = 1'b1);
+  function automatic message_c shift_message(shift_part_c parts[$], ctm_random rng,
+                                             bit good = 1'b1);
     message_c message;
     shift_desc_t descriptor;
     msg_end_t end_word;
@@ -249,7 +218,7 @@ package tb_fep_pkg;
             taken[k]++;
             remaining--;
           end else begin
-            message.add(rng.word());
+            message.add(rng.next());
           end
         end
       end
@@ -257,7 +226,7 @@ package tb_fep_pkg;
 
     // Pad past the last group now and then
     if (rng.chance(30)) begin
-      repeat (rng.range(1, 2)) message.add(rng.word());
+      repeat (rng.range(1, 2)) message.add(rng.next());
     end
 
     end_word = '0;

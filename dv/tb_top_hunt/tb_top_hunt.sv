@@ -11,18 +11,8 @@ module tb_top_hunt;
 
   // Four tiles of 4 chains, two of 9 chains (one shift cycle per queue entry) and the two wrapped
   // cores of the last hop, whose chains are one cycle shorter than the tiles'
-  function automatic logic [135:0][4:0] chain_counts();
-    chain_counts = '{default: 5'd1};
-    for (int e = 0; e < NumEp; e++) chain_counts[e] = e < 4 ? 5'd4 : (e < 6 ? 5'd9 : 5'd2);
-  endfunction
-
-  function automatic logic [135:0][11:0] chain_lengths();
-    chain_lengths = '{default: 12'd1};
-    for (int e = 0; e < NumEp; e++) chain_lengths[e] = e < 4 ? 12'd21 : (e < 6 ? 12'd12 : 12'd20);
-  endfunction
-
-  localparam logic [135:0][4:0] Chains = chain_counts();
-  localparam logic [135:0][11:0] Lengths = chain_lengths();
+  localparam logic [135:0][4:0] Chains = banded_chains('{4, 6, NumEp}, '{4, 9, 2});
+  localparam logic [135:0][11:0] Lengths = banded_lengths('{4, 6, NumEp}, '{21, 12, 20});
 
   ctm_tb_if tbif ();
 
@@ -57,10 +47,9 @@ module tb_top_hunt;
     cfg = new("tb_top_hunt", Branches, Hops);
     cfg.wrappers = 1;
     cfg.watchdog_cycles = 600 * 40 * longint'(steps) + 600000;
+    cfg.set_layout(Chains, Lengths);
     draw = seed * 32'h0019_660D + 32'h3C6E_F35F;
     for (int e = 0; e < NumEp; e++) begin
-      cfg.chains[e] = Chains[e];
-      cfg.lengths[e] = Lengths[e];
       draw = draw * 32'h0019_660D + 32'h3C6E_F35F;
       cfg.core_period_ns[e] = periods[(draw>>16)%6];
     end

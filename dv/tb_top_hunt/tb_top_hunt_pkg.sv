@@ -2,6 +2,7 @@
 
 package tb_top_hunt_pkg;
   import ctm_env_pkg::*;
+  import ctm_random_pkg::*;
 
   class hunt_group;
     int id;
@@ -16,7 +17,7 @@ package tb_top_hunt_pkg;
   // compiler builds the packets and the reference model predicts every answer
   class hunt_program;
     ctm_env env;
-    int unsigned state;
+    ctm_random rng;
     int num_ep;
     int first_wrapped;
 
@@ -34,8 +35,7 @@ package tb_top_hunt_pkg;
 
     function new(ctm_env env, int unsigned seed);
       this.env = env;
-      state = seed * 32'h9E37_79B9 ^ 32'h2545_F491;
-      if (state == 0) state = 1;
+      rng = new(seed * 32'h9E37_79B9 ^ 32'h2545_F491, 1);
       num_ep = env.cfg.num_ep;
       first_wrapped = num_ep - env.cfg.num_branches;
       tile_ctl_value = 16'h0100 + int'(seed % 251) * 16'h0100;
@@ -62,22 +62,7 @@ package tb_top_hunt_pkg;
     endfunction
 
     // ---------------------------------------------------------------------------------------------
-    // Random numbers
-
-    function int unsigned next();
-      state ^= state << 13;
-      state ^= state >> 17;
-      state ^= state << 5;
-      return state;
-    endfunction
-
-    function int below(int limit);
-      return limit <= 1 ? 0 : int'(next() % limit);
-    endfunction
-
-    function bit chance(int percent);
-      return below(100) < percent;
-    endfunction
+    // Helpers
 
     function void count(string name);
       if (actions.exists(name)) actions[name]++;
@@ -132,14 +117,14 @@ package tb_top_hunt_pkg;
     // a SHIFT at least 6.
     function string options(int packets, bit shift);
       int roll;
-      roll = below(100);
+      roll = rng.below(100);
       if (roll < 10) begin
-        return $sformatf(" pause=%0d@1:%0d", 50 + below(3000), 2 * below(shift ? 3 : 2));
+        return $sformatf(" pause=%0d@1:%0d", 50 + rng.below(3000), 2 * rng.below(shift ? 3 : 2));
       end
-      if (roll < 17) return $sformatf(" inject=crc@%0d", 1 + below(packets));
+      if (roll < 17) return $sformatf(" inject=crc@%0d", 1 + rng.below(packets));
       if (roll < 19) begin
-        if (shift) return $sformatf(" inject=desc@%0d", 1 + below(packets));
-        roll = below(3);
+        if (shift) return $sformatf(" inject=desc@%0d", 1 + rng.below(packets));
+        roll = rng.below(3);
         if (roll == 0) return " inject=len";
         if (roll == 1) return " inject=type";
         return " inject=typecrc";
@@ -166,17 +151,17 @@ package tb_top_hunt_pkg;
         for (int i = members.size() - 1; i > 0; i--) begin
           int j;
           int swap;
-          j = below(i + 1);
+          j = rng.below(i + 1);
           swap = members[i];
           members[i] = members[j];
           members[j] = swap;
         end
-        parts = members.size() > 1 && chance(50) ? 2 : 1;
-        cut   = parts == 2 ? 1 + below(members.size() - 1) : members.size();
+        parts = members.size() > 1 && rng.chance(50) ? 2 : 1;
+        cut   = parts == 2 ? 1 + rng.below(members.size() - 1) : members.size();
         for (int p = 0; p < parts; p++) begin
           hunt_group g;
           g = new();
-          do g.id = below(16); while (used[g.id]);
+          do g.id = rng.below(16); while (used[g.id]);
           used[g.id] = 1;
           for (int i = p == 0 ? 0 : cut; i < (p == 0 ? cut : members.size()); i++) begin
             g.eps.push_back(members[i]);
@@ -184,8 +169,8 @@ package tb_top_hunt_pkg;
           g.eps.sort();
           g.chains  = env.cfg.chains[g.eps[0]];
           g.length  = env.cfg.lengths[g.eps[0]];
-          g.divider = 1 + below(4);
-          g.compare = chance(85);
+          g.divider = 1 + rng.below(4);
+          g.compare = rng.chance(85);
           groups.push_back(g);
           members_text = ep_list(g.eps);
           text = $sformatf(
@@ -214,8 +199,8 @@ package tb_top_hunt_pkg;
     // Keep each group with even odds, and at least one
     function void pick(const ref int from[$], ref int picked[$]);
       picked.delete();
-      foreach (from[i]) if (chance(55)) picked.push_back(from[i]);
-      if (picked.size() == 0 && from.size() != 0) picked.push_back(from[below(from.size())]);
+      foreach (from[i]) if (rng.chance(55)) picked.push_back(from[i]);
+      if (picked.size() == 0 && from.size() != 0) picked.push_back(from[rng.below(from.size())]);
     endfunction
 
     // ---------------------------------------------------------------------------------------------
@@ -224,9 +209,9 @@ package tb_top_hunt_pkg;
     task launch(const ref int ids[$], input bit may_lose);
       string text;
       if (ids.size() == 0) return;
-      text = $sformatf("launch %s pulses=%0d", group_names(ids), 1 + below(3));
-      if (may_lose && chance(5)) text = {text, " inject=crc"};
-      else if (chance(5)) text = {text, $sformatf(" pause=%0d@1:2", 50 + below(1000))};
+      text = $sformatf("launch %s pulses=%0d", group_names(ids), 1 + rng.below(3));
+      if (may_lose && rng.chance(5)) text = {text, " inject=crc"};
+      else if (rng.chance(5)) text = {text, $sformatf(" pause=%0d@1:2", 50 + rng.below(1000))};
       line(text);
       foreach (ids[i]) awaiting[ids[i]] = 0;
       count("launch");
@@ -251,15 +236,16 @@ package tb_top_hunt_pkg;
         return;
       end
       pick(ready, ids);
-      packets = 1 + below(3);
-      hold = packets > 1 && chance(35) ? 1 + below(packets - 1) : 0;
-      text = $sformatf("shift %s pat=atpg_%04d packets=%0d", group_names(ids), below(8), packets);
+      packets = 1 + rng.below(3);
+      hold = packets > 1 && rng.chance(35) ? 1 + rng.below(packets - 1) : 0;
+      text =
+          $sformatf("shift %s pat=atpg_%04d packets=%0d", group_names(ids), rng.below(8), packets);
       if (hold > 0) text = {text, $sformatf(" hold=%0d", hold)};
       text = {text, options(hold > 0 ? hold : packets, 1)};
       line(text);
       foreach (ids[i]) awaiting[ids[i]] = 1;
       count(either(hold > 0, "pattern, first packets only", "pattern"));
-      if (hold == 0 && chance(50)) launch(ids, 1);
+      if (hold == 0 && rng.chance(50)) launch(ids, 1);
     endtask
 
     task launch_some();
@@ -277,21 +263,21 @@ package tb_top_hunt_pkg;
       int roll;
       int eps[$];
       int value;
-      if (chance(50)) begin
+      if (rng.chance(50)) begin
         target = "bcast dom=all";
       end else begin
-        for (int e = 0; e < num_ep; e++) if (chance(50)) eps.push_back(e);
-        if (eps.size() == 0) eps.push_back(below(num_ep));
+        for (int e = 0; e < num_ep; e++) if (rng.chance(50)) eps.push_back(e);
+        if (eps.size() == 0) eps.push_back(rng.below(num_ep));
         target = {"dom=", ep_list(eps)};
       end
-      roll = below(100);
+      roll = rng.below(100);
       if (roll < 40) begin
         // Every TILE_CTL value is new, so that the harness sees each landing as a change
         tile_ctl_value = tile_ctl_value % 16'hFFFF + 1;
         text = $sformatf("cfg %s reg=TILE_CTL val='h%04h", target, tile_ctl_value);
       end else if (roll < 92) begin
-        value = next() & 16'hFFFF;
-        text  = $sformatf("cfg %s reg=COMMON%0d val='h%04h", target, 1 + below(3), value);
+        value = rng.next() & 16'hFFFF;
+        text  = $sformatf("cfg %s reg=COMMON%0d val='h%04h", target, 1 + rng.below(3), value);
       end else begin
         text = $sformatf("cfg %s reg=CLEAR val=1", target);
       end
@@ -305,9 +291,10 @@ package tb_top_hunt_pkg;
       int words;
       int ops;
       string text;
-      e = chance(90) ? first_wrapped + below(num_ep - first_wrapped) : below(first_wrapped);
+      e = rng.chance(90) ? first_wrapped + rng.below(num_ep - first_wrapped) :
+          rng.below(first_wrapped);
       words = 1;
-      ops = 1 + below(4);
+      ops = 1 + rng.below(4);
       text = "";
       for (int k = 0; k < ops; k++) begin
         string op;
@@ -315,8 +302,8 @@ package tb_top_hunt_pkg;
         int bits;
         int kind;
         int code;
-        kind = below(10);
-        code = below(6);
+        kind = rng.below(10);
+        code = rng.below(6);
         case (kind)
           0, 1: begin
             case (code)
@@ -325,7 +312,7 @@ package tb_top_hunt_pkg;
               2: op = "wir WS_INTEST";
               3: op = "wir WS_SAFE";
               4: op = "wir WS_CLAMP";
-              default: op = $sformatf("wir 'h%0h", 5 + below(11));
+              default: op = $sformatf("wir 'h%0h", 5 + rng.below(11));
             endcase
             cost = 3;
           end
@@ -334,7 +321,8 @@ package tb_top_hunt_pkg;
             cost = 3;
           end
           3, 4: begin
-            bits = chance(50) ? env.model.ep[e].wrap.length() : 1 + below(chance(70) ? 64 : 600);
+            bits = rng.chance(50) ? env.model.ep[e].wrap.length() :
+                1 + rng.below(rng.chance(70) ? 64 : 600);
             if (bits == 0) bits = 8;
             op   = $sformatf("wbr load=random bits=%0d", bits);
             cost = 1 + (bits + 31) / 32;
@@ -344,11 +332,11 @@ package tb_top_hunt_pkg;
             cost = 1 + (env.model.ep[e].wrap.length() + 31) / 32;
           end
           6: begin
-            op   = either(chance(50), "update", "update wir");
+            op   = either(rng.chance(50), "update", "update wir");
             cost = 1;
           end
           7: begin
-            op   = either(chance(50), "capture", "capture wir");
+            op   = either(rng.chance(50), "capture", "capture wir");
             cost = 1;
           end
           8: begin
@@ -356,7 +344,7 @@ package tb_top_hunt_pkg;
             cost = 1;
           end
           default: begin
-            op   = either(chance(50), "wreset", $sformatf("skip code=%0d", 6 + below(10)));
+            op   = either(rng.chance(50), "wreset", $sformatf("skip code=%0d", 6 + rng.below(10)));
             cost = 1;
           end
         endcase
@@ -386,15 +374,15 @@ package tb_top_hunt_pkg;
       int eps[$];
       string text;
       int kind;
-      kind = below(5);
+      kind = rng.below(5);
       case (kind)
         0: text = "status fails";
         1: text = "status all";
         2: text = "status root";
         default: begin
-          for (int e = 0; e < num_ep; e++) if (chance(40)) eps.push_back(e);
-          if (eps.size() == 0) eps.push_back(below(num_ep));
-          text = {"status ep=", ep_list(eps), either(chance(30), " root", "")};
+          for (int e = 0; e < num_ep; e++) if (rng.chance(40)) eps.push_back(e);
+          if (eps.size() == 0) eps.push_back(rng.below(num_ep));
+          text = {"status ep=", ep_list(eps), either(rng.chance(30), " root", "")};
         end
       endcase
       line({text, options(1, 0)});
@@ -412,8 +400,8 @@ package tb_top_hunt_pkg;
         status_query();
         return;
       end
-      e = eps[below(eps.size())];
-      line($sformatf("unload ep=%0d cycles=%0d", e, 1 + below(2 * env.cfg.lengths[e])));
+      e = eps[rng.below(eps.size())];
+      line($sformatf("unload ep=%0d cycles=%0d", e, 1 + rng.below(2 * env.cfg.lengths[e])));
       count("unload");
     endtask
 
@@ -424,7 +412,7 @@ package tb_top_hunt_pkg;
       line("check counts");
       line("check common");
       line("check wrapper");
-      if (chance(50)) line("check tam");
+      if (rng.chance(50)) line("check tam");
       count("quiet check");
     endtask
 
@@ -437,13 +425,13 @@ package tb_top_hunt_pkg;
 
     // A WRAP that is still running when the domain goes away
     task long_wrap(int e);
-      line($sformatf("wir ep=%0d WS_SAFE; wdr load=random bits=%0d", e, 600 + below(1100)));
+      line($sformatf("wir ep=%0d WS_SAFE; wdr load=random bits=%0d", e, 600 + rng.below(1100)));
     endtask
 
     // An access to the domain right after it comes back, then time for its heartbeat
     task after_domain(int e);
       int kind;
-      kind = below(3);
+      kind = rng.below(3);
       case (kind)
         0: line($sformatf("status ep=%0d", e));
         1: line($sformatf("wir ep=%0d read", e));
@@ -463,8 +451,8 @@ package tb_top_hunt_pkg;
       // have passed the fabric and been answered first, because the model takes each one as seen
       // by a down domain.
       for (int k = 0; k < num_ep; k++) if (!domain_free(k)) candidates.push_back(k);
-      if (candidates.size() != 0 && (domains_out() >= 2 || chance(50))) begin
-        e = candidates[below(candidates.size())];
+      if (candidates.size() != 0 && (domains_out() >= 2 || rng.chance(50))) begin
+        e = candidates[rng.below(candidates.size())];
         line("status fails");
         line("wait idle");
         if (stopped[e]) begin
@@ -472,7 +460,7 @@ package tb_top_hunt_pkg;
           stopped[e] = 0;
           count("core clock restarted");
         end else begin
-          line($sformatf("core_reset ep=%0d release after=%0d", e, below(400)));
+          line($sformatf("core_reset ep=%0d release after=%0d", e, rng.below(400)));
           held[e] = 0;
           count("core reset released");
         end
@@ -482,15 +470,15 @@ package tb_top_hunt_pkg;
 
       candidates.delete();
       for (int k = 0; k < num_ep; k++) if (domain_free(k)) candidates.push_back(k);
-      e = candidates[below(candidates.size())];
+      e = candidates[rng.below(candidates.size())];
       g = group_of(e);
       quiet_domain(e);
-      roll = below(3);
+      roll = rng.below(3);
       case (roll)
         // Stop the clock with shift data or a WRAP still queued
         0: begin
-          if (g != null && !awaiting[g.id] && chance(60)) begin
-            line($sformatf("shift g%0d pat=atpg_%04d", g.id, below(8)));
+          if (g != null && !awaiting[g.id] && rng.chance(60)) begin
+            line($sformatf("shift g%0d pat=atpg_%04d", g.id, rng.below(8)));
             awaiting[g.id] = 1;
           end else if (e >= first_wrapped) begin
             long_wrap(e);
@@ -502,14 +490,14 @@ package tb_top_hunt_pkg;
 
         // Reset the core in the middle of a WRAP, or between commands
         1: begin
-          if (e >= first_wrapped && chance(70)) long_wrap(e);
-          hold = 20 + below(400);
-          line($sformatf("core_reset ep=%0d ns=%0d after=%0d", e, hold, 20 + below(1500)));
+          if (e >= first_wrapped && rng.chance(70)) long_wrap(e);
+          hold = 20 + rng.below(400);
+          line($sformatf("core_reset ep=%0d ns=%0d after=%0d", e, hold, 20 + rng.below(1500)));
           count("core reset");
           after_domain(e);
         end
         default: begin
-          line($sformatf("core_reset ep=%0d hold after=%0d", e, below(300)));
+          line($sformatf("core_reset ep=%0d hold after=%0d", e, rng.below(300)));
           held[e] = 1;
           count("core reset held");
         end
@@ -525,7 +513,7 @@ package tb_top_hunt_pkg;
       int choice;
       launch_all();
       line("wait idle");
-      choice = below(5);
+      choice = rng.below(5);
       case (choice)
         0: kind = "net_reset";
         1: kind = "srst";
@@ -537,14 +525,14 @@ package tb_top_hunt_pkg;
       // Answers and WRAP packets in flight when it hits. A tester reset drops the answers that are
       // waiting in the output queue, and the model cannot tell which those are.
       if (kind != "tp_reset") begin
-        if (chance(50)) status_query();
-        if (chance(50)) wrap_ops();
+        if (rng.chance(50)) status_query();
+        if (rng.chance(50)) wrap_ops();
       end
       ready_groups(ready);
-      if (chance(70) && ready.size() != 0) begin
+      if (rng.chance(70) && ready.size() != 0) begin
         pick(ready, ids);
-        text = $sformatf("shift %s pat=atpg_%04d cut=%s@1", group_names(ids), below(8), kind);
-        if (chance(50)) text = {text, $sformatf(":%0d", 2 + 2 * below(2))};
+        text = $sformatf("shift %s pat=atpg_%04d cut=%s@1", group_names(ids), rng.below(8), kind);
+        if (rng.chance(50)) text = {text, $sformatf(":%0d", 2 + 2 * rng.below(2))};
         line(text);
         foreach (ids[i]) awaiting[ids[i]] = 1;
         count({"cut by ", kind, " in a SHIFT packet"});
@@ -553,9 +541,9 @@ package tb_top_hunt_pkg;
         count({kind, " between packets"});
       end
       line("sync");
-      if (chance(50)) line("status root");
+      if (rng.chance(50)) line("status root");
       if (kind == "net_reset" || kind == "srst") begin
-        for (int e = 0; e < num_ep; e++) if (chance(15)) line($sformatf("wir ep=%0d read", e));
+        for (int e = 0; e < num_ep; e++) if (rng.chance(15)) line($sformatf("wir ep=%0d read", e));
         line("settle");
         draw_groups();
       end
@@ -581,8 +569,8 @@ package tb_top_hunt_pkg;
         return;
       end
       foreach (groups[i]) if (groups[i].id == waiting[0]) g = groups[i];
-      e = g.eps[below(g.eps.size())];
-      divider = 8'(1 + below(4));
+      e = g.eps[rng.below(g.eps.size())];
+      divider = 8'(1 + rng.below(4));
       shape = {2'b0, env.model.ep[e].compare, 5'(env.model.ep[e].chains)};
       line($sformatf("cfg dom=%0d reg=EP_SHAPE val='h%02h%02h", e, divider, shape));
       count("divider written during a pattern");
@@ -598,15 +586,16 @@ package tb_top_hunt_pkg;
       draw_groups();
 
       // Stuck captures in one or two endpoints
-      faults = 1 + below(2);
+      faults = 1 + rng.below(2);
       repeat (faults) begin
         int e;
         int chain;
         int flop;
-        e = below(num_ep);
-        chain = below(env.cfg.chains[e]);
-        flop = below(env.cfg.lengths[e]);
-        line($sformatf("fault set ep=%0d chain=%0d flop=%0d val=%0d", e, chain, flop, below(2)));
+        e = rng.below(num_ep);
+        chain = rng.below(env.cfg.chains[e]);
+        flop = rng.below(env.cfg.lengths[e]);
+        line($sformatf("fault set ep=%0d chain=%0d flop=%0d val=%0d", e, chain, flop, rng.below(2)
+             ));
       end
       line("wait idle");
     endtask
@@ -615,11 +604,11 @@ package tb_top_hunt_pkg;
       int roll;
       int waiting[$];
       awaiting_groups(waiting);
-      if (waiting.size() != 0 && chance(35)) begin
+      if (waiting.size() != 0 && rng.chance(35)) begin
         launch_some();
         return;
       end
-      roll = below(100);
+      roll = rng.below(100);
       if (roll < 26) pattern();
       else if (roll < 40) common_write();
       else if (roll < 56) wrap_ops();

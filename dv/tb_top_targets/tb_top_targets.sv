@@ -17,18 +17,8 @@ module tb_top_targets;
   localparam real TesterCycles = 2.0;
 
   // 128 tiles of 16 chains by 412 cells, four cores of 4 chains by 1980, four idle cores
-  function automatic logic [135:0][4:0] chain_counts();
-    for (int e = 0; e < 136; e++) chain_counts[e] = e < NumTiles ? 5'd16 : (e < 132 ? 5'd4 : 5'd1);
-  endfunction
-
-  function automatic logic [135:0][11:0] chain_lengths();
-    for (int e = 0; e < 136; e++) begin
-      chain_lengths[e] = e < NumTiles ? 12'd412 : (e < 132 ? 12'd1980 : 12'd1);
-    end
-  endfunction
-
-  localparam logic [135:0][4:0] Chains = chain_counts();
-  localparam logic [135:0][11:0] Lengths = chain_lengths();
+  localparam logic [135:0][4:0] Chains = banded_chains('{NumTiles, 132, NumEp}, '{16, 4, 1});
+  localparam logic [135:0][11:0] Lengths = banded_lengths('{NumTiles, 132, NumEp}, '{412, 1980, 1});
 
   ctm_tb_if tbif ();
 
@@ -149,11 +139,8 @@ module tb_top_targets;
     cfg = new("tb_top_targets", Branches, Hops);
     cfg.watchdog_cycles = 600000;
     slowest = 0.0;
-    for (int e = 0; e < NumEp; e++) begin
-      cfg.chains[e] = Chains[e];
-      cfg.lengths[e] = Lengths[e];
-      cfg.core_period_ns[e] = e < NumTiles ? 5.0 : 1.667;
-    end
+    cfg.set_layout(Chains, Lengths);
+    for (int e = 0; e < NumEp; e++) cfg.core_period_ns[e] = e < NumTiles ? 5.0 : 1.667;
     env = new(tbif, cfg);
     core_grid_ps = 50;
     env.start();

@@ -50,13 +50,10 @@ module tb_top_wrap_behind;
     cfg = new("tb_top_wrap_behind", Branches, Hops);
     cfg.wrappers = 1;
     cfg.watchdog_cycles = 600000;
+    cfg.set_layout(Chains, Lengths);
 
     // Run the tiles at 600 MHz and the wrapped cores of the last hop at 600, 400, 300 and 200 MHz
-    for (int e = 0; e < NumEp; e++) begin
-      cfg.chains[e] = Chains[e];
-      cfg.lengths[e] = Lengths[e];
-      cfg.core_period_ns[e] = 1.667;
-    end
+    for (int e = 0; e < NumEp; e++) cfg.core_period_ns[e] = 1.667;
     cfg.core_period_ns[NumEp-3] = 2.5;
     cfg.core_period_ns[NumEp-2] = 3.333;
     cfg.core_period_ns[NumEp-1] = 5.0;
