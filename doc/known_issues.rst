@@ -205,16 +205,20 @@ Weaknesses
        equal clocks, with no late pulse. Dividers 1 and 2 at equal clocks are not measured.
    * - repeated code
      - both top-level harnesses still map the same endpoint ports into ``ctm_tb_endpoints``, and
-       ``ctm_tb_top`` and ``ctm_tb_top_mem`` repeat their parameter headers. ``tb_top_targets`` keeps
-       its own module for its stall census, and ``tb_top_wrap_behind`` keeps its own for its layout
-       of 16 chains and per-core clock periods. ``tb_top_hunt`` repeats the chain-layout functions
-       of these two and the xorshift draw of ``tb_fabric_ep``'s package. The Gray-code helpers of
-       ``ctm_async_fifo``, ``ctm_tp_ingress`` and ``ctm_tp_egress`` are left as they are, ``tb_tap_resets`` repeats the
-       JTAG tasks of ``tb_tap``, the wrapper proof's testbench keeps its own closing block, and the
-       gate-level shell repeats the port list of ``ctm_top_pin`` to wrap the netlist. The harness of
-       the shift control proof repeats the command buffer of ``ctm_ep_core`` that feeds the shift
-       control, so a change there must be made in both, and the AXI writer and reader repeat the
-       shape of their channel registers.
+       ``ctm_tb_top`` and ``ctm_tb_top_mem`` repeat their parameter headers, because sharing them
+       would need a macro or parameters in the module body. ``tb_top_targets`` keeps its own module
+       for its stall census, ``tb_top_wrap_behind`` for its layout of 16 chains and per-core clock
+       periods, and ``tb_top_hunt`` for its clock draw, so the three repeat the instance of
+       ``ctm_tb_harness``. Their chain layouts come from ``banded_chains``, ``banded_lengths`` and
+       ``set_layout`` of the environment package, and ``tb_top_hunt`` and ``tb_fabric_ep`` draw from
+       ``ctm_random``. The ATE model, the tester clock pauses, the AXI memory and the APB driver keep
+       their own xorshift step. The Gray-code helpers of ``ctm_async_fifo``, ``ctm_tp_ingress`` and
+       ``ctm_tp_egress`` are left as they are, ``tb_tap_resets`` repeats the JTAG tasks of
+       ``tb_tap``, the wrapper proof's testbench keeps its own closing block, and the gate-level
+       shell repeats the port list of ``ctm_top_pin`` to wrap the netlist. The harness of the shift
+       control proof repeats the command buffer of ``ctm_ep_core`` that feeds the shift control, so
+       a change there must be made in both, and the AXI writer and reader repeat the shape of their
+       channel registers.
    * - zero-cycle unload in the endpoint testbench
      - the unit model of ``tb_endpoint`` expects an answer to an UNLOAD of zero cycles, which the
        interface specification (Unload) rules out. ``tb_endpoint`` never sends one, so its runs are
