@@ -51,17 +51,8 @@ measurement that moves in steps of 2 network cycles, and the measured figure is 
 Features not built or not passing
 ---------------------------------
 
-Every feature of the interface specification is built.
-
-.. list-table::
-   :header-rows: 1
-
-   * - sign-off run
-     - state
-   * - ``make pnr`` of the host, the sequencer and the tester port ingress on the current design
-     - not yet run, so release 1.0 is not claimed. Their last layouts passed (the host with +368.4
-       ps of setup and +4.7 ps of hold slack) but were made before their fixes of design review rows
-       48, 49 and 52 and of the ring writer's reset values.
+Every feature of the interface specification is built, and every sign-off run of release 1.0
+passes (README, Release status).
 
 Weaknesses
 ----------
@@ -76,7 +67,7 @@ Weaknesses
        constraints give the ports a hold window of 83 ps against the ideal clock, which the flops
        next to them cannot meet before layout. ``make synth`` shows it at both corners
        (Verification, Sign-off runs). Between flops every clock meets hold. After layout every unit
-       of ``make pnr`` met hold at both corners in its last layout, ports included.
+       of ``make pnr`` meets hold at both corners, ports included.
    * - timing of resets
      - before layout, ``make timing`` and ``make synth`` use ideal clocks and unbuffered resets and
        check no recovery or removal. After layout the reset ports of every unit are false paths. A
@@ -123,8 +114,8 @@ Weaknesses
        cell. No gate-level simulation checks it.
    * - writer buffer read
      - the writer's W register loads through a 32-to-1 select of 128-bit rows, more than the one
-       8-way select per stage of the timing budget. The last layout of the host met setup with
-       +368.4 ps at the slow corner (``make pnr``), so the select is left as it is.
+       8-way select per stage of the timing budget. The routed host meets setup with
+       +388.1 ps at the slow corner (``make pnr``), so the select is left as it is.
    * - stopped ring
      - after a write error the egress, and through it the return lane, is held until you write
        RING_BASE or RING_SIZE or reset the network. Responses taken but not yet published when the

@@ -930,18 +930,18 @@ Layout
 
 ``make pnr`` runs each unit alone (see the README, Using the repository) and
 ``scripts/pnr_summary.sh`` judges it. Slacks are in picoseconds after routing, with extracted
-parasitics and propagated clocks, and the run time is the sum of the flow's steps. The last column
-gives the design that each unit was laid out from.
+parasitics and propagated clocks, and the run time is the sum of the flow's steps. Every unit was
+laid out from RTL and constraints equal to those of commit f63cd35, the release design.
 
-The units marked f63cd35 were run with ``make pnr-UNIT`` on that commit (the endpoint on commit
-5135bfe, whose endpoint RTL, primitives, package and constraints equal those of f63cd35), and the
-summary script judged them together (``2 passed, 0 failed``). They shared the machine with other
-unit layouts, full-size simulations and synthesis, which is why the endpoint took 190 minutes
-against about 55 on a quiet machine. The other rows come from the previous layout run, which judged
-all twelve units together (``12 passed, 0 failed``). The units marked same RTL were laid out from
-RTL and constraints equal to those of f63cd35. The host, the sequencer and the tester port ingress
-have changed since that run (design review rows 48, 49 and 52 and the ring writer's reset values)
-and have not been laid out on f63cd35, so their rows are not figures of this design.
+The host, the sequencer and the tester port ingress were laid out one at a time with
+``make pnr-UNIT`` on commit 311123a, whose RTL and constraints are those of f63cd35, and the summary
+script judged them together (``3 passed, 0 failed``). Small simulations ran beside the host at low
+priority, so its time is longer than on a quiet machine. The endpoint (on commit 5135bfe, whose
+endpoint RTL, primitives, package and constraints equal those of f63cd35) and the TAP were judged
+together in an earlier run (``2 passed, 0 failed``), in which they shared the machine with other
+layouts, full-size simulations and synthesis, so the endpoint took 190 minutes against about 55 on
+a quiet machine. The rows marked earlier run come from the layout run before that, which judged all
+twelve units together (``12 passed, 0 failed``).
 
 .. list-table::
    :header-rows: 1
@@ -971,17 +971,17 @@ and have not been laid out on f63cd35, so their rows are not figures of this des
      - pass
      - f63cd35
    * - sequencer
-     - 9,209
-     - 4,596.4
+     - 9,242
+     - 4,636.8
      - 36.5 %
-     - +436.2
-     - +879.2
-     - +28.6
-     - +15.0
+     - +472.5
+     - +903.1
+     - +26.3
+     - +14.5
      - 0
-     - 25.2
+     - 30.0
      - pass
-     - earlier, RTL changed since
+     - f63cd35
    * - fabric root
      - 919
      - 274.8
@@ -993,7 +993,7 @@ and have not been laid out on f63cd35, so their rows are not figures of this des
      - 0
      - 4.7
      - pass
-     - earlier, same RTL
+     - f63cd35, earlier run
    * - hop
      - 1,785
      - 519.3
@@ -1005,7 +1005,7 @@ and have not been laid out on f63cd35, so their rows are not figures of this des
      - 0
      - 6.4
      - pass
-     - earlier, same RTL
+     - f63cd35, earlier run
    * - last hop
      - 1,650
      - 483.0
@@ -1017,19 +1017,19 @@ and have not been laid out on f63cd35, so their rows are not figures of this des
      - 0
      - 5.8
      - pass
-     - earlier, same RTL
+     - f63cd35, earlier run
    * - tester port ingress
-     - 4,756
-     - 1,625.0
-     - 50.5 %
-     - +776.8
-     - +884.6
-     - +25.4
-     - +27.3
+     - 4,786
+     - 1,629.3
+     - 50.7 %
+     - +722.6
+     - +859.2
+     - +23.5
+     - +29.1
      - 0
-     - 23.7
+     - 30.1
      - pass
-     - earlier, RTL changed since
+     - f63cd35
    * - framer
      - 1,815
      - 583.9
@@ -1041,7 +1041,7 @@ and have not been laid out on f63cd35, so their rows are not figures of this des
      - 0
      - 5.1
      - pass
-     - earlier, same RTL
+     - f63cd35, earlier run
    * - tester port egress
      - 2,697
      - 970.8
@@ -1053,7 +1053,7 @@ and have not been laid out on f63cd35, so their rows are not figures of this des
      - 0
      - 11.6
      - pass
-     - earlier, same RTL
+     - f63cd35, earlier run
    * - egress
      - 932
      - 282.0
@@ -1065,7 +1065,7 @@ and have not been laid out on f63cd35, so their rows are not figures of this des
      - 0
      - 3.5
      - pass
-     - earlier, same RTL
+     - f63cd35, earlier run
    * - broadcast root
      - 324
      - 95.0
@@ -1077,7 +1077,7 @@ and have not been laid out on f63cd35, so their rows are not figures of this des
      - 0
      - 2.2
      - pass
-     - earlier, same RTL
+     - f63cd35, earlier run
    * - TAP
      - 750
      - 273.9
@@ -1091,17 +1091,18 @@ and have not been laid out on f63cd35, so their rows are not figures of this des
      - pass
      - f63cd35
    * - host (memory-fed, four ``fakeregfile_128x64`` macros)
-     - 25,579
-     - 11,333.9
-     - 49.5 %
-     - +368.4
-     - +841.9
-     - +31.2
-     - +4.7
+     - 25,473
+     - 11,339.7
+     - 49.4 %
+     - +388.1
+     - +855.9
+     - +18.0
+     - +2.6
      - 0
-     - 67.4
+     - 126.7
      - pass
-     - earlier, RTL changed since
+     - f63cd35
+
 
 The endpoint's worst setup path at the slow corner runs from a port, and its worst path between
 flops has +522.4 ps on the core clock. Every crossing is constrained (345 in the endpoint), and
