@@ -109,7 +109,7 @@ reading of the RTL against the specification, the full-size target run and the m
      - minor
      - Chain count and length of the tile model are parameters, and only the target runs use the
        full size.
-     - CI run time of ``make test``
+     - ``.ci/run`` (time of the ``make test`` job), ``make targets-full``
    * - 12
      - The payload efficiency counted received packet words and left the idle words out.
      - minor
@@ -209,7 +209,8 @@ reading of the RTL against the specification, the full-size target run and the m
        selected whole branches.
      - serious
      - Each endpoint takes the branch count of its fabric as a parameter.
-     - ``tb_fabric_ep``, top-level tests
+     - ``tb_fabric_ep``, and ``tb_top_smoke``, ``tb_top_shift`` and the other top-level tests at 2 x 3
+       and 2 x 4
    * - 25
      - A fast tile reaches the next pattern start while the slowest tiles are still in their capture
        handshake with full queues, so its first-pulse hold releases at once and it carries a lead of
@@ -240,8 +241,9 @@ reading of the RTL against the specification, the full-size target run and the m
    * - 27
      - With 500 cycles from a read request to its first beat, each burst holds its outstanding slot
        for about 517 cycles, while eight bursts of 64 words last 512 cycles at one word per cycle.
-       The reader drains its buffer at the end of every round and the framer sees 0.9906 words per
-       cycle. Row 10's 4 KB buffer removes the room limit but not this one.
+       The reader drains its buffer at the end of every round, so the reader alone gives 0.9906
+       words per cycle and the framer 0.990 at the top level. Row 10's 4 KB buffer removes the room
+       limit but not this one.
      - serious
      - None within eight outstanding bursts. Full rate holds up to 495 cycles of
        latency, and the miss is listed as a known issue.
