@@ -36,11 +36,11 @@ Targets not met
        each burst keeps its slot for its latency plus its 16 beats, so no reader with eight
        outstanding bursts can reach full rate at 500 cycles (design review row 27).
    * - ``.ci/run`` within half an hour
-     - 2716 s from a clean clone on the current design, every check passing
-     - missed. In an earlier run on the same code, lint, elab, formal and the mutants had passed by
-       1705 s while the tests were still running, so ``make test`` and ``make coverage`` after it set
-       the end. The design before ``tb_top_hunt`` was added took 2034 s, and the cause of the rise
-       has not been looked into.
+     - 2638 s from a clean clone on the release design, every check passing (2034 s on the design
+       before ``tb_top_hunt`` and the fixes of design review rows 47 to 52)
+     - missed. Lint, elab, formal and the mutants end by 1663 s, and the tests job ends at 2634 s.
+       Its 15 top-level simulators are each built for their own harness parameters, and until
+       1663 s they share the 8 cores with the other jobs.
 
 The other three targets of the interface specification (Performance) are met by
 ``make targets-full`` on seeds 1, 2 and 3 (README, Results). The stall margin of the cores rests on

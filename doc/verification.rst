@@ -1496,14 +1496,11 @@ open-burst flag changed instead, the same miter fails in its base case.
 What was run
 ------------
 
-On the current design ``.ci/run`` passed from a clean clone in 2716 s, on commit 311123a, whose
-code equals that of f63cd35. Its ``make test`` built and ran every testbench with seed 1 and random
-initial state, ``tb_top_hunt`` and ``tb_top_unload_pause`` included, and every one passed but the
-two rate tests listed in Known issues (Failing tests), which do not fail the run.
-
-The closing lines below come from the ``.ci/run`` before the fixes of design review rows 47 to 52
-(2034 s, every check passed), which did not yet hold ``tb_top_hunt`` or ``tb_top_unload_pause``.
-The two rate tests failed in it as listed.
+``.ci/run`` passed from a clean clone with an empty HOME in 2638 s, on commit 25904fa, which differs from the release
+commit only in the documents.
+Its ``make test`` built and ran every testbench with seed 1 and random initial state, and every
+one passed but the two rate tests listed in Known issues (Failing tests), which do not fail the
+run. The closing lines below are those of that run.
 
 .. list-table::
    :header-rows: 1
@@ -1515,15 +1512,15 @@ The two rate tests failed in it as listed.
    * - ``tb_async_fifo``
      - 152 passed, 0 failed
    * - ``tb_axi_host``
-     - 20 passed, 0 failed
+     - 21 passed, 0 failed
    * - ``tb_axi_host_macro``
-     - 20 passed, 0 failed
+     - 21 passed, 0 failed
    * - ``tb_axi_rate``
      - 0 passed, 2 failed
    * - ``tb_axi_rate_burst``
      - 1 passed, 0 failed
    * - ``tb_endpoint``
-     - 17410 passed, 0 failed
+     - 17359 passed, 0 failed
    * - ``tb_ep_core``
      - 49 passed, 0 failed
    * - ``tb_fabric``
@@ -1535,9 +1532,9 @@ The two rate tests failed in it as listed.
    * - ``tb_mem_bcast``
      - 777 passed, 0 failed
    * - ``tb_mem_errors``
-     - 1627 passed, 0 failed
+     - 2096 passed, 0 failed
    * - ``tb_mem_host``
-     - 2513 passed, 0 failed
+     - 2927 passed, 0 failed
    * - ``tb_mem_host_macro``
      - 436 passed, 0 failed
    * - ``tb_mem_rate``
@@ -1553,9 +1550,9 @@ The two rate tests failed in it as listed.
    * - ``tb_regfile``
      - 9 passed, 0 failed
    * - ``tb_sequencer``
-     - 270195 passed, 0 failed
+     - 273497 passed, 0 failed
    * - ``tb_tap``
-     - 34 passed, 0 failed
+     - 53 passed, 0 failed
    * - ``tb_tap_resets``
      - 12 passed, 0 failed
    * - ``tb_top_bcast``
@@ -1563,9 +1560,11 @@ The two rate tests failed in it as listed.
    * - ``tb_top_egress_reset``
      - 376 passed, 0 failed
    * - ``tb_top_errors``
-     - 276 passed, 0 failed
+     - 531 passed, 0 failed
    * - ``tb_top_held_reset``
      - 129 passed, 0 failed
+   * - ``tb_top_hunt``
+     - 1489 passed, 0 failed
    * - ``tb_top_lifo``
      - 142 passed, 0 failed
    * - ``tb_top_lifo_clock``
@@ -1578,6 +1577,8 @@ The two rate tests failed in it as listed.
      - 229 passed, 0 failed
    * - ``tb_top_targets``
      - 1545 passed, 0 failed
+   * - ``tb_top_unload_pause``
+     - 1737 passed, 0 failed
    * - ``tb_top_wrap``
      - 578 passed, 0 failed
    * - ``tb_top_wrap_behind``
@@ -1585,9 +1586,10 @@ The two rate tests failed in it as listed.
    * - ``tb_top_wrap_order``
      - 252 passed, 0 failed
    * - ``tb_tp_port``
-     - 49 passed, 0 failed
+     - 55 passed, 0 failed
    * - ``tb_wrapper``
      - 142 passed, 0 failed
+
 
 ``tb_mem_ring_rate`` measured 1.000 words per network cycle into the ring with the write response
 500 cycles after AW, against 0.999 at the shortest write latency, so the egress and not the writer

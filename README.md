@@ -75,22 +75,23 @@ internal formats in [Microarchitecture](doc/microarchitecture.rst), and the test
 
 ## Release status
 
-Release 1.0 is not claimed yet, because the host, the sequencer and the tester port ingress have
-not been laid out on the current design. Every other run that the release needs has passed on the
-current RTL, constraints and tests, which are those of commit f63cd35 (the later commits change
-only the documents). `.ci/run` ran on commit 311123a, and the other runs on f63cd35 or, for some
+This is release 1.0. Its RTL and constraints are those of commit f63cd35, and the later commits
+change only the tests, the reference model and the documents. `.ci/run` ran on commit 25904fa, which
+differs from the release commit only in the documents, and the other runs on f63cd35 or, for some
 unit layouts, on identical RTL (Verification, Sign-off runs).
 
 | run | result |
 |---|---|
-| `make lint`, `make elab`, `make formal`, `make mutants-ci`, `make test`, `make coverage` | pass in one `.ci/run` from a clean clone, 2716 s in all. The two rate tests listed as failing in the Known issues document do not fail `make test` |
+| `make lint`, `make elab`, `make formal`, `make mutants-ci`, `make test`, `make coverage` | pass in one `.ci/run` from a clean clone, 2638 s in all. The two rate tests listed as failing in the Known issues document do not fail `make test` |
 | `make synth` | every clock meets setup at both corners at full size |
 | `make timing` | every clock meets setup at both corners in the layout configuration |
 | `make gate` | `2 passed, 0 failed` |
-| `make pnr` | nine of the twelve units pass on the current RTL, the endpoint and the TAP in one run (`2 passed, 0 failed`) and the other seven in an earlier run from identical RTL. The host, the sequencer and the tester port ingress have not been laid out on the current design |
+| `make pnr` | every one of the twelve units passes, the host, the sequencer and the tester port ingress in one run (`3 passed, 0 failed`), the endpoint and the TAP in an earlier one (`2 passed, 0 failed`) and the other seven in the run before that (`12 passed, 0 failed`), each from RTL and constraints equal to those of f63cd35 |
 | `make targets-full`, seeds 1, 2 and 3 | `2363 passed, 0 failed` on each seed |
 
-The Known issues document lists the missed targets, the failing tests and the known weaknesses.
+The Known issues document lists the missed targets (the memory-fed reader at 500 cycles of read
+latency and the CI time), the failing tests and the known weaknesses, among them an abort count
+that moves when a SHIFT packet is cut between a pattern start and the group's first word.
 
 ## Using the repository
 
@@ -166,9 +167,9 @@ synthesis, before placement, with ideal clocks and unbuffered resets.
 | worst hold slack between flops, both corners, layout configuration | 0 ps or more | +31 ps | `make timing` |
 | clock crossings with a maximum delay, layout configuration | every crossing | 2910 endpoints, worst +912 ps | `make timing` |
 | cells of the layout configuration | | 206,614 | `make timing` |
-| layout of every unit of the layout configuration, routed at both corners | every net routed, no DRC, no negative slack | nine units pass on the current RTL, among them the endpoint (setup +66.0 ps at the slow corner, hold +18.9 ps at the fast corner). The host, the sequencer and the tester port ingress have not been laid out on the current design | `make pnr` |
-| CI run: lint, elab, formal, mutants and tests side by side on 8 cores, then coverage, from a clean clone with an empty HOME | half an hour | missed: 2716 s on the current design, every check passing | `.ci/run` |
-| RTL lines and branches run by the tests | 90 % each | 90 % or more of each, and 47 of 47 cover points, on the current design | `make coverage` |
+| layout of every unit of the layout configuration, routed at both corners | every net routed, no DRC, no negative slack | all 12 units pass. The smallest setup slack is +66.0 ps (the endpoint, slow corner) and the smallest hold slack +2.6 ps (the host, fast corner) | `make pnr` |
+| CI run: lint, elab, formal, mutants and tests side by side on 8 cores, then coverage, from a clean clone with an empty HOME | half an hour | missed: 2638 s, every check passing | `.ci/run` |
+| RTL lines and branches run by the tests | 90 % each | 99.3 % of 3,021 lines, 98.5 % of 1,172 branches, 53 of 53 cover points | `make coverage` |
 | formal proofs | every proof passes | 25 SymbiYosys tasks and 8 Verilator runs pass (`33 passed, 0 failed`), three of the tasks bounded (the hop at DEPTH 4, inside and at the end of a branch, and the broadcast root at eight branches) | `make formal` |
 | mutants | every one killed, proved equivalent or waived (at most two) | 58 rows: 52 killed, 4 proved equivalent, 2 waived (`58 passed, 0 failed` on the current design) | `make mutants-ci` |
 | synthesized netlist of the `tb_top_smoke` size: smoke test, and every output known after reset from X | both pass | 160,651 cells, `2 passed, 0 failed` | `make gate` |
@@ -176,9 +177,9 @@ synthesis, before placement, with ideal clocks and unbuffered resets.
 | worst slack at full size, every clock, both corners | 0 ps or more at the stated clocks, every crossing with a maximum delay | setup +460 ps (network clock, slow corner), hold between flops +31 ps, 46,302 crossing endpoints with a maximum delay, worst +980 ps | `make synth` |
 | broadcast write model | no violation, under 5 minutes | 3.1 million states, 47 s on four threads | `make model` |
 | fabric credit model | no violation, under 5 minutes | 186,000 states, 53 s on four threads | `make model` |
-| payload efficiency, 128 tiles in broadcast and four cores | at least 94 % | 97.51 % on seeds 1, 2 and 3, and 94 % or more in the CI-sized run | `make targets-full`, `make test` (`tb_top_targets`) |
+| payload efficiency, 128 tiles in broadcast and four cores | at least 94 % | 97.51 % on seeds 1, 2 and 3, 97.27 % in the CI-sized run | `make targets-full`, `make test` (`tb_top_targets`) |
 | shift stalls, 128 tiles at 200 MHz and four cores at 100 MHz, tester at full rate | 0 | 0 on seeds 1, 2 and 3, 0 in the CI-sized run | `make targets-full`, `make test` (`tb_top_targets`) |
-| broadcast write to all 136 domains | 64 network cycles plus 4 cycles of the slowest core, 76.1 cycles here | at most 76.0 network cycles (88.0 at the ports) on seeds 1, 2 and 3, and within the target in the CI-sized run | `make targets-full`, `make test` (`tb_top_targets`) |
+| broadcast write to all 136 domains | 64 network cycles plus 4 cycles of the slowest core, 76.1 cycles here | at most 76.0 network cycles (88.0 at the ports) on seeds 1, 2 and 3 and in the CI-sized run | `make targets-full`, `make test` (`tb_top_targets`) |
 | the same writes sent one domain at a time | | 8597.1, 8583.1 and 8571.1 network cycles on seeds 1, 2 and 3 | `make targets-full` |
 | words per network cycle into the framer of the memory-fed build, first read beat 500 cycles after its request | 1 | 0.990 (missed), 0.9906 on the reader alone | `make test` (`tb_mem_rate`, `tb_axi_rate`) |
 | the same, each read burst 500 cycles from its AR handshake to RLAST | 1 | 1.000, and 1.0000 on the reader alone | `make test` (`tb_mem_rate_burst`, `tb_axi_rate_burst`) |
@@ -187,10 +188,7 @@ synthesis, before placement, with ideal clocks and unbuffered resets.
 | first WRCK pulse after the last scan pulse, WRAP right behind shift data at divider 1 | after it | 6 to 7 core cycles after | `make test` (`tb_ep_core`) |
 | shortest phase on a `CLOCK_CELL2` clock pin across WIR updates, functional half periods 2 to 10 ns | half the functional period | 2025 ps, against a shortest half period of 2000 ps (2017 ps in the test-mode phase) | `make test` (`tb_wrapper`) |
 
-The `make test` figures of the host rates, the unload pulses, the WRCK order and the clock pin
-were measured before the fixes of design review rows 47 to 52. On the current design every one of
-these tests passed in `.ci/run` but `tb_mem_rate` and `tb_axi_rate`, which are listed as failing, and
-`tb_top_targets` passed with the targets met. The two framer rows are the two readings of the
+The `make test` figures come from the `.ci/run` of the Release status. The two framer rows are the two readings of the
 memory-fed target's read latency, and the Known issues document gives the reason for the miss. The
 broadcast figure is an upper bound, as Verification (Figures) explains.
 
