@@ -838,10 +838,24 @@ that they reuse the compiled files of the tests from the compiler cache.
 
 ``make coverage`` needs ``lcov`` (Debian package ``lcov``) besides Verilator.
 
-On the current design ``make coverage`` passed in ``.ci/run`` on the data of that run's
-``make test``, with seed 1 and ``tb_top_targets`` left out as stated above. The lines and the
-branches of ``rtl/`` each reached the 90 % target, and all 47 cover points of the test plan were
-hit.
+On the release design ``make coverage`` passed in ``.ci/run`` (commit 25904fa) on the data of
+that run's ``make test``, with seed 1 and ``tb_top_targets`` left out as stated above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - measure
+     - target
+     - reached
+   * - lines of ``rtl/``
+     - 90 %
+     - 99.3 % (3000 of 3021)
+   * - branches of ``rtl/``
+     - 90 %
+     - 98.5 % (1154 of 1172)
+   * - cover points of the test plan
+     - every one
+     - 53 of 53
 
 Memory macro models
 -------------------
