@@ -197,8 +197,7 @@ scoreboard run unchanged. It replaces the tester driver and monitor with these:
 * ``ENABLE`` and ``NET_SRST`` of CTRL take the place of TAM_CTRL, and STATUS the place of
   TAM_STATUS. A cut by ``disable``, ``net_reset`` or ``srst`` in a program is applied after the
   descriptor that holds the first part of the packet has completed. While NET_SRST holds the
-  network, HOST_STATUS must show the reader busy whenever the memory model still has a read burst
-  open. TRST and tester resets do not exist in this build, and a tester clock pause becomes a
+  network, HOST_STATUS must show the reader busy. TRST and tester resets do not exist in this build, and a tester clock pause becomes a
   descriptor queue that runs dry in the middle of a packet.
 
 The AXI memory model is a sparse store of 128-bit beats with random read latency, random write

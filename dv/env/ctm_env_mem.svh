@@ -434,9 +434,9 @@ class ctm_env_mem extends ctm_env;
     bit [31:0] value;
     bit error;
     reg_read(RegHostStatus, value);
-    check(value[6] == 1'b1 && value[5] == 1'b0 && value[2:0] == 0, $sformatf(
-          "HOST_STATUS %08h under NET_SRST: queue and ring empty, network in reset", value));
-    check_reader_busy(value, "under NET_SRST");
+    check(value[6] == 1'b1 && value[5] == 1'b0 && value[4] == 1'b1 && value[2:0] == 0, $sformatf(
+          "HOST_STATUS %08h under NET_SRST: queue and ring empty, reader busy, network in reset",
+          value));
     reg_read(RegStatus, value);
     check(value == 0, $sformatf("STATUS reads %08h under NET_SRST", value));
     reg_read(RegRingWptr, value);
@@ -445,19 +445,6 @@ class ctm_env_mem extends ctm_env;
     check(error, "DESC_PUSH refused under NET_SRST");
     refusals++;
   endtask
-
-  // Check HOST_STATUS bit 4 of a read that has just returned, at a time when no new burst can be
-  // requested. A burst that the memory model still counts was then requested before the read acted
-  // and was outstanding in the cycle in which it acted.
-  function void check_reader_busy(bit [31:0] value, string when);
-    if (mem.outstanding_reads == 0) return;
-    check(value[4], $sformatf(
-          "HOST_STATUS %08h %s shows the reader busy with %0d reads outstanding",
-          value,
-          when,
-          mem.outstanding_reads
-          ));
-  endfunction
 
   // -----------------------------------------------------------------------------------------------
   // End of run
