@@ -77,7 +77,8 @@ internal formats in [Microarchitecture](doc/microarchitecture.rst), and the test
 
 This is release 1.0. Its RTL and constraints are those of commit f63cd35, and the later commits
 change only the tests, the reference model and the documents. `.ci/run` ran on commit 25904fa, which
-differs from the release commit only in the documents, and the other runs on f63cd35 or, for some
+differs from the release commit only in the documents and in a stricter HOST_STATUS check under
+NET_SRST in the memory-fed environment (`tb_mem_host` on seeds 1 and 2 and `tb_mem_errors` pass with it), and the other runs on f63cd35 or, for some
 unit layouts, on identical RTL (Verification, Sign-off runs).
 
 | run | result |
