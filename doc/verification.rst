@@ -1510,7 +1510,8 @@ What was run
 ------------
 
 ``.ci/run`` passed from a clean clone with an empty HOME in 2638 s, on commit 25904fa, which differs from the release
-commit only in the documents.
+commit only in the documents and in a stricter HOST_STATUS check under NET_SRST (``tb_mem_host`` on
+seeds 1 and 2 and ``tb_mem_errors`` pass with it).
 Its ``make test`` built and ran every testbench with seed 1 and random initial state, and every
 one passed but the two rate tests listed in Known issues (Failing tests), which do not fail the
 run. The closing lines below are those of that run.
