@@ -249,9 +249,6 @@ Weaknesses
        testbenches cover a whole rule per file. ``tb_top_targets``, ``tb_top_wrap_behind``,
        ``gate_smoke`` and the wrapped-core part of the harness, which only ``WRAPPERS`` set
        elaborates, are not linted.
-   * - modules without assertions
-     - ``ctm_sync``, ``ctm_clock_gate``, ``ctm_clock_merge``, ``ctm_ram_1r1w``, ``ctm_axi_alive``,
-       ``ctm_core``, ``ctm_top_pin`` and ``ctm_top_mem`` contain no assertion macro.
    * - gate-level smoke test
      - ``gate_smoke`` replaces each cell but the clock gate by its Liberty function, because
        Verilator did not finish on the platform's Verilog cell models at this size. Only the Icarus

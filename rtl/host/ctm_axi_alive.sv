@@ -1,5 +1,7 @@
 // Host reset hand-over
 
+`include "ctm_assert.svh"
+
 module ctm_axi_alive #(
     parameter int unsigned DELAY = 4
 ) (
@@ -51,5 +53,17 @@ module ctm_axi_alive #(
       .d_i   (axi_alive_o),
       .q_o   (axi_alive_sync_o)
   );
+
+  // Checks
+  `CTM_ASSERT_INIT(delay_valid, DELAY >= 2)
+
+  // Each side and the other side's view of it are down while its reset is asserted
+  `CTM_ASSERT_ASYNC(net_down_in_reset, net_clk_i, !rst_ni |-> !net_alive_o && !axi_alive_sync_o)
+  `CTM_ASSERT_ASYNC(axi_down_in_reset, net_clk_i,
+                    !axi_rst_ni |-> !axi_alive_o && !net_alive_sync_o)
+
+  // Each side comes up no sooner than DELAY edges after its reset ends
+  `CTM_ASSERT(net_up_after_delay, net_clk_i, rst_ni, net_alive_o |-> $past(rst_ni, DELAY))
+  `CTM_ASSERT(axi_up_after_delay, net_clk_i, axi_rst_ni, axi_alive_o |-> $past(axi_rst_ni, DELAY))
 
 endmodule

@@ -1,5 +1,7 @@
 // Clock gate
 
+`include "ctm_assert.svh"
+
 module ctm_clock_gate (
   input  logic clk_i,
   input  logic enable_i,
@@ -26,5 +28,31 @@ module ctm_clock_gate (
 
   assign clk_o = clk_i && enable_latched;
 `endif
+
+  // Checks
+`ifndef SYNTHESIS
+  // Note the enable that the clock rises on
+  // The flag starts clear because a simulation can open with the clock high, with no enable
+  // latched yet for the first high phase.
+  logic clock_low;
+  logic enable_at_rise_q;
+  logic rise_seen_q;
+
+  assign clock_low = !clk_i;
+
+  initial begin
+    rise_seen_q = 1'b0;
+  end
+
+  always @(posedge clk_i) begin
+    enable_at_rise_q <= enable_i || test_enable_i;
+    rise_seen_q <= 1'b1;
+  end
+`endif
+
+  // The gated clock stays low through each low phase, and each high phase passes whole or not at
+  // all, so no enable change after the rising edge reaches the output
+  `CTM_ASSERT_ASYNC(low_while_clock_low, clk_i, !clk_o)
+  `CTM_ASSERT_ASYNC(whole_high_phase, clock_low, rise_seen_q |-> clk_o == enable_at_rise_q)
 
 endmodule

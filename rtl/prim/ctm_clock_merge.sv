@@ -1,5 +1,7 @@
 // Clock and level merge
 
+`include "ctm_assert.svh"
+
 module ctm_clock_merge (
     input  logic clk_i,
     input  logic clk_enable_i,
@@ -21,5 +23,17 @@ module ctm_clock_merge (
 `else
   assign clk_o = (clk_i && clk_enable_i) || (level_i && level_enable_i);
 `endif
+
+  // Checks
+`ifndef SYNTHESIS
+  logic clock_low;
+
+  assign clock_low = !clk_i;
+`endif
+
+  // A clock pulse passes only with the level path closed, and the output is low between the
+  // pulses while the clock path alone is open
+  `CTM_ASSERT_ASYNC(one_path_per_pulse, clock_low, clk_enable_i |-> !level_enable_i && clk_o)
+  `CTM_ASSERT_ASYNC(low_between_pulses, clk_i, clk_enable_i && !level_enable_i |-> !clk_o)
 
 endmodule

@@ -1,5 +1,7 @@
 // One-read one-write RAM
 
+`include "ctm_assert.svh"
+
 // The ASAP7 build always takes the macros
 `ifdef CTM_ASAP7
 `ifndef CTM_RAM_MACROS
@@ -106,5 +108,34 @@ module ctm_ram_1r1w #(
         WIDTH
     );
   end
+
+  // Checks
+`ifndef SYNTHESIS
+  // Model the rows that have been written and the data due from the last read
+  // The RAM has no reset, so the written flags start clear in the model alone.
+  logic [WIDTH-1:0] model_q[DEPTH];
+  logic [DEPTH-1:0] written_q;
+  logic [WIDTH-1:0] expected_q;
+  logic expected_valid_q;
+
+  initial begin
+    written_q = '0;
+    expected_valid_q = 1'b0;
+  end
+
+  always @(posedge clk_i) begin
+    if (read_i) begin
+      expected_q <= model_q[read_addr_i];
+      expected_valid_q <= written_q[read_addr_i];
+    end
+    if (write_i) begin
+      model_q[write_addr_i] <= write_data_i;
+      written_q[write_addr_i] <= 1'b1;
+    end
+  end
+`endif
+
+  // A read of a written row returns the data last written before it, held until the next read
+  `CTM_ASSERT_ASYNC(read_returns_written, clk_i, expected_valid_q |-> read_data_o == expected_q)
 
 endmodule

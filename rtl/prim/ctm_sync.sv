@@ -1,5 +1,7 @@
 // Two-flop synchronizer
 
+`include "ctm_assert.svh"
+
 module ctm_sync #(
   parameter int unsigned WIDTH = 1,
   parameter logic [WIDTH-1:0] RESET_VALUE = '0
@@ -25,5 +27,36 @@ module ctm_sync #(
   end
 
   assign q_o = sync_q;
+
+  // Checks
+`ifndef SYNTHESIS
+  // Count the edges since reset up to the two that fill the chain, and keep the output seen at
+  // the last falling edge
+  logic [1:0] edges_q;
+  logic [WIDTH-1:0] fall_value_q;
+  logic clock_low;
+
+  assign clock_low = !clk_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edges_q <= '0;
+    end else if (edges_q != 2'd2) begin
+      edges_q <= edges_q + 2'd1;
+    end
+  end
+
+  always_ff @(posedge clock_low or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fall_value_q <= RESET_VALUE;
+    end else begin
+      fall_value_q <= q_o;
+    end
+  end
+`endif
+
+  // The output takes only what the input held two edges earlier, and holds through the low phase
+  `CTM_ASSERT(output_from_input, clk_i, rst_ni, edges_q == 2'd2 |-> q_o == $past(d_i, 2))
+  `CTM_ASSERT(output_held_while_low, clk_i, rst_ni, q_o == fall_value_q)
 
 endmodule

@@ -1,5 +1,7 @@
 // Network core
 
+`include "ctm_assert.svh"
+
 module ctm_core
   import ctm_pkg::word_t, ctm_pkg::frm_t, ctm_pkg::fwd_t, ctm_pkg::rsp_t, ctm_pkg::ack_t;
   import ctm_pkg::CHANS, ctm_pkg::NUM_COMMON, ctm_pkg::COMMON_W;
@@ -234,5 +236,9 @@ module ctm_core
       .out_last_o  (out_last_o),
       .out_ready_i (out_ready_i)
   );
+
+  // Take no packet word and offer no response word in reset
+  `CTM_ASSERT_ASYNC(no_input_in_reset, net_clk_i, !net_rst_ni |-> !in_ready_o)
+  `CTM_ASSERT_ASYNC(no_output_in_reset, net_clk_i, !net_rst_ni |-> !out_valid_o)
 
 endmodule

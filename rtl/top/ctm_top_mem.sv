@@ -1,5 +1,7 @@
 // Memory-fed top level
 
+`include "ctm_assert.svh"
+
 module ctm_top_mem
   import ctm_pkg::word_t, ctm_pkg::AXI_ADDR_W, ctm_pkg::AXI_DATA_W, ctm_pkg::AXI_ID_W;
   import ctm_pkg::CHANS, ctm_pkg::NUM_COMMON, ctm_pkg::COMMON_W;
@@ -238,5 +240,27 @@ module ctm_top_mem
       .wsi_o           (wsi_o),
       .wso_i           (wso_i)
   );
+
+  // Checks
+`ifndef SYNTHESIS
+  localparam logic [PADDR_W-1:0] ADDR_DESC_PUSH = 12'h018;
+
+  logic push_act;
+
+  // Note a DESC_PUSH in the cycle in which it acts
+  assign push_act = s_psel_i && s_penable_i && !s_pready_o && s_pwrite_i &&
+      (s_paddr_i == ADDR_DESC_PUSH);
+`endif
+
+  // Complete no APB transfer while the registers are in reset, and drive no AXI valid or ready
+  // while the AXI side is
+  `CTM_ASSERT_ASYNC(apb_idle_in_reset, net_clk_i, !reg_rst_n |-> !s_pready_o)
+  `CTM_ASSERT_ASYNC(axi_idle_in_reset, net_clk_i,
+                    !axi_rst_n |-> !m_arvalid_o && !m_awvalid_o && !m_wvalid_o && !m_rready_o &&
+                    !m_bready_o)
+
+  // Refuse a push while the network is in reset and in the first cycle after it
+  `CTM_ASSERT(push_refused_in_network_reset, net_clk_i, reg_rst_n,
+              push_act && (!net_rst_n || !$past(net_rst_n)) |=> s_pready_o && s_pslverr_o)
 
 endmodule

@@ -1,5 +1,7 @@
 // Pin-fed top level
 
+`include "ctm_assert.svh"
+
 module ctm_top_pin
   import ctm_pkg::word_t, ctm_pkg::tp_word_t;
   import ctm_pkg::CHANS, ctm_pkg::NUM_COMMON, ctm_pkg::COMMON_W;
@@ -184,5 +186,11 @@ module ctm_top_pin
       .tp_out_data_o (tp_out_data_o),
       .lost_count_o  (lost_responses)
   );
+
+  // Check the tester port in reset
+  // The stop flop follows a network reset at the first tester edge, so the check starts at the
+  // edge after it.
+  `CTM_ASSERT_ASYNC(tester_idle_in_reset, tp_clk_i, !tp_rst_n |-> tp_stop_o && !tp_out_valid_o)
+  `CTM_ASSERT_ASYNC(stop_in_network_reset, tp_clk_i, !net_rst_n |=> tp_stop_o)
 
 endmodule
