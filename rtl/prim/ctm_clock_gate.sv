@@ -31,28 +31,29 @@ module ctm_clock_gate (
 
   // Checks
 `ifndef SYNTHESIS
-  // Note the enable that the clock rises on
-  // The flag starts clear because a simulation can open with the clock high, with no enable
-  // latched yet for the first high phase.
-  logic clock_low;
+  // Note the enable that the clock rises on, and which edges have been seen
+  // The flags are two-state so that they start clear. The values sampled in the first time step
+  // are the random start-up state, so neither check may run before the clock has moved once.
+  bit rise_seen_q;
+  bit fall_seen_q;
   logic enable_at_rise_q;
-  logic rise_seen_q;
+  logic clock_low;
 
   assign clock_low = !clk_i;
 
-  initial begin
-    rise_seen_q = 1'b0;
+  always_ff @(posedge clk_i) begin
+    rise_seen_q <= 1'b1;
+    enable_at_rise_q <= enable_i || test_enable_i;
   end
 
-  always @(posedge clk_i) begin
-    enable_at_rise_q <= enable_i || test_enable_i;
-    rise_seen_q <= 1'b1;
+  always_ff @(posedge clock_low) begin
+    fall_seen_q <= 1'b1;
   end
 `endif
 
   // The gated clock stays low through each low phase, and each high phase passes whole or not at
   // all, so no enable change after the rising edge reaches the output
-  `CTM_ASSERT_ASYNC(low_while_clock_low, clk_i, !clk_o)
+  `CTM_ASSERT_ASYNC(low_while_clock_low, clk_i, fall_seen_q |-> !clk_o)
   `CTM_ASSERT_ASYNC(whole_high_phase, clock_low, rise_seen_q |-> clk_o == enable_at_rise_q)
 
 endmodule

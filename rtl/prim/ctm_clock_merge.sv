@@ -26,14 +26,29 @@ module ctm_clock_merge (
 
   // Checks
 `ifndef SYNTHESIS
+  // Note which clock edges have been seen
+  // The flags are two-state so that they start clear, and no check runs on the random start-up
+  // values of the first time step.
+  bit rise_seen_q;
+  bit fall_seen_q;
   logic clock_low;
 
   assign clock_low = !clk_i;
+
+  always_ff @(posedge clk_i) begin
+    rise_seen_q <= 1'b1;
+  end
+
+  always_ff @(posedge clock_low) begin
+    fall_seen_q <= 1'b1;
+  end
 `endif
 
   // A clock pulse passes only with the level path closed, and the output is low between the
   // pulses while the clock path alone is open
-  `CTM_ASSERT_ASYNC(one_path_per_pulse, clock_low, clk_enable_i |-> !level_enable_i && clk_o)
-  `CTM_ASSERT_ASYNC(low_between_pulses, clk_i, clk_enable_i && !level_enable_i |-> !clk_o)
+  `CTM_ASSERT_ASYNC(one_path_per_pulse, clock_low,
+                    rise_seen_q && clk_enable_i |-> !level_enable_i && clk_o)
+  `CTM_ASSERT_ASYNC(low_between_pulses, clk_i,
+                    fall_seen_q && clk_enable_i && !level_enable_i |-> !clk_o)
 
 endmodule

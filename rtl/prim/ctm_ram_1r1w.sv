@@ -112,18 +112,13 @@ module ctm_ram_1r1w #(
   // Checks
 `ifndef SYNTHESIS
   // Model the rows that have been written and the data due from the last read
-  // The RAM has no reset, so the written flags start clear in the model alone.
+  // The RAM has no reset, so the written flags are two-state and start clear in the model alone.
   logic [WIDTH-1:0] model_q[DEPTH];
-  logic [DEPTH-1:0] written_q;
+  bit [DEPTH-1:0] written_q;
   logic [WIDTH-1:0] expected_q;
-  logic expected_valid_q;
+  bit expected_valid_q;
 
-  initial begin
-    written_q = '0;
-    expected_valid_q = 1'b0;
-  end
-
-  always @(posedge clk_i) begin
+  always_ff @(posedge clk_i) begin
     if (read_i) begin
       expected_q <= model_q[read_addr_i];
       expected_valid_q <= written_q[read_addr_i];

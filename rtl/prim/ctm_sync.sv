@@ -32,7 +32,11 @@ module ctm_sync #(
 `ifndef SYNTHESIS
   // Count the edges since reset up to the two that fill the chain, and keep the output seen at
   // the last falling edge
-  logic [1:0] edges_q;
+  // The counter and the flag are two-state, so they start clear even where a testbench holds the
+  // reset low from time 0 and the reset flops never see an edge. After two edges the chain holds
+  // sampled input whatever its start.
+  bit [1:0] edges_q;
+  bit fall_seen_q;
   logic [WIDTH-1:0] fall_value_q;
   logic clock_low;
 
@@ -48,8 +52,10 @@ module ctm_sync #(
 
   always_ff @(posedge clock_low or negedge rst_ni) begin
     if (!rst_ni) begin
+      fall_seen_q  <= 1'b0;
       fall_value_q <= RESET_VALUE;
     end else begin
+      fall_seen_q  <= 1'b1;
       fall_value_q <= q_o;
     end
   end
@@ -57,6 +63,6 @@ module ctm_sync #(
 
   // The output takes only what the input held two edges earlier, and holds through the low phase
   `CTM_ASSERT(output_from_input, clk_i, rst_ni, edges_q == 2'd2 |-> q_o == $past(d_i, 2))
-  `CTM_ASSERT(output_held_while_low, clk_i, rst_ni, q_o == fall_value_q)
+  `CTM_ASSERT(output_held_while_low, clk_i, rst_ni, fall_seen_q |-> q_o == fall_value_q)
 
 endmodule
