@@ -773,6 +773,161 @@ testbenches that must hit them, and ``make coverage`` fails when an event is not
    * - WRAP to a down domain and its domain-down answer
      - ``tb_top_wrap``
 
+Design assertions
+-----------------
+
+Every RTL module states its own invariants as concurrent assertions through the macros of
+``rtl/pkg/ctm_assert.svh``, placed at the end of the module. Every testbench compiles them with
+``--assert``. The macros expand to nothing when ``SYNTHESIS`` is defined, which ``make elab``, the
+formal proofs and the layout flow all do, and the helper logic of a check sits under
+``ifndef SYNTHESIS``, so the checks change no netlist. Verilator simulates two states, so a check
+that a signal is known can never fail here. The RAM wrapper therefore checks its read data against
+a model of its rows instead.
+
+The table lists the assertions of the primitives, of the host's reset hand-over, of the network
+core and of the two tops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - assertion
+     - invariant
+   * - ``ctm_sync``
+     - ``output_from_input``
+     - from the second edge after reset, the output is the value that the input held two edges
+       earlier
+   * - ``ctm_sync``
+     - ``output_held_while_low``
+     - the output does not change between a falling and the next rising edge of its clock
+   * - ``ctm_clock_gate``
+     - ``low_while_clock_low``
+     - the gated clock is low at the end of every low phase of the clock
+   * - ``ctm_clock_gate``
+     - ``whole_high_phase``
+     - at the end of every high phase the gated clock equals the enable that was latched when the
+       clock rose, so a pulse passes whole or not at all
+   * - ``ctm_clock_merge``
+     - ``one_path_per_pulse``
+     - a clock pulse that the clock path passes ends with the level path closed and the output high
+   * - ``ctm_clock_merge``
+     - ``low_between_pulses``
+     - with the clock path open alone, the output is low at the end of every low phase of the clock
+   * - ``ctm_ram_1r1w``
+     - ``read_returns_written``
+     - after a read of a row that has been written, the read data equals the data last written to
+       that row before the read edge, and holds until the next read
+   * - ``ctm_axi_alive``
+     - ``net_down_in_reset``, ``axi_down_in_reset``
+     - while a side's reset is asserted, its alive output and the other side's synchronized view of
+       it are low
+   * - ``ctm_axi_alive``
+     - ``net_up_after_delay``, ``axi_up_after_delay``
+     - a side is alive only when its reset was high DELAY edges earlier
+   * - ``ctm_core``
+     - ``no_input_in_reset``, ``no_output_in_reset``
+     - no packet word is taken and no response word is offered while the network reset is asserted
+   * - ``ctm_top_pin``
+     - ``tester_idle_in_reset``
+     - while the tester reset is asserted inside the block, ``tp_stop_o`` is high and
+       ``tp_out_valid_o`` is low
+   * - ``ctm_top_pin``
+     - ``stop_in_network_reset``
+     - ``tp_stop_o`` is high after every tester edge at which the network is in reset
+   * - ``ctm_top_mem``
+     - ``apb_idle_in_reset``
+     - ``s_pready_o`` is low while the register reset is asserted, so no APB transfer completes
+   * - ``ctm_top_mem``
+     - ``axi_idle_in_reset``
+     - ``m_arvalid_o``, ``m_awvalid_o``, ``m_wvalid_o``, ``m_rready_o`` and ``m_bready_o`` are low
+       while the AXI reset is asserted inside the block
+   * - ``ctm_top_mem``
+     - ``push_refused_in_network_reset``
+     - a DESC_PUSH that acts while the network is in reset, or in the first cycle after it, ends
+       with ``s_pslverr_o`` high
+
+The interface specification (Memory-fed build, Resets) lets every APB transfer other than
+DESC_PUSH complete normally under NET_SRST, and lets the AXI channels finish their bursts through a
+network reset, so ``ctm_top_mem`` checks only DESC_PUSH under the network reset and checks the AXI
+channels under the AXI reset.
+
+Each of these assertions was shown to fail on a copy of the repository with one line changed,
+built under ``build/`` and run through the testbench in the table with seed 1 and
+``+verilator+error+limit+100000``, so that the run went on past the first failure. The table gives
+the line as it reads in the copy and the assertion of the module that fired. Other assertions that
+fired on the same copy are listed too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - line changed in the copy
+     - assertion that fired
+     - testbench
+   * - ``ctm_sync``
+     - ``assign q_o = sync_q;`` made ``assign q_o = d_i;``
+     - ``output_from_input``, ``output_held_while_low``
+     - ``tb_async_fifo``
+   * - ``ctm_clock_gate``
+     - ``if (!clk_i) begin`` of the latch made ``if (clk_i) begin``, so the latch is open while the
+       clock is high
+     - ``whole_high_phase``, and ``row_holds`` of ``ctm_regfile``
+     - ``tb_async_fifo``
+   * - ``ctm_clock_gate``
+     - ``assign clk_o = clk_i && enable_latched;`` made ``assign clk_o = clk_i || enable_latched;``
+     - ``low_while_clock_low``, ``whole_high_phase``, and ``row_holds`` of ``ctm_regfile``
+     - ``tb_regfile``
+   * - ``ctm_clock_merge``
+     - ``assign clk_o = (clk_i && clk_enable_i) || (level_i && level_enable_i);`` made
+       ``assign clk_o = (clk_i && clk_enable_i) || level_i;``
+     - ``low_between_pulses``, and ``test_mode_low_phase`` of ``ctm_wbr_cell2``
+     - ``tb_wrapper``
+   * - ``ctm_clock_merge``
+     - in ``ctm_wbr_cell2``, ``.enable_i (gate_en_q),`` of the functional clock gate made
+       ``.enable_i (1'b1),``, so the clock path stays open when the level path opens
+     - ``one_path_per_pulse``, and ``one_path_on_wrck`` of ``ctm_wbr_cell2``
+     - ``tb_wrapper``
+   * - ``ctm_ram_1r1w``
+     - ``read_data_o <= mem_q[read_addr_i];`` made ``read_data_o <= mem_q[write_addr_i];``
+     - ``read_returns_written``
+     - ``tb_axi_host``
+   * - ``ctm_axi_alive``
+     - ``if (!rst_ni) begin`` of the network side made ``if (1'b0) begin``
+     - ``net_down_in_reset``, ``net_up_after_delay``
+     - ``tb_axi_host``
+   * - ``ctm_axi_alive``
+     - ``if (!axi_rst_ni) begin`` of the AXI side made ``if (1'b0) begin``
+     - ``axi_down_in_reset``, ``axi_up_after_delay``, and the reset checks of the reader and the
+       writer
+     - ``tb_axi_host``
+   * - ``ctm_core``
+     - in ``ctm_framer``, the reset value ``running_q <= 1'b0;`` made ``running_q <= 1'b1;``
+     - ``no_input_in_reset``, and ``no_accept_in_reset`` of ``ctm_framer``
+     - ``tb_top_smoke``
+   * - ``ctm_core``
+     - in ``ctm_egress``, the reset value ``out_valid_q <= 1'b0;`` made ``out_valid_q <= 1'b1;``
+     - ``no_output_in_reset``
+     - ``tb_top_smoke``
+   * - ``ctm_top_pin``
+     - in ``ctm_tp_ingress``, the reset value ``tp_stop_q <= 1'b1;`` made ``tp_stop_q <= 1'b0;``
+     - ``tester_idle_in_reset``, ``stop_in_network_reset``
+     - ``tb_top_smoke``
+   * - ``ctm_top_mem``
+     - in ``ctm_apb_regs``, the reset value ``pready_q <= 1'b0;`` made ``pready_q <= 1'b1;``
+     - ``apb_idle_in_reset``, and ``ready_only_in_access`` of ``ctm_apb_regs`` after the reset
+     - ``tb_mem_errors``
+   * - ``ctm_top_mem``
+     - in ``ctm_axi_writer``, ``assign m_bready_o = axi_alive;`` made ``assign m_bready_o = 1'b1;``
+     - ``axi_idle_in_reset``, and the writer's own ``axi_idle_in_reset``
+     - ``tb_mem_errors``
+   * - ``ctm_top_mem``
+     - in ``ctm_apb_regs``, ``net_ready_q &&`` taken out of the DESC_PUSH rule
+     - ``push_refused_in_network_reset``, and the test's own check of the refusal
+     - ``tb_mem_errors``
+
+The faults in reset values fire during the power-on reset, between the point at which the harness
+turns the assertions on (Power-on) and the release of the resets inside the block.
+
 Testbench lint
 --------------
 
