@@ -234,10 +234,6 @@ Weaknesses
        a network reset and is then cut off, as the interface specification (Clocks and resets)
        allows, is reported as a protocol error. A variant of ``tb_top_hunt`` with more LAUNCHes and
        resets (seed 431, not in the suite) shows it, and the tests of ``make test`` do not meet it.
-   * - seeds of ``tb_fabric_ep``
-     - on seed 2 the network reset scenario of ``tb_fabric_ep`` resets the network after endpoints 0
-       and 2 have finished their pattern, and the test fails its own check that the pattern was
-       still running. ``make test`` runs seed 1, which passes.
    * - timing of ``core_reset`` in ``tb_mem_host``
      - the ``core_reset`` test waits for a write burst to be open beside the reads before it resets
        the core domain, and misses that window when the tests ahead of it in the list take other

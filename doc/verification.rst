@@ -410,7 +410,10 @@ Testbenches
      - fabric with real endpoints and scan chains: every stimulus bit at every selected chain in
        order, broadcast over eight patterns on clocks 0.5 % apart with no stall, mixed groups,
        lengths 1 to 3, slow cores, a core clock stop that leaves its command queue full, and a
-       network reset
+       network reset while every endpoint is shifting. The pattern that the reset cuts spreads both
+       groups over all its packets in equal shares, and the reset waits until every endpoint has
+       pulsed eight times with none within a pulse of its pattern's end, failing if an endpoint
+       finishes first or 100,000 network cycles pass
    * - ``tb_endpoint``
      - unit
      - random group layouts, CFG acknowledgments with the domain up, down and masked, each status

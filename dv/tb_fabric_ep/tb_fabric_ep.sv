@@ -460,8 +460,10 @@ module tb_fabric_ep;
     return pattern;
   endfunction
 
-  // Split every pattern over the packets and send them
-  task automatic round(int groups[$], bit faults, bit quiet = 1'b0, logic [NE-1:0] optional = '0);
+  // Split every pattern over the packets and send them. With even set, every pattern is spread
+  // over all packets in equal shares with one frame width, so that the groups shift side by side.
+  task automatic round(int groups[$], bit faults, bit quiet = 1'b0, logic [NE-1:0] optional = '0,
+                       bit even = 1'b0);
     pattern_c patterns[$];
     shift_part_c plan[][$];
     shift_part_c part;
@@ -472,8 +474,10 @@ module tb_fabric_ep;
     int taken;
     int swap;
     int other;
+    int even_width;
     message_c message;
     packets = rng.range(1, 4);
+    even_width = even ? rng.range(1, 8) : 0;
     plan = new[packets];
     foreach (groups[i]) begin
       patterns.push_back(make_pattern(groups[i], faults, quiet));
@@ -490,26 +494,35 @@ module tb_fabric_ep;
 
     // Cut each pattern into pieces over a subset of the packets
     foreach (patterns[i]) begin
-      pieces =
-          rng.range(1, (packets < patterns[i].words.size()) ? packets : patterns[i].words.size());
       order.delete();
-      for (int p = 0; p < packets; p++) order.push_back(p);
-      for (int p = packets - 1; p > 0; p--) begin
-        other = rng.range(0, p);
-        swap = order[p];
-        order[p] = order[other];
-        order[other] = swap;
-      end
-      order = order[0:pieces-1];
-      order.sort();
       sizes.delete();
-      for (int p = 0; p < pieces; p++) sizes.push_back(1);
-      repeat (patterns[i].words.size() - pieces) sizes[rng.range(0, pieces-1)]++;
+      if (even) begin
+        pieces = (packets < patterns[i].words.size()) ? packets : patterns[i].words.size();
+        for (int p = 0; p < pieces; p++) begin
+          order.push_back(p);
+          sizes.push_back(
+              patterns[i].words.size() / pieces + (p < patterns[i].words.size() % pieces));
+        end
+      end else begin
+        pieces =
+            rng.range(1, (packets < patterns[i].words.size()) ? packets : patterns[i].words.size());
+        for (int p = 0; p < packets; p++) order.push_back(p);
+        for (int p = packets - 1; p > 0; p--) begin
+          other = rng.range(0, p);
+          swap = order[p];
+          order[p] = order[other];
+          order[other] = swap;
+        end
+        order = order[0:pieces-1];
+        order.sort();
+        for (int p = 0; p < pieces; p++) sizes.push_back(1);
+        repeat (patterns[i].words.size() - pieces) sizes[rng.range(0, pieces-1)]++;
+      end
       taken = 0;
       for (int p = 0; p < pieces; p++) begin
         part = new();
         part.group_id = patterns[i].group_id;
-        part.frame_words = rng.range(1, 8);
+        part.frame_words = even ? even_width : rng.range(1, 8);
         part.pattern_start = (p == 0);
         part.pattern_end = (p == pieces - 1);
         part.pattern_id = patterns[i].pattern_id;
@@ -703,6 +716,36 @@ module tb_fabric_ep;
     if (!reached) board.error("endpoints never started shifting the disturbed pattern");
   endtask
 
+  // Wait until every endpoint has pulsed at least count times since start and none is within one
+  // pulse of its pattern's end. Fail when an endpoint finishes first or the bound passes.
+  task automatic wait_shifting(int start[NE], int count);
+    bit reached;
+    bit finished;
+    int done;
+    int waited;
+    waited = 0;
+    do begin
+      @(negedge net_clk);
+      reached  = 1'b1;
+      finished = 1'b0;
+      for (int e = 0; e < NE; e++) begin
+        done = board.pulses[e] - start[e];
+        if (done < count) reached = 1'b0;
+        if (done >= group_length[ep_group[e]] - 1) begin
+          finished = 1'b1;
+          board.error(
+              $sformatf(
+              "ep %0d finished its pattern before every endpoint was shifting (%0d pulses)", e, done
+              ));
+        end
+      end
+      waited++;
+    end while (!reached && !finished && waited < 100_000);
+    if (!reached && !finished) board.error("endpoints never all shifted the disturbed pattern");
+    $display("[tb_fabric_ep] %0t every endpoint shifting after %0d network cycles", $realtime,
+             waited);
+  endtask
+
   // Scenarios
   task automatic scenario_broadcast();
     begin_scenario("broadcast to every endpoint", 2500, 30);
@@ -817,16 +860,17 @@ module tb_fabric_ep;
     cfg(REG_TILE_CTL, 16'h5A5A, '1);
     full_rounds(2);
 
-    // Reset the network while every endpoint is shifting
+    // Reset the network while every endpoint is shifting. Both groups share every packet, so
+    // that neither finishes before the other has started.
     foreach (start[e]) start[e] = board.pulses[e];
     round_running = 1'b1;
     fork
       begin
-        round(group_list, 1'b0, 1'b1, '1);
+        round(group_list, 1'b0, 1'b1, '1, 1'b1);
         round_running = 1'b0;
       end
     join_none
-    wait_pulses(start, '1, 8);
+    wait_shifting(start, 8);
     #(137);
     net_rst_n = 1'b0;
     board.reset_time = $realtime;
