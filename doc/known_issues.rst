@@ -234,10 +234,6 @@ Weaknesses
        a network reset and is then cut off, as the interface specification (Clocks and resets)
        allows, is reported as a protocol error. A variant of ``tb_top_hunt`` with more LAUNCHes and
        resets (seed 431, not in the suite) shows it, and the tests of ``make test`` do not meet it.
-   * - timing of ``core_reset`` in ``tb_mem_host``
-     - the ``core_reset`` test waits for a write burst to be open beside the reads before it resets
-       the core domain, and misses that window when the tests ahead of it in the list take other
-       times. It then fails falsely. The order of the list in ``tb_mem_host`` keeps it in its window.
    * - testbench lint
      - the testbenches are linted with Verilator ``-Wall`` in ``make lint``, with the waivers and
        reasons in ``dv/lint_waivers.vlt``, but not with slang. ``tb_top_smoke`` and ``tb_mem_host``

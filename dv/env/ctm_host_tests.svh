@@ -1,9 +1,46 @@
 // Directed tests of the memory-fed host
 
+// Handshakes on the AXI write channel, counted by a monitor bound to the memory model
+class ctm_write_channel_log;
+  bit present;
+  longint addresses;
+  longint last_beats;
+  longint responses;
+
+  function void clear();
+    addresses  = 0;
+    last_beats = 0;
+    responses  = 0;
+  endfunction
+
+  function void observe(bit address, bit last_beat, bit response);
+    addresses += longint'(address);
+    last_beats += longint'(last_beat);
+    responses += longint'(response);
+  endfunction
+
+  // Bursts whose AW has been taken and whose last W or B has not
+  function int open_bursts();
+    return int'(addresses - responses);
+  endfunction
+endclass
+
+ctm_write_channel_log write_channel_handle;
+
+function automatic ctm_write_channel_log write_channel();
+  if (write_channel_handle == null) write_channel_handle = new();
+  return write_channel_handle;
+endfunction
+
 class ctm_host_tests extends ctm_env_mem;
   localparam bit [3:0] IdleGroup = 4'd15;
   localparam int FullRateLatency = 494;
   localparam int ReaderIdleCycles = 16;
+
+  // Network cycles that the core reset waits for reads and a write burst open together, and the
+  // write response delay that keeps the bursts of its status answers open over the reads
+  localparam int CoreResetWaitCycles = 12000;
+  localparam int CoreResetWriteLatency = 1500;
 
   // Directed descriptors sit apart from the feeder's stream area
   localparam longint unsigned DirectBase = 64'h1800_0000;
@@ -713,6 +750,7 @@ class ctm_host_tests extends ctm_env_mem;
     mem.w_stall = 70;
     mem.b_stall = 50;
     mem.write_latency_max = 60;
+    if (kind == "core_reset") mem.write_latency = CoreResetWriteLatency;
     victim = cfg.num_ep - 1;
 
     // SYNC, queries that keep the writer busy, then a long SHIFT to no endpoint
@@ -732,12 +770,16 @@ class ctm_host_tests extends ctm_env_mem;
 
     // Wait until reads are in flight well into the SHIFT, with a write burst open if one comes.
     // Setting ENABLE again must act while the descriptor is read, and the drain under NET_SRST
-    // needs reads only, so neither waits for a write.
-    limit = $realtime + 20us;
-    while ((mem.read_beats - beats_start < (fed + 400) / 4 || mem.outstanding_reads < 2 ||
-            (mem.writes_open == 0 && kind != "reenable" && kind != "srst_drain")) &&
-           $realtime < limit) begin
-      @(posedge hif.clk);
+    // needs reads only, so neither waits for a write. The core reset waits for its own window.
+    if (kind == "core_reset") begin
+      wait_reads_and_write(beats_start, fed);
+    end else begin
+      limit = $realtime + 20us;
+      while ((mem.read_beats - beats_start < (fed + 400) / 4 || mem.outstanding_reads < 2 ||
+              (mem.writes_open == 0 && kind != "reenable" && kind != "srst_drain")) &&
+             $realtime < limit) begin
+        @(posedge hif.clk);
+      end
     end
     say($sformatf(
         "%s with %0d reads and %0d write bursts open", kind, mem.outstanding_reads, mem.writes_open
@@ -919,6 +961,36 @@ class ctm_host_tests extends ctm_env_mem;
         "%s: %0d write beats of open bursts finished after the reset", kind, mem.muted_beats));
     settle_all();
     resume();
+  endtask
+
+  // Wait for reads in flight well into the SHIFT and a write burst open on the AXI write channel
+  // in the same cycle, and fail if that cycle does not come within the bound
+  task wait_reads_and_write(longint beats_start, int fed);
+    ctm_write_channel_log writes;
+    int waited;
+    bit reads_ready;
+    writes = write_channel();
+    check(writes.present, "core_reset: the AXI write channel monitor is bound");
+    waited = 0;
+    forever begin
+      reads_ready = mem.read_beats - beats_start >= (fed + 400) / 4 && mem.outstanding_reads >= 2;
+      if (reads_ready && writes.open_bursts() > 0) break;
+      if (waited == CoreResetWaitCycles) break;
+      @(posedge hif.clk);
+      waited++;
+    end
+    say($sformatf(
+        "core_reset window after %0d cycles: %0d reads outstanding, %0d write bursts open (%0d AW, %0d last W, %0d B)",
+        waited,
+        mem.outstanding_reads,
+        writes.open_bursts(),
+        writes.addresses,
+        writes.last_beats,
+        writes.responses
+        ));
+    check(reads_ready && writes.open_bursts() > 0, $sformatf(
+          "core_reset: reads and a write burst open together within %0d cycles", CoreResetWaitCycles
+          ));
   endtask
 
   // Tell the memory model when NET_SRST takes hold, at the edge that ends the first access cycle
