@@ -263,9 +263,11 @@ Program commands
      - one CFG packet, or one per domain with ``serial``
    * - ``group gN ep=LIST chans=C len=L div=D cmp=on|off``
      - EP_GROUP, EP_SHAPE and EP_LENGTH writes
-   * - ``shift gA,gB pat=atpg_K [packets=P] [hold=H] [defer]``
+   * - ``shift gA,gB pat=atpg_K [packets=P] [hold=H] [defer] [empty=gC,gD]``
      - starts pattern K in the listed groups. ``packets`` splits it, ``hold`` sends only the first
-       H packets now and ``defer`` leaves the data to ride along with later packets
+       H packets now and ``defer`` leaves the data to ride along with later packets. ``empty`` also
+       lists each of its groups in the first packet, behind the others, with pattern start set,
+       N = 0 and one frame slot of padding
    * - ``launch gA,gB pulses=P [now]``
      - sends what the groups still owe, then the LAUNCH. With ``now`` the LAUNCH goes alone and
        closes a pattern that has been sent only in part
@@ -479,7 +481,13 @@ Testbenches
        TAM_STATUS. Then LAUNCHes with no pattern open: a second LAUNCH after a captured pattern
        (its chains unloaded after three pulses in all), an UNLOAD followed by a LAUNCH and a LAUNCH
        of a pattern sent only in part, each capturing and followed by an unchecked load, and
-       LAUNCHes skipped after a discarded packet and after an EP_LENGTH write with no pattern open
+       LAUNCHes skipped after a discarded packet and after an EP_LENGTH write with no pattern open.
+       Last come three pattern starts that must open no pattern: a SHIFT packet cut by a TAM
+       disable after the descriptor of g0 and before its first frame word, the same cut by NET_SRST
+       with chain-valid clear, and a complete SHIFT packet that lists g1 (compare on, chain-valid
+       clear) with pattern start and N = 0 beside a pattern of g0. Each starts from a CLEAR, and
+       its status query must show the abort and unchecked counts unchanged and no pattern open in
+       g1, before a clean pattern follows
    * - ``tb_top_resets``
      - 2 x 3
      - tester clock paused mid-packet, tester reset, TRST and TAM disable during shift, network

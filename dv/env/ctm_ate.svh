@@ -245,6 +245,10 @@ class ctm_ate;
     last   = 0;
     for (int k = 0; k < count; k++) begin
       int position;
+      if (n[k] == 0) begin
+        offset += w[k];
+        continue;
+      end
       position = ((n[k] - 1) / w[k]) * frame + offset + (n[k] - 1) % w[k];
       if (position + 1 > last) last = position + 1;
       offset += w[k];
@@ -253,8 +257,10 @@ class ctm_ate;
   endfunction
 
   // Emit SHIFT packets until every primary group has sent its pattern. Other groups with data
-  // ride along with the words their shift rate consumes over the packet's period.
-  function void emit_shift(bit primary[16], int packets, ref ctm_packet out[$], input int hold = 0);
+  // ride along with the words their shift rate consumes over the packet's period. Each group in
+  // empty is listed in the first packet with pattern start set, no words and one frame slot.
+  function void emit_shift(bit primary[16], int packets, ref ctm_packet out[$], input int hold = 0,
+                           input bit [15:0] empty = '0, input int empty_pattern = 0);
     int emitted;
     emitted = 0;
     forever begin
@@ -375,6 +381,21 @@ class ctm_ate;
         end
       end
       for (int k = 0; k < count; k++) w[k] = (n[k] + best_frames - 1) / best_frames;
+
+      // List the empty groups behind the others, whose slots then carry padding
+      if (emitted == 1) begin
+        for (int id = 0; id < 16; id++) begin
+          if (!empty[id]) continue;
+          if (groups[id] == null || count == 8) begin
+            error($sformatf("g%0d cannot be listed without words", id));
+            continue;
+          end
+          member[count] = groups[id];
+          n[count] = 0;
+          w[count] = 1;
+          count++;
+        end
+      end
       length = layout_length(count, n, w);
 
       // Descriptors and frames
@@ -389,8 +410,12 @@ class ctm_ate;
         g = member[k];
         start = g.sent == 0;
         finish = g.sent + n[k] == g.stream.size();
+        if (n[k] == 0) begin
+          start  = 1;
+          finish = 0;
+        end
         payload.push_back({16'(n[k]), 8'(w[k]), start, finish, 2'b0, 4'(g.id)});
-        payload.push_back({16'h0, 16'(g.pattern)});
+        payload.push_back({16'h0, 16'(n[k] == 0 ? empty_pattern : g.pattern)});
         frame += w[k];
         taken[k] = 0;
         p.what   = {p.what, $sformatf(" g%0d:%0d/%0d", g.id, n[k], w[k])};
@@ -416,7 +441,9 @@ class ctm_ate;
           offset += w[k];
         end
       end
-      for (int k = 0; k < count; k++) if (member[k].remaining() == 0) member[k].loaded = 1;
+      for (int k = 0; k < count; k++) begin
+        if (member[k].remaining() == 0 && n[k] > 0) member[k].loaded = 1;
+      end
       begin
         ctm_packet made;
         int bits;
@@ -430,9 +457,12 @@ class ctm_ate;
   endfunction
 
   function void shift(const ref int ids[$], input int pattern, input int packets, input int hold,
-                      input bit defer, ref ctm_packet out[$]);
+                      input bit defer, ref ctm_packet out[$], input bit [15:0] empty = '0);
     bit primary[16];
     foreach (primary[i]) primary[i] = 0;
+    foreach (ids[i]) begin
+      if (empty[ids[i]]) error($sformatf("g%0d listed with and without words", ids[i]));
+    end
     foreach (ids[i]) begin
       if (groups[ids[i]] == null) begin
         error($sformatf("shift to unknown group g%0d", ids[i]));
@@ -441,7 +471,8 @@ class ctm_ate;
       prepare(groups[ids[i]], pattern);
       primary[ids[i]] = !defer;
     end
-    if (!defer) emit_shift(primary, packets, out, hold);
+    if (defer && empty != 0) error("a group without words cannot be deferred");
+    if (!defer) emit_shift(primary, packets, out, hold, empty, pattern);
   endfunction
 
   function void launch(const ref int ids[$], input int pulses, input bit now,

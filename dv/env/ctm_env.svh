@@ -1247,12 +1247,17 @@ class ctm_env;
       "shift": begin
         string name;
         int pattern;
+        int empty_ids[$];
+        bit [15:0] empty;
         group_list(tokens[1], ids);
         name = option(tokens, "pat", "0");
         pattern = name.len() > 5 && name.substr(0, 4) == "atpg_" ?
             name.substr(5, name.len() - 1).atoi() : name.atoi();
+        empty = '0;
+        if (option(tokens, "empty", "") != "") group_list(option(tokens, "empty", ""), empty_ids);
+        foreach (empty_ids[i]) empty[empty_ids[i]] = 1'b1;
         ate.shift(ids, pattern, option(tokens, "packets", "1").atoi(), option(tokens, "hold", "0"
-                  ).atoi(), flag(tokens, "defer"), packets);
+                  ).atoi(), flag(tokens, "defer"), packets, empty);
       end
       "launch": begin
         group_list(tokens[1], ids);

@@ -967,8 +967,9 @@ class ctm_ref_model;
             continue;
           end
 
-          // A pattern starts with its group's first word, so a cut before that word opens none
-          if (listed == 1 && (complete || !start[k] || group_words[k].size() != 0)) begin
+          // A pattern starts with its group's first word, so a start whose group has no word in
+          // the packet, listed with none or cut off before it, opens none
+          if (listed == 1 && (!start[k] || group_words[k].size() != 0)) begin
             feed(e, start[k], pattern_id[k], group_words[k]);
           end
         end
@@ -995,8 +996,12 @@ class ctm_ref_model;
       end
     end
 
-    // Note pattern starts cut off before their first word
-    if (!complete) begin
+    // Note pattern starts cut off before their first word or listed with none
+    if (complete) begin
+      for (int k = 0; k < groups; k++) begin
+        if (start[k] && words[k] == 0) hit("pattern start with no words");
+      end
+    end else begin
       bit cut_start;
       cut_start = partial_start;
       for (int k = 0; k < groups; k++) if (start[k] && group_words[k].size() == 0) cut_start = 1;
