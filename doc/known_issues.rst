@@ -182,10 +182,11 @@ Weaknesses
        request, and their invariant names every slicer flop in the same way. The M045 invariant
        names every flop of the ring writer. The four proofs are SymbiYosys miters written for their
        rows, not eqy or mcy runs, so each rests on its own miter and invariant.
-   * - mutants in the fabric
-     - no row of the mutant table lies in ``rtl/fabric`` or ``rtl/top``. The fabric is covered by
-       ``tb_fabric``, ``tb_fabric_ep`` and the formal proofs, but no deliberate fault there has been
-       shown to be caught.
+   * - mutants in the top level
+     - no row of the mutant table lies in ``rtl/top``. These modules mostly connect the units, and
+       the only line there that ``scripts/draw_mutants.sh`` can fault is the network reset gate of
+       ``ctm_top_mem``, which was not among the six lines drawn over ``rtl/fabric`` and
+       ``rtl/top``.
    * - coverage of the full-size test
      - ``tb_top_targets`` is built without coverage (``dv/tb_top_targets/no_coverage``), so the
        coverage figure comes from the smaller tests alone.

@@ -1506,6 +1506,53 @@ differ only while the network side is not yet up and no burst is open, because t
 until then clears the flag. On a shared machine it took 350 s. With the reset value of the
 open-burst flag changed instead, the same miter fails in its base case.
 
+The table holds 64 rows, 41 of them in control logic. Their tests kill 58 rows, four survive and
+are proved equivalent (M014, M027, M028 and M045), and two survive and are waived (M003 and M010).
+The figures of the 58 rows up to M062 are those of ``make mutants-ci`` in the CI run of What was
+run. The six fabric rows M063 to M068 were run on the same RTL with
+``make mutants-ci MUTANT_UNITS="fabric top" MUTANT_JOBS=2``, which closed with
+``6 passed, 0 failed``.
+
+The fabric rows were drawn with ``scripts/draw_mutants.sh -n 6`` over every file of ``rtl/fabric``
+and ``rtl/top``, naming ``tb_fabric`` for the fabric files and a top-level test for each top-level
+file. No data line in these folders is changed by any operator of the script, so the script filled
+the data half with control lines and all six rows are in control logic. Every row is killed by
+``tb_fabric`` as shown below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - line
+     - fault
+     - caught by
+   * - M063
+     - ``ctm_fab_buffer.sv`` 44
+     - the write pointer moves when no word is stored and stays when one is
+     - assertion ``ep_word_stable`` of the hop
+   * - M064
+     - ``ctm_fab_hop.sv`` 189
+     - a hop returns a credit to the farther hop whenever that buffer has a head or the merge grants
+       it, not only when a word leaves
+     - assertion ``return_needs_room`` of the credit counter
+   * - M065
+     - ``ctm_fab_credit.sv`` 25
+     - the count drops by one when a credit is spent and another returns in the same cycle
+     - the forward and return throughput checks
+   * - M066
+     - ``ctm_fab_merge.sv`` 54
+     - the merge moves its lock and round-robin pointer whenever its output is ready, with or
+       without a beat
+     - assertion ``fire_is_granted`` of the merge
+   * - M067
+     - ``ctm_fab_hop.sv`` 118
+     - a hop returns a credit in the first cycle after reset
+     - assertion ``return_needs_room`` of the root's credit counter
+   * - M068
+     - ``ctm_fab_credit.sv`` 32
+     - credits are offered while the fabric is in reset
+     - the check that every port is closed in reset
+
 What was run
 ------------
 
