@@ -6,9 +6,9 @@ clock, and returns status and unload data to the tester. The tester drives a 64-
 300 MHz. Packets cross into the 600 MHz network clock, where the framer checks them, the sequencer
 parses them and the fabric delivers them over eight branches of 17 endpoints. Each endpoint crosses
 into its core's clock, pulses the core's scan chains, compares the scan-out stream with expected
-values, writes the core's common registers, drives the IEEE 1500 wrapper placed around the core
-and runs the capture handshake with the core's clock controller. Responses travel back over the
-fabric and leave through the tester output port.
+values or compacts it into a signature, writes the core's common registers, drives the IEEE 1500
+wrapper placed around the core and runs the capture handshake with the core's clock controller.
+Responses travel back over the fabric and leave through the tester output port.
 
 This document specifies what you see at the ports of the pin-fed build, ``ctm_top_pin``, and of
 the memory-fed build, ``ctm_top_mem``, which differs only in how packets arrive and responses leave
@@ -383,6 +383,9 @@ four bytes, least significant byte first.
    * - 6
      - WRAP
      - in
+   * - 7
+     - SIGN
+     - in
    * - 8
      - CFG_DONE
      - out
@@ -397,6 +400,9 @@ four bytes, least significant byte first.
      - out
    * - 12
      - ERROR
+     - out
+   * - 13
+     - SIGN_RSP
      - out
    * - 15
      - SYNC word (never a header)
@@ -430,7 +436,7 @@ Packet handling
 
 Every packet other than SHIFT has at most 63 payload words and is executed only after its CRC word
 has checked. A packet whose CRC fails, whose length does not fit its type, or whose type is not
-one of the six input types is discarded. Each discarded packet, each header error and each cut
+one of the seven input types is discarded. Each discarded packet, each header error and each cut
 packet increments the packet error count, produces one ERROR response and aborts the open pattern of
 every endpoint (see `Aborts and chain-valid`_). When a packet has several faults, the ERROR code is
 the first that applies in this order: cut, CRC, type, length. A cut caused by a network reset is not
@@ -611,6 +617,38 @@ packet is answered with WRAP_DATA responses (see `Responses`_), and exactly one 
 final. A WRAP packet for an endpoint id of ``NUM_EP`` or above reaches no endpoint and is not
 answered.
 
+SIGN
+~~~~
+
+A SIGN closes the signature interval of the selected groups and opens the next one (see
+`Signature compaction`_). It selects groups like a LAUNCH: an endpoint takes it when its EP_GROUP
+has MEMBER set and the mask bit of its group id is set. The header's aux field is ignored.
+
+.. list-table:: SIGN payload (length 3)
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - 31
+     - CHECK: compare the signature with the expected signature
+   * - 0
+     - 30
+     - REPORT: answer with a SIGN_RSP
+   * - 0
+     - 15:0
+     - group mask: bit g selects group id g
+   * - 1
+     - 15:0
+     - signature id, which SIGN_RSP and the first failure report
+   * - 2
+     - 31:0
+     - expected signature
+
+Every endpoint that takes a SIGN with REPORT set answers with exactly one SIGN_RSP. A SIGN with
+both flags clear only opens a new interval.
+
 Registers
 ---------
 
@@ -640,7 +678,9 @@ at once. Addresses not listed are ignored and complete at once.
      - CLEAR
      - common
      -
-     - any write clears the committed results and the counts of status words 0 to 3
+     - any write clears the committed results and the counts of status words 0 to 3. An
+       endpoint whose domain is up when the CLEAR reaches it also clears its missed check count.
+       The MISR and the void flag keep their values.
    * - ``8'h10``
      - EP_GROUP
      - endpoint
@@ -650,7 +690,8 @@ at once. Addresses not listed are ignored and complete at once.
      - EP_SHAPE
      - endpoint
      - 0
-     - bits 15:8 divider (1 to 255), bit 5 compare, bits 4:0 chains (1 to 16)
+     - bits 15:8 divider (1 to 255), bits 6:5 response mode (0 off, 1 compare, 2 signature,
+       3 signature unmasked), bits 4:0 chains (1 to 16)
    * - ``8'h12``
      - EP_LENGTH
      - endpoint
@@ -678,9 +719,27 @@ slots carry padding, whose value is ignored. The packet may end in the middle of
 takes part in a group when its EP_GROUP has MEMBER set and the same group id.
 
 Within its words a group's bits are packed from bit 0 upward, in shift order. Each shift cycle takes
-the stimulus bits of chains 0 to ``chains - 1``, then the expected bits of the same chains, then the
-mask bits, when compare is on, so a cycle needs ``3 x chains`` bits with compare and ``chains``
-bits without. Cycles straddle word boundaries and packet boundaries.
+the stimulus bits of chains 0 to ``chains - 1`` first, followed by the bits that the response mode
+of EP_SHAPE adds for the same chains. Cycles straddle word boundaries and packet boundaries.
+
+.. list-table:: Bits of one shift cycle
+   :header-rows: 1
+
+   * - response mode
+     - bits in order
+     - bits per cycle
+   * - off
+     - stimulus
+     - ``chains``
+   * - compare
+     - stimulus, expected, mask
+     - ``3 x chains``
+   * - signature
+     - stimulus, mask
+     - ``2 x chains``
+   * - signature unmasked
+     - stimulus
+     - ``chains``
 
 A pattern is ``EP_LENGTH`` shift cycles. It starts on a word boundary, in a packet whose descriptor
 has pattern start set, and the bits after its last cycle up to the end of its last word are padding.
@@ -728,7 +787,7 @@ first pulse of a pattern.
 Compare
 ~~~~~~~
 
-With compare on, each shift cycle checks the sampled scan-out bit of every chain below ``chains``
+In compare mode, each shift cycle checks the sampled scan-out bit of every chain below ``chains``
 against its expected bit where its mask bit is 1. A mismatch is a failing bit. Results accumulate as
 pending for the current packet. The END of a SHIFT packet whose CRC checks commits the pending
 results of every endpoint.
@@ -739,22 +798,29 @@ results of every endpoint.
    * - result
      - rule
    * - fail
-     - sticky, set by any committed failing bit
+     - sticky, set by any committed failing bit and by every failing signature check
    * - fail count
      - failing bits, 16 bits, saturating
    * - first failing pattern
      - pattern id of the load in which the first committed failing bit was seen (the response
-       compared in a load belongs to the pattern captured before it)
+       compared in a load belongs to the pattern captured before it), or the signature id of the
+       SIGN when the first failure is a failing signature check
+   * - first failure is a signature
+     - set when the first failure is a failing signature check
    * - first failing cycle
-     - shift cycle of that bit within its pattern, counted from 0
+     - shift cycle of that bit within its pattern, counted from 0, and 0 for a signature check
    * - first failing channel
-     - lowest failing chain in that cycle
+     - lowest failing chain in that cycle, and 0 for a signature check
+   * - failing signatures
+     - signature checks that failed, 8 bits, saturating
+   * - void signatures
+     - signature checks that were void, 8 bits, saturating
    * - stalls
      - stall count, 16 bits, saturating
    * - aborts
      - aborted patterns, 16 bits, saturating
    * - unchecked
-     - loads whose compares were suppressed, 16 bits, saturating
+     - loads in compare or signature mode that started with chain-valid clear, 16 bits, saturating
 
 Aborts and chain-valid
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -772,9 +838,143 @@ completely loaded but not launched is still open. Each endpoint keeps a chain-va
 cleared by every abort (also when no pattern is open), every reset, loss of domain, unload of one
 or more cycles, write to EP_GROUP, EP_SHAPE or EP_LENGTH and launch with no pattern open or of a
 pattern not completely loaded. It is set only by the launch of a pattern that was completely loaded
-and whose packets all checked. A load with compare on that starts while the flag is clear
-has its compares suppressed and counts as unchecked when it starts, because the chains do not hold a
-captured response. A load with compare off never counts as unchecked.
+and whose packets all checked. A load in compare mode or in a signature mode that starts while the
+flag is clear counts as unchecked when it starts, because the chains do not hold a captured
+response. In compare mode its compares are suppressed. In a signature mode it is not compacted and
+it sets the void flag (see `Signature compaction`_). A load in mode off never counts as unchecked.
+
+Signature compaction
+~~~~~~~~~~~~~~~~~~~~
+
+In the two signature modes the endpoint compacts its scan-out into a 32-bit multiple-input
+signature register (MISR) instead of comparing it bit by bit. Identical cores in one group then
+share one expected signature, and their loads carry no expected bits. A SIGN ends a signature
+interval: it takes the MISR value, checks it against the expected signature when CHECK is set and
+clears the MISR for the next interval. A load follows the response mode that EP_SHAPE holds at its
+pattern start.
+
+A load is compacted when it is in a signature mode and starts with chain-valid set. The MISR steps
+once for every scan pulse that fires in a compacted load, with the scan-out samples taken on the
+edge that carries the pulse (see `Scan shifting`_). With M the register before the step and I the
+input word, a step is:
+
+#. Shift M left by one bit. Bit 31 leaves the register and bit 0 becomes 0.
+#. If the bit that left was 1, XOR ``32'h0040_0007`` into M.
+#. XOR I into M.
+
+The constant holds the coefficients below ``x^32`` of the primitive polynomial
+``x^32 + x^22 + x^2 + x + 1`` (exponents 32, 22, 2, 1 and 0). Chain k enters I at bits k and
+``31 - k``, so bit j of I is the entered bit of chain j for j from 0 to 15 and of chain ``31 - j``
+for j from 16 to 31. The two positions keep errors in two chains from cancelling at short
+distances. In signature mode a chain's bit enters only where its mask bit of the same shift cycle is
+1, and elsewhere it enters as 0. In signature unmasked mode every chain below ``chains`` enters.
+Chains at and above ``chains`` enter as 0 in both modes, whatever ``scan_out_i`` carries.
+
+The MISR keeps its value at every other time: in stalled slots and while the first pulse of a
+pattern is held, during loads in mode off, in compare mode or not compacted, and during launches,
+unloads, wrapper operations, register writes and status queries. A SIGN and a core reset clear it to
+zero. A flush leaves it as it stands after the shift cycles that the core side executed before it
+stopped.
+
+The table steps three chains in signature mode from zero, as after a SIGN. Scan-out and mask are
+written for chains 2, 1 and 0.
+
+.. list-table:: MISR example, three chains, signature mode
+   :header-rows: 1
+
+   * - shift cycle
+     - scan-out
+     - mask
+     - bit that leaves
+     - I
+     - M after the step
+   * - 0
+     - 011
+     - 111
+     - 0
+     - ``32'hC000_0003``
+     - ``32'hC000_0003``
+   * - 1
+     - 111
+     - 101
+     - 1
+     - ``32'hA000_0005``
+     - ``32'h2040_0004``
+   * - 2
+     - 100
+     - 111
+     - 0
+     - ``32'h2000_0004``
+     - ``32'h6080_000C``
+   * - 3
+     - 110
+     - 011
+     - 0
+     - ``32'h4000_0002``
+     - ``32'h8100_001A``
+
+In cycle 1 the mask keeps chain 1 out and the bit that leaves brings in the polynomial, and in cycle
+3 the mask keeps chain 2 out. In signature unmasked mode the same scan-out gives the inputs
+``32'hC000_0003``, ``32'hE000_0007``, ``32'h2000_0004`` and ``32'h6000_0006`` and ends at
+``32'hA140_0011`` after ``32'hC000_0003``, ``32'h6040_0006`` and ``32'hE080_0008``.
+
+A void flag beside the MISR marks an interval whose signature cannot be trusted, because an event
+since the SIGN that opened it could have dropped, corrupted or left out a compacted cycle. Its reset
+value is 1. It is set in every response mode by:
+
+* a core reset, and the flush of the core side by a network reset or a loss of domain
+* every event that aborts patterns (see `Aborts and chain-valid`_), whether or not a pattern is
+  open: a SHIFT packet whose CRC fails, every other discarded packet, header error or cut packet,
+  and a write to the endpoint's EP_GROUP, EP_SHAPE or EP_LENGTH
+* a load in a signature mode that starts with chain-valid clear, which is not compacted
+
+The events other than resets and flushes travel in the command stream and act in command order
+against a SIGN, which clears the flag. One that arrives ahead of a SIGN voids the interval that the
+SIGN closes, and one that arrives behind it voids the next interval.
+
+A SIGN executes at each endpoint that takes it in command order, after every shift cycle ahead of
+it has stepped the MISR and before the first cycle behind it, also in the middle of a pattern.
+Unlike a LAUNCH, it is not skipped after an abort. It takes the MISR value and the void flag,
+clears both and so opens the next interval. An interval without a compacted cycle has the signature
+0. With CHECK set the check ends in exactly one of these outcomes:
+
+.. list-table:: Outcomes of a check
+   :header-rows: 1
+
+   * - outcome
+     - when
+     - counted in
+   * - pass
+     - the void flag is clear and the MISR equals the expected signature
+     - nothing
+   * - fail
+     - the void flag is clear and the MISR differs
+     - fail, failing signatures and, when it is the first failure, the first failure fields (see
+       `Compare`_)
+   * - void
+     - the void flag is set
+     - void signatures. Fail is not set.
+   * - missed
+     - the SIGN is dropped at a down domain or retired by a loss of domain (see `Domain down`_)
+     - missed checks, on the network side
+
+A SIGN with CHECK clear counts nothing and ignores its expected signature. With REPORT set the
+endpoint answers with a SIGN_RSP that carries the signature id, the outcome and the MISR value that
+the SIGN took (see `Responses`_). After a flush the MISR depends on how many shift cycles the core
+side executed before it stopped, so do not compare the MISR value of a void answer.
+
+An interval's signature covers the scan-out of the loads between its two SIGNs, and the scan-out of
+a load is the response that the LAUNCH before it captured. The first load of a program starts with
+chain-valid clear, so open the first interval with a SIGN that has CHECK clear, placed after the
+first LAUNCH. An abort, a reset or a lost domain inside an interval, and an unload followed by a
+load in the interval, then make its check void rather than a false pass or fail. To diagnose a
+failing core, run its patterns again in compare mode.
+
+A core passes a signature test only when its STATUS_RSP after the last SIGN has code 0, fail clear
+and the failing signature, void signature and missed check counts all zero. A SIGN that is lost
+before it reaches the endpoints, in a discarded packet or while the framer hunts, is counted at no
+endpoint. The ERROR response and the root's packet error count show the loss, so repeat a run that
+has any packet error.
 
 Launch and capture
 ~~~~~~~~~~~~~~~~~~
@@ -790,8 +990,8 @@ A LAUNCH runs its capture unless the endpoint skips it after an abort, a reset o
 (see `Aborts and chain-valid`_). It also runs when no pattern is open, for example a second LAUNCH
 after the one that closed the pattern or a LAUNCH after an UNLOAD, and for a pattern that is not
 completely loaded, which it closes. Such a launch counts neither an abort nor an unchecked load, but
-it clears chain-valid, so the next load with compare on counts as unchecked. Its capture pulses and
-handshake are those of any launch.
+it clears chain-valid, so the next load in compare or signature mode counts as unchecked. Its
+capture pulses and handshake are those of any launch.
 
 Unload
 ~~~~~~
@@ -889,6 +1089,17 @@ gets exactly one answer. Shift data addressed to a down endpoint
 never stalls the other endpoints. The domain comes back up when its reset has been released and its
 clock runs again, and the endpoint then waits for its group's next pattern start.
 
+The network side owns every SIGN with CHECK or REPORT set as it owns a status query, from the moment
+the endpoint takes it until the core side has executed it. Such a SIGN that arrives while the domain
+is down is dropped, and one that is still outstanding when the domain goes down is retired. Either
+way it counts one missed check when CHECK is set and is answered once with the domain-down code when
+REPORT is set. A SIGN that the core side executed just before its clock stopped can still be retired
+and counted, because the network side cannot tell. These SIGNs are never counted as dropped, and a
+SIGN with both flags clear that arrives while the domain is down counts one dropped command. The
+missed check count is 16 bits wide and saturates. It keeps its value through a loss of domain and a
+core reset, a network reset clears it with the rest of the network state, and a CLEAR clears it as
+given in `Registers`_.
+
 Responses
 ---------
 
@@ -901,7 +1112,7 @@ header's length counts the source word and the data words.
    * - bits
      - field
    * - 31:16
-     - sequence: the query tag, the chunk number or the error count, by type
+     - sequence: the query tag, the chunk number, the error count or the signature id, by type
    * - 15:8
      - code, by type
    * - 7:0
@@ -941,6 +1152,11 @@ header's length counts the source word and the data words.
      - chunk number, from 0 for each WRAP packet
      - bit 0 set on the final chunk, bit 1 set when the domain is down
      - zero to five wrapper data words
+   * - SIGN_RSP
+     - signature id of the SIGN
+     - 0 pass, 1 fail, 2 void, 3 domain down, 4 not checked. A SIGN with CHECK clear is
+       answered with 2 when its interval is void and with 4 otherwise.
+     - one: the MISR value that the SIGN took, 0 in a domain-down answer
 
 .. list-table:: Endpoint status words
    :header-rows: 1
@@ -951,6 +1167,15 @@ header's length counts the source word and the data words.
    * - 0
      - 31:16
      - fail count
+   * - 0
+     - 15:8
+     - void signatures
+   * - 0
+     - 6
+     - void flag
+   * - 0
+     - 5
+     - the first failure is a signature
    * - 0
      - 4
      - a pattern is open
@@ -971,10 +1196,13 @@ header's length counts the source word and the data words.
      - first failing cycle
    * - 1
      - 15:0
-     - first failing pattern
+     - first failing pattern, or the signature id when word 0 bit 5 is set
    * - 2
      - 31:16
      - stalls
+   * - 2
+     - 15:8
+     - failing signatures
    * - 2
      - 3:0
      - first failing channel
@@ -984,6 +1212,9 @@ header's length counts the source word and the data words.
    * - 3
      - 15:0
      - aborts
+   * - 4
+     - 31:16
+     - missed checks
    * - 4
      - 15:0
      - dropped commands while down
@@ -1078,6 +1309,47 @@ Where requests meet
    * - a network reset during a response
      - the tester receives whole words of it up to the cut and none after it, and output restarts
        with a whole response (see `Output`_)
+   * - a SIGN behind queued shift data
+     - executes after them, in command order, also in the middle of a pattern
+   * - a SIGN and a CLEAR
+     - in command order: what a SIGN ahead of the CLEAR counts is cleared, and what a SIGN behind
+       it counts is kept. The CLEAR changes neither the signature nor the verdict of the interval
+       around it. A SIGN sent ahead of the CLEAR and retired by a loss of domain after the CLEAR has
+       reached the endpoint counts its missed check after the clear.
+   * - a SIGN and an UNLOAD
+     - the unload's shift cycles leave the MISR and the void flag as they are. An unload of one or
+       more cycles clears chain-valid, so the next load in a signature mode is not compacted and
+       voids the interval in which it starts.
+   * - a SIGN and a write to EP_GROUP, EP_SHAPE or EP_LENGTH
+     - the write sets the void flag in command order, whether or not a pattern is open, so the
+       first SIGN sent after it has a void verdict and one sent before it does not. A SIGN selects
+       the endpoint by the EP_GROUP value that the endpoint holds when the SIGN reaches it.
+   * - the first SIGN behind a SHIFT packet whose CRC fails
+     - the packet's shift cycles have stepped the MISR, and its END sets the void flag ahead of the
+       SIGN, so the check is void at every endpoint that takes the SIGN, also in groups that were
+       not in the packet. The aborted pattern's LAUNCH is skipped, so the group's next load starts
+       with chain-valid clear and voids the following interval too.
+   * - the first SIGN behind any other abort (a discarded packet, a header error or a cut packet)
+     - the SIGN executes, because it is not skipped after an abort, and its check is void whether
+       or not a pattern was open. A SIGN packet that is itself discarded reaches no endpoint, and
+       the abort of its discard sets the void flag of every endpoint.
+   * - a network reset with a SIGN queued or outstanding
+     - a SIGN that the core side has already taken from its queue executes, and the later ones are
+       dropped. None of them is answered or counted as missed, because the answers and the missed
+       check count are network state. The flush sets the void flag, and the core side keeps its
+       MISR as it stands and its committed counts. A SIGN that arrives before the domain has shown
+       life after the reset is dropped at a down domain.
+   * - a core reset with a SIGN queued or outstanding
+     - the core side resets its MISR, its void flag and its results, and the network side retires
+       the SIGN as for a domain that goes down
+   * - a SIGN to a domain that is down, or that goes down before the SIGN has executed
+     - counts one missed check when CHECK is set and is answered once, with the domain-down code,
+       when REPORT is set
+   * - a flush (network reset or loss of domain) that meets a SIGN at the core side
+     - the flush wins: the void flag is 1 after it, whether the SIGN executed just before it or
+       was dropped
+   * - a STATUS behind a SIGN
+     - reports the counts and the first failure that the SIGN's check set
 
 Performance
 -----------
@@ -1100,6 +1372,12 @@ Performance
        random phase) and four cores shifting 4 chains at 100 MHz, with the tester at full rate
    * - broadcast write target
      - 64 network cycles plus 4 cycles of the slowest running core domain
+   * - signature-mode demand, reported
+     - 128 tiles shifting 16 chains at 200 MHz need 6.4 Gb/s and four cores shifting 4 chains at
+       100 MHz need 3.2 Gb/s, with two bits per chain and shift cycle (stimulus and mask), half of
+       the 19.2 Gb/s of the packet bus. The three targets above are measured in compare mode. The
+       payload efficiency, stalls and broadcast write time of the same mix in signature mode are
+       reported beside them, with the expected signatures counted as expected bits.
    * - memory-fed read target
      - one word per network cycle into the framer with 500 network cycles of read latency, with
        eight outstanding read bursts of 256 bytes
