@@ -51,8 +51,12 @@ measurement that moves in steps of 2 network cycles, and the measured figure is 
 Features not built or not passing
 ---------------------------------
 
-Every feature of the interface specification is built, and every sign-off run of release 1.0
-passes (README, Release status).
+Signature compaction is specified in the interface specification (Signature compaction, SIGN and
+the SIGN rows of Where requests meet) but not built. The design discards a SIGN packet as a packet
+of an unknown type, with an ERROR response and an abort of every open pattern, answers no SIGN with
+a SIGN_RSP, and reads bit 6 of EP_SHAPE as reserved, so response modes 2 and 3 behave as modes 0 and
+1. The status bits of the signature counts and the void flag read 0. Every other feature of the
+interface specification is built.
 
 Weaknesses
 ----------
