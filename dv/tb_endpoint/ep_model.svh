@@ -40,6 +40,18 @@ class ep_model;
   bit missed;
   int dropped;
 
+  // Pattern state and status counts of the core side, followed only from a known state. A write to
+  // a group register sets the state and a CLEAR then sets the counts.
+  bit state_known;
+  bit counts_known;
+  bit open;
+  bit loaded;
+  bit complete;
+  bit chain_valid;
+  bit skip;
+  int aborts;
+  int unchecked;
+
   // Wrapper state and WRAP packets
   logic [3:0] wir;
   logic [WRAP_DR_LEN-1:0] dr;
@@ -67,6 +79,7 @@ class ep_model;
     acc.delete();
     missed  = 0;
     dropped = 0;
+    forget_state();
     commands.delete();
     responses.delete();
     ack_missed = 0;
@@ -89,8 +102,62 @@ class ep_model;
     acc.delete();
   endfunction
 
+  function void forget_state();
+    state_known = 0;
+    counts_known = 0;
+    open = 0;
+    loaded = 0;
+    complete = 0;
+    chain_valid = 0;
+    skip = 0;
+    aborts = 0;
+    unchecked = 0;
+  endfunction
+
+  // Abort the open pattern, if any, and skip to the group's next pattern start
+  function void abort_pattern();
+    if (open && aborts != 16'hFFFF) aborts++;
+    open = 0;
+    loaded = 0;
+    complete = 0;
+    chain_valid = 0;
+    skip = 1;
+  endfunction
+
+  // Open a pattern with the group's first word of a packet whose descriptor has pattern start set
+  function void start_pattern(logic [15:0] pattern_id);
+    cmd_start_t start;
+    int shape_chains = clamp_chains(shape.chains);
+    start = '0;
+    start.length = length;
+    start.pattern_id = pattern_id;
+    start.divider = (shape.divider == 0) ? 8'd1 : shape.divider;
+    start.compare = shape.compare;
+    start.chains = 5'(shape_chains);
+    emit(CMD_START, CMD_ARG_W'(start));
+    active = length != 0;
+    cycles_left = length;
+    chains = shape_chains;
+    compare = shape.compare;
+    bits = compare ? 3 * chains : chains;
+    acc.delete();
+
+    // A start while a pattern is open, or of a pattern of no cycles, is left open by the
+    // specification
+    if (open || length == 0) begin
+      state_known  = 0;
+      counts_known = 0;
+    end
+    if (compare && !chain_valid && unchecked != 16'hFFFF) unchecked++;
+    open = 1;
+    loaded = 0;
+    complete = 0;
+    skip = 0;
+  endfunction
+
   // Domain transitions happen only while the lane is quiet
   function void set_up(bit now_up);
+    if (now_up != up) forget_state();
     if (!now_up) begin
       int lost_packet = -1;
       word_t none[$];
@@ -154,6 +221,20 @@ class ep_model;
     if (from_core) begin
       rsp.care[2] = 32'h0000_0006;
       for (int i = 3; i < 6; i++) rsp.care[i] = '0;
+    end
+
+    // Check the open and chain-valid flags and the abort and unchecked counts where they are known
+    if (from_core && counts_known) begin
+      sts_word3_t word3;
+      word0.open = open;
+      word0.chain_valid = chain_valid;
+      rsp.words[2] = word_t'(word0);
+      rsp.care[2] = 32'h0000_001E;
+      word3 = '0;
+      word3.aborts = 16'(aborts);
+      word3.unchecked = 16'(unchecked);
+      rsp.words[5] = word_t'(word3);
+      rsp.care[5] = '1;
     end
     return rsp;
   endfunction
@@ -329,7 +410,10 @@ class ep_model;
       end else begin
         break;
       end
-      if (cycles_left == 0) discard();
+      if (cycles_left == 0) begin
+        if (open) loaded = 1;
+        discard();
+      end
     end
   endfunction
 
@@ -344,6 +428,8 @@ class ep_model;
     int taken = 0;
     int slot = 0;
     int payload_first = 1 + 2 * groups;
+    bit start_held = 0;
+    logic [15:0] start_id = '0;
     msg_end_t end_word = msg_end_t'(words[words.size()-1].data);
 
     for (int k = 0; k < groups; k++) begin
@@ -354,29 +440,17 @@ class ep_model;
         own_first = frame;
         own_width = desc.frame_words;
         own_words = desc.words;
-        if (desc.pattern_start && up) begin
-          cmd_start_t start;
-          int shape_chains = clamp_chains(shape.chains);
-          start = '0;
-          start.length = length;
-          start.pattern_id = desc_id.pattern_id;
-          start.divider = (shape.divider == 0) ? 8'd1 : shape.divider;
-          start.compare = shape.compare;
-          start.chains = 5'(shape_chains);
-          emit(CMD_START, CMD_ARG_W'(start));
-          active = length != 0;
-          cycles_left = length;
-          chains = shape_chains;
-          compare = shape.compare;
-          bits = compare ? 3 * chains : chains;
-          acc.delete();
-        end
+        start_held = desc.pattern_start;
+        start_id = desc_id.pattern_id;
       end
       frame += desc.frame_words;
     end
 
     for (int i = payload_first; i < words.size() - 1; i++) begin
       if (own >= 0 && slot >= own_first && slot < own_first + own_width && taken < own_words) begin
+        // The group's first word opens the pattern, and a domain that is down then opens none
+        if (start_held && up) start_pattern(start_id);
+        start_held = 0;
         taken++;
         if (!up && dropped != 16'hFFFF) dropped++;
         if (active) begin
@@ -387,8 +461,13 @@ class ep_model;
       slot = (slot + 1 == frame) ? 0 : slot + 1;
     end
 
+    // A start that met no word of its group opens nothing
     unpack(1);
     emit(CMD_END, CMD_ARG_W'(end_word.good));
+    if (up) begin
+      if (!end_word.good) abort_pattern();
+      else if (open && loaded) complete = 1;
+    end
     if (!end_word.good) discard();
   endfunction
 
@@ -412,11 +491,18 @@ class ep_model;
           emit(CMD_CFG, CMD_ARG_W'(cfg));
           missed = !up;
           ack_missed = !up;
+          if (addr == REG_CLEAR && up) begin
+            aborts = 0;
+            unchecked = 0;
+            counts_known = state_known;
+          end
         end else begin
           missed = 0;
           if ((addr == REG_EP_GROUP || addr == REG_EP_SHAPE || addr == REG_EP_LENGTH) && up) begin
             emit(CMD_ABORT, '0);
             discard();
+            abort_pattern();
+            state_known = 1;
           end
           case (addr)
             REG_EP_GROUP: group = ep_group_t'(value);
@@ -428,7 +514,15 @@ class ep_model;
       end
       MSG_SHIFT: shift_message(words);
       MSG_LAUNCH: begin
-        if (group.member && hdr.arg[group.group_id]) emit(CMD_LAUNCH, CMD_ARG_W'(hdr.tag[1:0]));
+        if (group.member && hdr.arg[group.group_id]) begin
+          emit(CMD_LAUNCH, CMD_ARG_W'(hdr.tag[1:0]));
+          if (up && !skip) begin
+            chain_valid = open && complete;
+            open = 0;
+            loaded = 0;
+            complete = 0;
+          end
+        end
       end
       MSG_UNLOAD: begin
         if (words[1].data[hop]) begin
@@ -439,6 +533,7 @@ class ep_model;
           unload.divider = (shape.divider == 0) ? 8'd1 : shape.divider;
           emit(CMD_UNLOAD, CMD_ARG_W'(unload));
           if (up) unload_rsp(hdr.arg);
+          if (up && hdr.arg != 0) chain_valid = 0;
         end
       end
       MSG_STATUS: begin
@@ -451,6 +546,7 @@ class ep_model;
       MSG_ABORT: begin
         emit(CMD_ABORT, '0);
         discard();
+        if (up) abort_pattern();
       end
       MSG_WRAP: wrap_message(words);
       default:   ;

@@ -240,11 +240,15 @@ module tb_endpoint;
 
   // Command monitor
   int commands_seen = 0;
+  bit abort_optional = 0;
 
   always @(posedge net_clk) begin
     if (net_rst_n && dut.queue_valid && dut.queue_ready) begin
       commands_seen++;
-      if (model.commands.size() == 0) begin
+      if (abort_optional && dut.queue_cmd.cmd == CMD_ABORT &&
+          (model.commands.size() == 0 || model.commands[0].cmd != CMD_ABORT)) begin
+        abort_optional = 0;
+      end else if (model.commands.size() == 0) begin
         check(0, $sformatf("unexpected command %s", cmd_text(dut.queue_cmd)));
       end else begin
         cmd_t expected;
@@ -474,11 +478,13 @@ module tb_endpoint;
     send_wrap(body);
   endtask
 
-  // One SHIFT packet: own group at own_index with own_data, the rest random
+  // One SHIFT packet: own group at own_index with own_data, the rest random. A packet cut ahead
+  // of its own group keeps fewer frame words than the group's offset in the frame.
   task automatic send_shift(int groups, int own_index, logic [3:0] own_group, bit pattern_start,
                             logic [15:0] pattern_id, word_t own_data[$], bit good,
-                            int extra_padding = 0);
+                            int extra_padding = 0, bit cut_before_own = 0);
     fwd_t words[$];
+    int own_offset;
     int width[$];
     int count[$];
     int delivered[$];
@@ -536,6 +542,15 @@ module tb_endpoint;
       end
     end
     while (payload.size() > last_real + 1 + extra_padding) void'(payload.pop_back());
+
+    // Cut the packet ahead of the own group's first word
+    if (cut_before_own) begin
+      int keep;
+      own_offset = 0;
+      for (int k = 0; k < own_index; k++) own_offset += width[k];
+      keep = (own_offset == 0) ? 0 : $urandom_range(0, own_offset - 1);
+      while (payload.size() > keep) void'(payload.pop_back());
+    end
 
     foreach (payload[i]) words.push_back(lane_word(payload[i], 0, 0));
     begin
@@ -857,6 +872,81 @@ module tb_endpoint;
     wait_quiet("regroup");
   endtask
 
+  // Check the status flags and counts that the model expects, which must be known
+  task automatic status_check(logic [7:0] tag, string what);
+    check(model.counts_known, {what, ": counts known to the model"});
+    send_status(tag);
+    wait_quiet(what);
+    wait_responses(what);
+  endtask
+
+  // Pattern starts whose group has no word in the packet, and packets cut ahead of the group's
+  // first word. Neither opens a pattern, so neither counts an abort or an unchecked load.
+  task automatic phase_start_cut();
+    ep_group_t group_value;
+    ep_shape_t shape_value;
+    word_t stream[$];
+    word_t none[$];
+    $display("[%0d] pattern start without a word of its group", cycle);
+    group_value = '0;
+    group_value.member = 1'b1;
+    group_value.group_id = 4'd9;
+    cfg(REG_EP_GROUP, word_t'(group_value), 1, "start cut group");
+    shape_value = '0;
+    shape_value.chains = 5'd4;
+    shape_value.compare = 1'b1;
+    shape_value.divider = 8'd1;
+    cfg(REG_EP_SHAPE, word_t'(shape_value), 1, "start cut shape");
+    cfg(REG_EP_LENGTH, 32'd6, 1, "start cut length");
+    cfg(REG_CLEAR, 32'd0, 1, "start cut clear");
+    status_check(8'hC0, "start cut: after CLEAR");
+
+    // Start with N = 0, then a packet cut after the descriptors, with no pattern open
+    send_shift(3, 1, 4'd9, 1, 16'h0901, none, 1);
+    status_check(8'hC1, "start cut: start with no words");
+    check(!model.open && model.aborts == 0 && model.unchecked == 0,
+          "start cut: model opens nothing for a start with no words");
+    for (int n = 0; n < 4; n++) begin
+      for (int i = 0; i < 3; i++) stream.push_back($urandom());
+      send_shift($urandom_range(3, 8), 1 + n % 2, 4'd9, 1, 16'h0902, stream, 0, 0, 1);
+      send_abort();
+      stream.delete();
+    end
+    status_check(8'hC2, "start cut: cut before the first word");
+    check(!model.open && model.aborts == 0 && model.unchecked == 0,
+          "start cut: model counts nothing for a cut start");
+
+    // Open a pattern with part of its words, so that the load counts as unchecked
+    for (int i = 0; i < 2; i++) stream.push_back($urandom());
+    send_shift(2, 0, 4'd9, 1, 16'h0903, stream, 1);
+    stream.delete();
+    status_check(8'hC3, "start cut: pattern opened by its first word");
+    check(model.open && model.aborts == 0 && model.unchecked == 1,
+          "start cut: model opens the pattern with an unchecked load");
+
+    // A start with no words leaves the open pattern as it is, and the next packet completes it
+    send_shift(4, 2, 4'd9, 1, 16'h0904, none, 1);
+    stream.push_back($urandom());
+    send_shift(2, 1, 4'd9, 0, 16'h0903, stream, 1);
+    stream.delete();
+    send_launch(16'h0200, 2'd1);
+    status_check(8'hC4, "start cut: pattern continued past a start with no words");
+    check(!model.open && model.chain_valid && model.aborts == 0 && model.unchecked == 1,
+          "start cut: model launches the completed pattern with chain-valid set");
+
+    // A checked load, then a cut start that aborts it and nothing else
+    for (int i = 0; i < 2; i++) stream.push_back($urandom());
+    send_shift(3, 0, 4'd9, 1, 16'h0905, stream, 1);
+    stream.delete();
+    for (int i = 0; i < 3; i++) stream.push_back($urandom());
+    send_shift(3, 2, 4'd9, 1, 16'h0906, stream, 0, 0, 1);
+    send_abort();
+    stream.delete();
+    status_check(8'hC5, "start cut: open pattern aborted by a cut start");
+    check(!model.open && !model.chain_valid && model.aborts == 1 && model.unchecked == 1,
+          "start cut: model aborts the open pattern once");
+  endtask
+
   // Park a query and a write behind slow shift data, then take the domain down
   task automatic phase_domain_loss(bit by_reset);
     logic [7:0] tag;
@@ -1087,6 +1177,9 @@ module tb_endpoint;
     begin
       logic [7:0] tag;
       send_cfg(REG_EP_GROUP, word_t'(group_value), 1, tag);
+      // The domain can come up while the endpoint takes this write, a cycle that the
+      // specification leaves open, so the write may or may not abort
+      abort_optional = 1;
       @(negedge net_clk);
       net_rst_n = 1'b1;
       wait_ack(tag, 0, "write in the first cycle after network reset");
@@ -1096,6 +1189,7 @@ module tb_endpoint;
     send_shift(2, 1, 4'd8, 1, 16'h0808, stream, 1);
     send_status(8'hB1);
     wait_quiet("after network reset");
+    abort_optional = 0;
     wait_responses("after network reset");
   endtask
 
@@ -1211,6 +1305,7 @@ module tb_endpoint;
     phase_wide_throughput();
     phase_unload_rate();
     phase_regroup();
+    phase_start_cut();
     phase_domain_loss(1);
     phase_domain_loss(0);
     phase_wrap_domain_loss(1);

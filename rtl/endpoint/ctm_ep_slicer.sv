@@ -63,7 +63,6 @@ module ctm_ep_slicer
   logic [DESC_W-1:0] desc_left_q, desc_left_d;
   logic desc_second_q, desc_second_d;
   logic own_hit_q, own_hit_d;
-  logic own_start_q, own_start_d;
   logic own_found_q, own_found_d;
   frame_t frame_sum_q, frame_sum_d;
   frame_t frame_last_q, frame_last_d;
@@ -72,6 +71,10 @@ module ctm_ep_slicer
   logic [15:0] own_words_q, own_words_d;
   logic [15:0] own_taken_q, own_taken_d;
   frame_t slot_q, slot_d;
+
+  // Pattern start waiting for the group's first word
+  logic start_held_q, start_held_d;
+  logic [15:0] start_id_q, start_id_d;
 
   // Open pattern and bit accumulator
   logic active_q, active_d;
@@ -122,6 +125,7 @@ module ctm_ep_slicer
   logic room;
   logic [FILL_W-1:0] fill_after_issue;
   logic [POS_W:0] read_sum;
+  logic [LANE_SEL_W-1:0] write_low;
   logic [LANE_SEL_W-1:0] write_high;
   logic want_unpack;
   logic cycle_ready;
@@ -132,7 +136,9 @@ module ctm_ep_slicer
   logic issue_push;
   logic [LANES_W-1:0] shape_lanes;
   logic [BITS_W-1:0] shape_pack_bits;
+  logic start_due;
   logic want_start;
+  logic start_fill;
   logic req_abort;
   logic [INFLIGHT_W-1:0] inflight;
   logic credit_ok;
@@ -206,7 +212,11 @@ module ctm_ep_slicer
   assign room = (fill_q <= FILL_W'(ACC_BITS - WORD_W)) ||
       (issue_shift && (fill_after_issue <= FILL_W'(ACC_BITS - WORD_W)));
   assign cycle_ready = taking && (cycles_left_q != '0) && (fill_q >= FILL_W'(bits_q));
-  assign want_start = is_desc_second && own_hit_q && own_start_q && ep_up_i;
+  // Open a pattern with the group's first word of a packet whose descriptor has pattern start
+  // set. The start issues on the cycle that takes that word, and a domain that is down at that
+  // word opens nothing.
+  assign start_due = is_payload && own_slot && start_held_q;
+  assign want_start = start_due && ep_up_i;
   assign req_abort = req_i.cmd == CMD_ABORT;
 
   // Start a packed entry only when all of its cycles are in the accumulator, so that an entry
@@ -242,17 +252,19 @@ module ctm_ep_slicer
     word_ready_o = 1'b0;
     if (is_end) begin
       word_ready_o = issue_end;
-    end else if (is_desc_second) begin
-      word_ready_o = !want_start || issue_start;
-    end else if (is_desc_first) begin
+    end else if (is_desc_first || is_desc_second) begin
       word_ready_o = 1'b1;
+    end else if (want_start) begin
+      word_ready_o = issue_start;
     end else if (is_payload) begin
       word_ready_o = !(own_slot && taking) || room;
     end
   end
 
   assign word_fire = word_valid_i && word_ready_o;
-  assign acc_write = word_fire && is_payload && own_slot && taking;
+  // The word that opens a pattern goes into the emptied accumulator
+  assign start_fill = issue_start && (length_i != '0);
+  assign acc_write = word_fire && is_payload && own_slot && (start_due ? start_fill : taking);
   assign pattern_done = issue_shift && (cycles_left_q == 16'd1);
   assign discard = (req_grant && req_abort) || (issue_end && !end_word.good) ||
       (active_q && !ep_up_i);
@@ -262,7 +274,6 @@ module ctm_ep_slicer
     desc_left_d = desc_left_q;
     desc_second_d = desc_second_q;
     own_hit_d = own_hit_q;
-    own_start_d = own_start_q;
     own_found_d = own_found_q;
     frame_sum_d = frame_sum_q;
     frame_last_d = frame_last_q;
@@ -289,7 +300,6 @@ module ctm_ep_slicer
       own_hit_d = desc_own;
       if (desc_own) begin
         own_found_d = 1'b1;
-        own_start_d = desc.pattern_start;
         own_first_d = frame_sum_q;
         own_last_d  = frame_sum_q + frame_t'(desc.frame_words) - 1'b1;
         own_words_d = desc.words;
@@ -303,6 +313,22 @@ module ctm_ep_slicer
       if (own_slot) begin
         own_taken_d = own_taken_q + 1'b1;
       end
+    end
+  end
+
+  // Hold a pattern start until the group's first word, and drop it at the packet's END, at an
+  // abort or at the next SHIFT header
+  always_comb begin
+    start_held_d = start_held_q;
+    start_id_d   = start_id_q;
+    if (shift_hdr_i) begin
+      start_held_d = 1'b0;
+    end else if (word_fire && is_desc_first && desc_own) begin
+      start_held_d = desc.pattern_start;
+    end else if (word_fire && is_desc_second && own_hit_q && start_held_q) begin
+      start_id_d = desc_id.pattern_id;
+    end else if ((word_fire && (is_end || start_due)) || (req_grant && req_abort)) begin
+      start_held_d = 1'b0;
     end
   end
 
@@ -328,9 +354,9 @@ module ctm_ep_slicer
       bits_d = shape_bits;
       chains_d = shape_chains;
       compare_d = shape_i.compare;
-      fill_d = '0;
+      fill_d = start_fill ? FILL_W'(WORD_W) : '0;
       read_pos_d = '0;
-      write_lane_d = '0;
+      write_lane_d = start_fill ? lane_step(write_high) : '0;
       lanes_d = shape_lanes;
       pack_bits_d = shape_pack_bits;
       lane_d = '0;
@@ -362,7 +388,6 @@ module ctm_ep_slicer
       desc_left_q   <= '0;
       desc_second_q <= 1'b0;
       own_hit_q     <= 1'b0;
-      own_start_q   <= 1'b0;
       own_found_q   <= 1'b0;
       frame_sum_q   <= '0;
       frame_last_q  <= '0;
@@ -371,6 +396,8 @@ module ctm_ep_slicer
       own_words_q   <= '0;
       own_taken_q   <= '0;
       slot_q        <= '0;
+      start_held_q  <= 1'b0;
+      start_id_q    <= '0;
       active_q      <= 1'b0;
       cycles_left_q <= '0;
       bits_q        <= BITS_W'(1);
@@ -386,7 +413,6 @@ module ctm_ep_slicer
       desc_left_q   <= desc_left_d;
       desc_second_q <= desc_second_d;
       own_hit_q     <= own_hit_d;
-      own_start_q   <= own_start_d;
       own_found_q   <= own_found_d;
       frame_sum_q   <= frame_sum_d;
       frame_last_q  <= frame_last_d;
@@ -395,6 +421,8 @@ module ctm_ep_slicer
       own_words_q   <= own_words_d;
       own_taken_q   <= own_taken_d;
       slot_q        <= slot_d;
+      start_held_q  <= start_held_d;
+      start_id_q    <= start_id_d;
       active_q      <= active_d;
       cycles_left_q <= cycles_left_d;
       bits_q        <= bits_d;
@@ -414,12 +442,13 @@ module ctm_ep_slicer
     return (lane == LANE_SEL_W'(ACC_LANES - 1)) ? '0 : lane + 1'b1;
   endfunction
 
-  // Store the group's words
-  assign write_high = lane_step(write_lane_q);
+  // Store the group's words, from lane 0 for the word that opens a pattern
+  assign write_low  = start_due ? '0 : write_lane_q;
+  assign write_high = lane_step(write_low);
 
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < ACC_LANES; lane++) begin
-      if (acc_write && (LANE_SEL_W'(lane) == write_lane_q)) begin
+      if (acc_write && (LANE_SEL_W'(lane) == write_low)) begin
         acc_q[lane] <= word_i.data[LANE_W-1:0];
       end else if (acc_write && (LANE_SEL_W'(lane) == write_high)) begin
         acc_q[lane] <= word_i.data[WORD_W-1:LANE_W];
@@ -431,7 +460,7 @@ module ctm_ep_slicer
   always_comb begin
     start_arg = '0;
     start_arg.length = length_i;
-    start_arg.pattern_id = desc_id.pattern_id;
+    start_arg.pattern_id = start_id_q;
     start_arg.divider = (shape_i.divider == '0) ? 8'd1 : shape_i.divider;
     start_arg.compare = shape_i.compare;
     start_arg.chains = shape_chains;
@@ -580,6 +609,13 @@ module ctm_ep_slicer
   `CTM_ASSERT(pack_lane_in_range, clk_i, rst_ni, pack_open |-> LANES_W'(lane_q) < lanes_q)
   `CTM_ASSERT(word_held, clk_i, rst_ni,
               word_valid_i && !word_ready_o && !shift_hdr_i |=> word_valid_i && $stable(word_i))
+  `CTM_ASSERT(start_with_own_word, clk_i, rst_ni,
+              issue_start |-> is_payload && own_slot && start_held_q && word_fire)
+  `CTM_ASSERT(start_before_first_word, clk_i, rst_ni, start_held_q |-> own_taken_q == '0)
+  `CTM_ASSERT(start_held_in_own_packet, clk_i, rst_ni, start_held_q |-> own_found_q)
+  `CTM_ASSERT(start_dropped_at_end, clk_i, rst_ni, word_fire && is_end |=> !start_held_q)
+  `CTM_ASSERT(start_dropped_at_header, clk_i, rst_ni, shift_hdr_i |=> !start_held_q)
+  `CTM_ASSERT(start_dropped_at_abort, clk_i, rst_ni, req_grant && req_abort |=> !start_held_q)
   `CTM_ASSERT_INIT(chans_in_range, (MAX_CHAINS >= 1) && (MAX_CHAINS <= LANE_CHANS))
 
 endmodule
