@@ -15,12 +15,6 @@ form ``:tb_name: reason`` are read by ``make test``.
    the first read beat 500 cycles after its request (Targets not met).
 :tb_axi_rate: the same measurement on the reader alone misses one word per cycle in the same way
    (Targets not met).
-:tb_top_errors: the last three cases of ``errors.tam`` start a pattern with none of the group's
-   words, cut off by a TAM disable or NET_SRST or listed with N = 0, and the endpoints count an
-   abort or an unchecked load and report a pattern open, where the interface specification opens
-   none (Weaknesses, pattern start cut before its first word).
-:tb_mem_errors: the same cases of ``errors.tam`` fail in the memory-fed build, and the counts
-   that they leave make the status answers of endpoints 4 and 5 in ``resets_mem.tam`` fail too.
 
 Targets not met
 ---------------

@@ -1688,3 +1688,14 @@ their lines of the table above. The CFG sent while tile 1 unloads completed with
 cycles (60 to 66 at the ports) against the broadcast write target of about 76 cycles.
 
 The runs with ``+full`` are given in Sign-off runs (Full-size targets).
+
+After that run, the tests of the network reset wait in ``tb_fabric_ep``, the ``core_reset`` wait in
+``tb_mem_host`` and the pattern start cases of ``errors.tam`` were run alone on the design with the
+slicer that opens a pattern at the group's first word. ``tb_fabric_ep`` closed with
+``8 passed, 0 failed`` on each of ``SEED`` 1 to 5. ``tb_mem_host`` closed with
+``3000 passed, 0 failed`` on seed 1 and ``2971 passed, 0 failed`` on seed 2 in the default order,
+with ``423 passed, 0 failed`` for ``+programs=core_reset`` and with ``3007 passed, 0 failed`` for the
+default list with ``core_reset`` moved to its end. ``tb_top_errors`` closed with
+``726 passed, 0 failed`` and ``tb_mem_errors`` with ``2530 passed, 0 failed``. On the release
+slicer the same two closed with ``706 passed, 20 failed`` and ``2497 passed, 33 failed``, every
+failure in the abort and unchecked counts or the open flag of a status answer.
