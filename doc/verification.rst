@@ -609,15 +609,99 @@ Testbenches
        held across traffic, and tester, TRST, TAM disable, network and NET_SRST resets in the middle
        of a SHIFT packet or between packets, each followed by an access right after. Quiet points
        compare scan pulse and capture counts, ``common_o``, the wrapper pins and TAM_STATUS with the
-       model
+       model. The odds of each choice are knobs, described below
+   * - ``tb_top_hunt_weighted``
+     - as ``tb_top_hunt``
+     - ``tb_top_hunt`` with the knobs of its ``args``: 160 steps with more patterns, LAUNCHes,
+       domain events and link resets, a tester clock pause in a fifth of the packets, CRC errors in
+       12 % and other packet errors in 4 %, four in five common-register writes in broadcast,
+       compare on in 95 % of the groups and 95 % of the WRAP packets to the wrapped cores
+   * - ``tb_top_hunt_seed3``
+     - as ``tb_top_hunt``
+     - ``tb_top_hunt`` on the program of seed 3 (``+seed=3``), which cuts a SHIFT packet by a tester
+       reset after its descriptors and before the first word of its groups
 
 A test folder holds either a module of its own name that sets the parameters of ``ctm_tb_top`` or
 ``ctm_tb_top_mem``, or a file ``build`` that names the folder whose simulator it runs, with its
 program given in ``args``. ``tb_top_errors``, ``tb_top_egress_reset``, ``tb_top_held_reset`` and
 ``tb_top_unload_pause`` run the simulator of ``tb_top_resets``, ``tb_top_wrap_order`` runs that of
-``tb_top_wrap``, ``tb_mem_errors``, ``tb_mem_rate``, ``tb_mem_rate_burst`` and ``tb_mem_ring_rate``
-run that of ``tb_mem_host``, and ``tb_axi_rate`` and ``tb_axi_rate_burst`` run that of
-``tb_axi_host``.
+``tb_top_wrap``, ``tb_top_hunt_weighted`` and ``tb_top_hunt_seed3`` run that of ``tb_top_hunt``,
+``tb_mem_errors``, ``tb_mem_rate``, ``tb_mem_rate_burst`` and ``tb_mem_ring_rate`` run that of
+``tb_mem_host``, and ``tb_axi_rate`` and ``tb_axi_rate_burst`` run that of ``tb_axi_host``. The
+``args`` of a folder may give its own ``+seed``, which then draws the program in place of ``SEED``.
+
+``tb_top_hunt`` draws its program from its seed with the odds below, each set by a plusarg. At each
+step it first draws whether to launch some of the groups whose patterns are loaded, and otherwise
+draws a step kind in proportion to the weights. The defaults draw the program of ``make test``, so
+a seed gives the same program with or without them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - plusarg
+     - default
+     - meaning
+   * - ``+steps=N``
+     - 120
+     - steps of the program
+   * - ``+weight_pattern=W``
+     - 26
+     - a pattern in one to three SHIFT packets, sometimes with its last packets held back
+   * - ``+weight_common=W``
+     - 14
+     - a common-register write to all or some domains
+   * - ``+weight_wrap=W``
+     - 16
+     - a WRAP packet of one to four operations
+   * - ``+weight_status=W``
+     - 10
+     - a status query
+   * - ``+weight_unload=W``
+     - 5
+     - an unload of an endpoint with no pattern open
+   * - ``+weight_check=W``
+     - 8
+     - a quiet point that compares the pins and counts with the model
+   * - ``+weight_domain=W``
+     - 9
+     - a clock stop, a core reset, or the return of a domain taken away
+   * - ``+weight_link=W``
+     - 5
+     - a tester, TRST, TAM disable, network or NET_SRST reset, in a SHIFT packet or between packets
+   * - ``+weight_regroup=W``
+     - 3
+     - new groups once every loaded pattern is launched
+   * - ``+weight_divider=W``
+     - 4
+     - a divider write to a member of a group with its pattern open
+   * - ``+launch=P``
+     - 35
+     - percent of steps that launch some loaded groups, when there are any
+   * - ``+pause=P``
+     - 10
+     - percent of SHIFT, CFG, WRAP and STATUS packets with a tester clock pause
+   * - ``+crc=P``
+     - 7
+     - percent of the same packets with a CRC error
+   * - ``+packet_error=P``
+     - 2
+     - percent of the same packets with a descriptor, length or type error
+   * - ``+launch_pause=P``
+     - 5
+     - percent of LAUNCH packets with a tester clock pause
+   * - ``+launch_crc=P``
+     - 5
+     - percent of LAUNCH packets with a CRC error, except those that launch every loaded group
+       ahead of a reset, a regroup or the end
+   * - ``+broadcast=P``
+     - 50
+     - percent of common-register writes sent to all domains in broadcast
+   * - ``+compare=P``
+     - 85
+     - percent of groups with compare on
+   * - ``+wrapped=P``
+     - 90
+     - percent of WRAP packets sent to the wrapped cores
 
 Each top-level testbench closes with its figures, if any, and one line ``N passed, N failed``. You
 can run any of them on another program with ``+program=FILE``, where a name without a leading

@@ -30,6 +30,7 @@ module tb_top_hunt;
     ctm_env_cfg cfg;
     ctm_env env;
     hunt_program traffic;
+    hunt_knobs knobs;
     int unsigned seed;
     int unsigned draw;
     int steps;
@@ -42,6 +43,8 @@ module tb_top_hunt;
     void'($value$plusargs("seed=%d", seed));
     steps = 120;
     void'($value$plusargs("steps=%d", steps));
+    knobs = new();
+    knobs.read_plusargs();
 
     // Draw every core clock between 100 and 600 MHz
     cfg = new("tb_top_hunt", Branches, Hops);
@@ -59,6 +62,8 @@ module tb_top_hunt;
     env.ate.seed = 32'h1234_5678 ^ (seed * 32'h9E37_79B9);
     if (env.ate.seed == 0) env.ate.seed = 1;
     env.say($sformatf("seed %0d, %0d steps", seed, steps));
+    env.say(knobs.describe());
+    if (knobs.problem() != "") $fatal(1, "bad knobs: %s", knobs.problem());
     for (int e = 0; e < NumEp; e++) begin
       env.say($sformatf(
               "endpoint %0d: %0d chains of %0d, core clock %0.3f ns",
@@ -71,7 +76,7 @@ module tb_top_hunt;
     env.start();
     env.power_on();
 
-    traffic = new(env, seed);
+    traffic = new(env, seed, knobs);
     traffic.run(steps);
     env.end_test();
   end

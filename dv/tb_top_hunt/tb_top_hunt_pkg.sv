@@ -4,6 +4,130 @@ package tb_top_hunt_pkg;
   import ctm_env_pkg::*;
   import ctm_random_pkg::*;
 
+  typedef enum int {
+    StepPattern,
+    StepCommon,
+    StepWrap,
+    StepStatus,
+    StepUnload,
+    StepCheck,
+    StepDomain,
+    StepLink,
+    StepRegroup,
+    StepDivider,
+    NumStepKinds
+  } hunt_step_e;
+
+  // Odds of the program's choices, read from plusargs. The defaults are the odds of make test, so
+  // a seed draws the same program with or without them.
+  class hunt_knobs;
+    string step_names[NumStepKinds];
+    int step_weights[NumStepKinds];
+    int launch;
+    int pause;
+    int crc;
+    int packet_error;
+    int launch_pause;
+    int launch_crc;
+    int broadcast;
+    int compare;
+    int wrapped;
+
+    function new();
+      step_names = '{
+          "pattern",
+          "common",
+          "wrap",
+          "status",
+          "unload",
+          "check",
+          "domain",
+          "link",
+          "regroup",
+          "divider"
+      };
+      step_weights = '{26, 14, 16, 10, 5, 8, 9, 5, 3, 4};
+      launch = 35;
+      pause = 10;
+      crc = 7;
+      packet_error = 2;
+      launch_pause = 5;
+      launch_crc = 5;
+      broadcast = 50;
+      compare = 85;
+      wrapped = 90;
+    endfunction
+
+    function void read_plusargs();
+      foreach (step_names[k]) begin
+        void'($value$plusargs({"weight_", step_names[k], "=%d"}, step_weights[k]));
+      end
+      void'($value$plusargs("launch=%d", launch));
+      void'($value$plusargs("pause=%d", pause));
+      void'($value$plusargs("crc=%d", crc));
+      void'($value$plusargs("packet_error=%d", packet_error));
+      void'($value$plusargs("launch_pause=%d", launch_pause));
+      void'($value$plusargs("launch_crc=%d", launch_crc));
+      void'($value$plusargs("broadcast=%d", broadcast));
+      void'($value$plusargs("compare=%d", compare));
+      void'($value$plusargs("wrapped=%d", wrapped));
+    endfunction
+
+    function int total_weight();
+      int total;
+      total = 0;
+      foreach (step_weights[k]) total += step_weights[k];
+      return total;
+    endfunction
+
+    // Return an empty string when the knobs make sense, else the reason
+    function string problem();
+      int percents[$];
+      foreach (step_weights[k]) begin
+        if (step_weights[k] < 0) return {"negative weight for ", step_names[k]};
+      end
+      if (total_weight() == 0) return "every step weight is zero";
+      percents = '{
+          launch,
+          pause,
+          crc,
+          packet_error,
+          launch_pause,
+          launch_crc,
+          broadcast,
+          compare,
+          wrapped
+      };
+      foreach (percents[i]) if (percents[i] < 0 || percents[i] > 100) return "percent out of range";
+      if (pause + crc + packet_error > 100) return "pause, crc and packet_error add up past 100";
+      return "";
+    endfunction
+
+    function string describe();
+      string text;
+      text = "weights";
+      foreach (step_names[k]) text = {text, $sformatf(" %s %0d", step_names[k], step_weights[k])};
+      return {
+        text,
+        $sformatf(
+            ", percent launch %0d pause %0d crc %0d packet_error %0d launch_pause %0d",
+            launch,
+            pause,
+            crc,
+            packet_error,
+            launch_pause
+        ),
+        $sformatf(
+            " launch_crc %0d broadcast %0d compare %0d wrapped %0d",
+            launch_crc,
+            broadcast,
+            compare,
+            wrapped
+        )
+      };
+    endfunction
+  endclass
+
   class hunt_group;
     int id;
     int eps[$];
@@ -18,6 +142,7 @@ package tb_top_hunt_pkg;
   class hunt_program;
     ctm_env env;
     ctm_random rng;
+    hunt_knobs knobs;
     int num_ep;
     int first_wrapped;
 
@@ -33,8 +158,9 @@ package tb_top_hunt_pkg;
     int tile_ctl_value;
     int actions[string];
 
-    function new(ctm_env env, int unsigned seed);
+    function new(ctm_env env, int unsigned seed, hunt_knobs knobs);
       this.env = env;
+      this.knobs = knobs;
       rng = new(seed * 32'h9E37_79B9 ^ 32'h2545_F491, 1);
       num_ep = env.cfg.num_ep;
       first_wrapped = num_ep - env.cfg.num_branches;
@@ -118,11 +244,13 @@ package tb_top_hunt_pkg;
     function string options(int packets, bit shift);
       int roll;
       roll = rng.below(100);
-      if (roll < 10) begin
+      if (roll < knobs.pause) begin
         return $sformatf(" pause=%0d@1:%0d", 50 + rng.below(3000), 2 * rng.below(shift ? 3 : 2));
       end
-      if (roll < 17) return $sformatf(" inject=crc@%0d", 1 + rng.below(packets));
-      if (roll < 19) begin
+      roll -= knobs.pause;
+      if (roll < knobs.crc) return $sformatf(" inject=crc@%0d", 1 + rng.below(packets));
+      roll -= knobs.crc;
+      if (roll < knobs.packet_error) begin
         if (shift) return $sformatf(" inject=desc@%0d", 1 + rng.below(packets));
         roll = rng.below(3);
         if (roll == 0) return " inject=len";
@@ -170,7 +298,7 @@ package tb_top_hunt_pkg;
           g.chains  = env.cfg.chains[g.eps[0]];
           g.length  = env.cfg.lengths[g.eps[0]];
           g.divider = 1 + rng.below(4);
-          g.compare = rng.chance(85);
+          g.compare = rng.chance(knobs.compare);
           groups.push_back(g);
           members_text = ep_list(g.eps);
           text = $sformatf(
@@ -210,8 +338,11 @@ package tb_top_hunt_pkg;
       string text;
       if (ids.size() == 0) return;
       text = $sformatf("launch %s pulses=%0d", group_names(ids), 1 + rng.below(3));
-      if (may_lose && rng.chance(5)) text = {text, " inject=crc"};
-      else if (rng.chance(5)) text = {text, $sformatf(" pause=%0d@1:2", 50 + rng.below(1000))};
+      if (may_lose && rng.chance(knobs.launch_crc)) begin
+        text = {text, " inject=crc"};
+      end else if (rng.chance(knobs.launch_pause)) begin
+        text = {text, $sformatf(" pause=%0d@1:2", 50 + rng.below(1000))};
+      end
       line(text);
       foreach (ids[i]) awaiting[ids[i]] = 0;
       count("launch");
@@ -263,7 +394,7 @@ package tb_top_hunt_pkg;
       int roll;
       int eps[$];
       int value;
-      if (rng.chance(50)) begin
+      if (rng.chance(knobs.broadcast)) begin
         target = "bcast dom=all";
       end else begin
         for (int e = 0; e < num_ep; e++) if (rng.chance(50)) eps.push_back(e);
@@ -291,7 +422,7 @@ package tb_top_hunt_pkg;
       int words;
       int ops;
       string text;
-      e = rng.chance(90) ? first_wrapped + rng.below(num_ep - first_wrapped) :
+      e = rng.chance(knobs.wrapped) ? first_wrapped + rng.below(num_ep - first_wrapped) :
           rng.below(first_wrapped);
       words = 1;
       ops = 1 + rng.below(4);
@@ -604,22 +735,34 @@ package tb_top_hunt_pkg;
       int roll;
       int waiting[$];
       awaiting_groups(waiting);
-      if (waiting.size() != 0 && rng.chance(35)) begin
+      if (waiting.size() != 0 && rng.chance(knobs.launch)) begin
         launch_some();
         return;
       end
-      roll = rng.below(100);
-      if (roll < 26) pattern();
-      else if (roll < 40) common_write();
-      else if (roll < 56) wrap_ops();
-      else if (roll < 66) status_query();
-      else if (roll < 71) unload();
-      else if (roll < 79) quiet_check();
-      else if (roll < 88) domain_event();
-      else if (roll < 93) link_event();
-      else if (roll < 96) regroup();
-      else divider_write();
+      case (draw_step())
+        StepPattern: pattern();
+        StepCommon: common_write();
+        StepWrap: wrap_ops();
+        StepStatus: status_query();
+        StepUnload: unload();
+        StepCheck: quiet_check();
+        StepDomain: domain_event();
+        StepLink: link_event();
+        StepRegroup: regroup();
+        default: divider_write();
+      endcase
     endtask
+
+    // Draw a step kind in proportion to its weight
+    function hunt_step_e draw_step();
+      int roll;
+      roll = rng.below(knobs.total_weight());
+      for (int k = 0; k < NumStepKinds; k++) begin
+        if (roll < knobs.step_weights[k]) return hunt_step_e'(k);
+        roll -= knobs.step_weights[k];
+      end
+      return StepDivider;
+    endfunction
 
     // Bring every domain back, launch what is open and compare everything once more
     task finish();
