@@ -232,12 +232,6 @@ Weaknesses
        passes ``tb_top_hunt`` on seeds 1 to 10 and ``tb_endpoint`` on seeds 1 and 2, but it is not
        part of the design yet, because the full-size synthesis, the gate-level checks, the endpoint
        layout and the full-size target runs would have to be repeated on it.
-   * - capture handshake cut by a network reset
-     - the clock controller model of the top-level harness reads the network reset count at the
-       edge where it takes a capture request, so a request that rises in the first core cycle after
-       a network reset and is then cut off, as the interface specification (Clocks and resets)
-       allows, is reported as a protocol error. A variant of ``tb_top_hunt`` with more LAUNCHes and
-       resets (seed 431, not in the suite) shows it, and the tests of ``make test`` do not meet it.
    * - seeds of ``tb_fabric_ep``
      - on seed 2 the network reset scenario of ``tb_fabric_ep`` resets the network after endpoints 0
        and 2 have finished their pattern, and the test fails its own check that the pattern was

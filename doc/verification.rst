@@ -115,8 +115,11 @@ that fails appear at a known pattern, cycle and channel. The clock controller mo
 acknowledge with random delays. Both models flag a scan pulse without scan enable or during a
 launch, a request with scan enable high and a pulse count that changes during a request. The clock
 controller model also flags a request withdrawn before its acknowledge, unless a network reset by
-pin or by NET_SRST has come since it took the request. It then gives the request up, because a
-network reset may cut a capture handshake off.
+pin or by NET_SRST has come since the second core edge before the one that raised the request, or a
+NET_SRST is on its way through the TAP. It then gives the request up, because a network reset may
+cut a capture handshake off. The window starts before the request because a core side stops only
+within two core cycles of a network reset, so a request can still rise at either of those edges
+and then be cut off.
 
 With the harness parameter ``WRAPPERS`` set, each endpoint of the last hop (ids 128 to 135 at full
 size, 4 and 5 in a 2 x 3 fabric) drives a ``ctm_wrapper`` through its wrapper ports, and ``wso_i``
@@ -620,15 +623,22 @@ Testbenches
      - as ``tb_top_hunt``
      - ``tb_top_hunt`` on the program of seed 3 (``+seed=3``), which cuts a SHIFT packet by a tester
        reset after its descriptors and before the first word of its groups
+   * - ``tb_top_hunt_reset_cut``
+     - as ``tb_top_hunt``
+     - ``tb_top_hunt`` with ``+reset_sweep`` on the clocks of seed 1: 46 rounds of a pattern in every
+       group at divider 4, its LAUNCH and a network reset, moved by 2 ns from round to round. At
+       least one capture request must rise in the first core cycle after a reset and be cut off,
+       which the clock controller model must accept
 
 A test folder holds either a module of its own name that sets the parameters of ``ctm_tb_top`` or
 ``ctm_tb_top_mem``, or a file ``build`` that names the folder whose simulator it runs, with its
 program given in ``args``. ``tb_top_errors``, ``tb_top_egress_reset``, ``tb_top_held_reset`` and
 ``tb_top_unload_pause`` run the simulator of ``tb_top_resets``, ``tb_top_wrap_order`` runs that of
-``tb_top_wrap``, ``tb_top_hunt_weighted`` and ``tb_top_hunt_seed3`` run that of ``tb_top_hunt``,
-``tb_mem_errors``, ``tb_mem_rate``, ``tb_mem_rate_burst`` and ``tb_mem_ring_rate`` run that of
-``tb_mem_host``, and ``tb_axi_rate`` and ``tb_axi_rate_burst`` run that of ``tb_axi_host``. The
-``args`` of a folder may give its own ``+seed``, which then draws the program in place of ``SEED``.
+``tb_top_wrap``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3`` and ``tb_top_hunt_reset_cut`` run
+that of ``tb_top_hunt``, ``tb_mem_errors``, ``tb_mem_rate``, ``tb_mem_rate_burst`` and
+``tb_mem_ring_rate`` run that of ``tb_mem_host``, and ``tb_axi_rate`` and ``tb_axi_rate_burst`` run
+that of ``tb_axi_host``. The ``args`` of a folder may give its own ``+seed``, which then draws the
+program in place of ``SEED``.
 
 ``tb_top_hunt`` draws its program from its seed with the odds below, each set by a plusarg. At each
 step it first draws whether to launch some of the groups whose patterns are loaded, and otherwise
@@ -702,6 +712,11 @@ a seed gives the same program with or without them.
    * - ``+wrapped=P``
      - 90
      - percent of WRAP packets sent to the wrapped cores
+   * - ``+reset_sweep``
+     - off
+     - the reset sweep of ``tb_top_hunt_reset_cut`` in place of the drawn program, with
+       ``wait ns=N`` between the LAUNCH and ``event net_reset`` and N from ``+sweep_from=N`` to
+       ``+sweep_to=N`` (180 to 270)
 
 Each top-level testbench closes with its figures, if any, and one line ``N passed, N failed``. You
 can run any of them on another program with ``+program=FILE``, where a name without a leading

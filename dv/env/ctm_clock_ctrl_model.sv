@@ -17,6 +17,17 @@ module ctm_clock_ctrl_model #(
 
   int unsigned state;
 
+  // Network reset count at the last three core clock edges, and the requests that rose after a
+  // network reset and were then cut off, which a directed test counts to show the case was met
+  int unsigned resets_at_edge[3];
+  int unsigned reset_cuts;
+
+  always @(posedge core_clk_i) begin
+    resets_at_edge[2] <= resets_at_edge[1];
+    resets_at_edge[1] <= resets_at_edge[0];
+    resets_at_edge[0] <= ctm_env_pkg::net_resets;
+  end
+
   function automatic int unsigned next_random(int unsigned limit);
     state = state * 1103515245 + 12345;
     return (state >> 16) % limit;
@@ -28,7 +39,9 @@ module ctm_clock_ctrl_model #(
   endtask
 
   // Wait one core cycle and check that the request holds its pulse count. A network reset may cut
-  // the request off before its acknowledge, which the environment tells by its reset count.
+  // the request off before its acknowledge, which the environment tells by its reset count. A
+  // withdrawn request is accepted only when a network reset has come since the request's baseline
+  // count was read, or while a NET_SRST is on its way.
   task automatic hold_cycle(logic [1:0] pulses, int unsigned resets, output bit cut);
     @(posedge core_clk_i);
     cut = 1'b0;
@@ -42,6 +55,7 @@ module ctm_clock_ctrl_model #(
   initial begin
     state = SEED;
     errors_o = 0;
+    reset_cuts = 0;
     cc_ack_o <= 1'b0;
     capture_o <= 1'b0;
     capture_last_o <= 1'b0;
@@ -49,6 +63,7 @@ module ctm_clock_ctrl_model #(
       logic [1:0] pulses;
       int unsigned resets;
       bit cut;
+      bit after_reset;
 
       // Sleep until a request, then align to the core clock
       wait (core_rst_ni === 1'b1 && cc_req_i === 1'b1);
@@ -59,9 +74,14 @@ module ctm_clock_ctrl_model #(
       end
       if (cc_req_i !== 1'b1) continue;
 
-      // Accept the request
+      // Accept the request. A core side stops within two core cycles of a network reset, so a
+      // request can still rise at either of the two edges after the reset and then be cut off. The
+      // baseline is therefore the reset count read two edges before the one that raised the
+      // request, which is the third edge before this one. A request withdrawn with no network
+      // reset in that window or later is still flagged.
       pulses = cc_pulses_i;
-      resets = ctm_env_pkg::net_resets;
+      resets = resets_at_edge[2];
+      after_reset = resets != ctm_env_pkg::net_resets;
       cut = 1'b0;
       if (scan_en_i !== 1'b0) flag("request with scan enable high");
       if (pulses == 2'd0) flag("request for zero pulses");
@@ -78,7 +98,14 @@ module ctm_clock_ctrl_model #(
       end
 
       // Give up a request that a network reset has cut off
-      if (cut) continue;
+      if (cut) begin
+        if (after_reset) begin
+          reset_cuts++;
+          $display("[%0t ns] clock controller %m: request cut off after a network reset",
+                   $time / 1000);
+        end
+        continue;
+      end
 
       // Acknowledge and complete the four phases
       cc_ack_o <= 1'b1;

@@ -26,6 +26,12 @@ module tb_top_hunt;
       .tbif(tbif)
   );
 
+  // Capture requests that rose after a network reset and were cut off, per endpoint
+  int unsigned reset_cuts[NumEp];
+  for (genvar e = 0; e < NumEp; e++) begin : g_reset_cuts
+    assign reset_cuts[e] = u_harness.u_endpoints.g_ep[e].u_clock_ctrl.reset_cuts;
+  end
+
   initial begin
     ctm_env_cfg cfg;
     ctm_env env;
@@ -34,6 +40,10 @@ module tb_top_hunt;
     int unsigned seed;
     int unsigned draw;
     int steps;
+    bit sweep;
+    int sweep_from;
+    int sweep_to;
+    int unsigned cuts;
     real periods[6];
     periods = '{1.667, 2.5, 3.333, 5.0, 7.5, 10.0};
 
@@ -61,9 +71,19 @@ module tb_top_hunt;
     env.seed = seed;
     env.ate.seed = 32'h1234_5678 ^ (seed * 32'h9E37_79B9);
     if (env.ate.seed == 0) env.ate.seed = 1;
-    env.say($sformatf("seed %0d, %0d steps", seed, steps));
-    env.say(knobs.describe());
-    if (knobs.problem() != "") $fatal(1, "bad knobs: %s", knobs.problem());
+    sweep = $test$plusargs("reset_sweep");
+    sweep_from = 180;
+    sweep_to = 270;
+    void'($value$plusargs("sweep_from=%d", sweep_from));
+    void'($value$plusargs("sweep_to=%d", sweep_to));
+    if (sweep) begin
+      env.say($sformatf(
+              "seed %0d, network reset %0d to %0d ns after a LAUNCH", seed, sweep_from, sweep_to));
+    end else begin
+      env.say($sformatf("seed %0d, %0d steps", seed, steps));
+      env.say(knobs.describe());
+      if (knobs.problem() != "") $fatal(1, "bad knobs: %s", knobs.problem());
+    end
     for (int e = 0; e < NumEp; e++) begin
       env.say($sformatf(
               "endpoint %0d: %0d chains of %0d, core clock %0.3f ns",
@@ -76,8 +96,18 @@ module tb_top_hunt;
     env.start();
     env.power_on();
 
+    // Run the drawn program, or the reset sweep, which must cut at least one capture request that
+    // rose after its reset
     traffic = new(env, seed, knobs);
-    traffic.run(steps);
+    if (sweep) begin
+      traffic.reset_sweep(sweep_from, sweep_to);
+      cuts = 0;
+      foreach (reset_cuts[e]) cuts += reset_cuts[e];
+      env.say($sformatf("capture requests cut off after a network reset: %0d", cuts));
+      env.check(cuts != 0, "no capture request was cut off after a network reset");
+    end else begin
+      traffic.run(steps);
+    end
     env.end_test();
   end
 endmodule

@@ -785,6 +785,41 @@ package tb_top_hunt_pkg;
       foreach (actions[name]) env.say($sformatf("action %s: %0d", name, actions[name]));
     endtask
 
+    // A LAUNCH of every group at divider 4 with a network reset after it, the reset moved in steps
+    // of 2 ns from one round to the next, so that in some rounds a capture request rises in the
+    // first core cycle after the reset and is then cut off
+    task reset_sweep(int first_ns, int last_ns);
+      string names;
+      string members;
+      line("ir TAM_EN");
+      line("sync");
+      for (int wait_ns = first_ns; wait_ns <= last_ns; wait_ns += 2) begin
+        names = "";
+        for (int k = 0; k < shape_count; k++) begin
+          int e;
+          e = shape_eps[k][0];
+          members = ep_list(shape_eps[k]);
+          line($sformatf(
+               "group g%0d ep=%s chans=%0d len=%0d div=4 cmp=on",
+               k,
+               members,
+               env.cfg.chains[e],
+               env.cfg.lengths[e]
+               ));
+          names = {names, either(k == 0, "", ","), $sformatf("g%0d", k)};
+        end
+        line("wait idle");
+        line($sformatf("shift %s pat=atpg_0000", names));
+        line($sformatf("launch %s pulses=2", names));
+        line($sformatf("wait ns=%0d", wait_ns));
+        line("event net_reset");
+        line("sync");
+        line("settle");
+      end
+      line("status fails");
+      line("wait idle");
+    endtask
+
     task run(int steps);
       start();
       for (int i = 1; i <= steps; i++) begin
