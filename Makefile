@@ -20,8 +20,8 @@ TB_LINT_TOPS := tb_top_smoke tb_mem_host
 UNIT_TBS := $(sort $(notdir $(patsubst %/files.f,%,$(shell grep -L 'rtl/ctm_top_' dv/tb_*/files.f))))
 TB_LINT := verilator --lint-only -Wall --timing $(LINT_WAIVERS) $(TB_WAIVERS)
 
-.PHONY: all lint lint-pin lint-mem lint-wrapper lint-tb test elab model mutants targets-full coverage \
-  clean $(addprefix test-,$(TESTS))
+.PHONY: all lint lint-pin lint-mem lint-wrapper lint-tb test elab model mutants targets-full hunt \
+  coverage clean $(addprefix test-,$(TESTS))
 
 all: lint test elab
 
@@ -84,6 +84,13 @@ coverage:
 # The full-size target measurement, outside CI
 targets-full:
 	TEST_ARGS=+full scripts/run_test.sh tb_top_targets
+
+# Random programs of tb_top_hunt on seeds 1 to 200 in its default and weighted configurations,
+# outside CI
+HUNT_JOBS ?= 4
+
+hunt:
+	HUNT_JOBS=$(HUNT_JOBS) scripts/run_hunt.sh
 
 model:
 	scripts/run_models.sh

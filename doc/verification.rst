@@ -718,6 +718,14 @@ a seed gives the same program with or without them.
        ``wait ns=N`` between the LAUNCH and ``event net_reset`` and N from ``+sweep_from=N`` to
        ``+sweep_to=N`` (180 to 270)
 
+``make hunt`` runs ``tb_top_hunt`` outside CI on seeds 1 to 200 in its default configuration and
+in that of ``tb_top_hunt_weighted``, 400 runs in all. It builds the simulator once without coverage
+in ``build/hunt`` and runs ``HUNT_JOBS`` at a time (4 by default). Each run writes its own log in
+``build/hunt/logs``, named by configuration and seed, and is judged as ``make test`` judges a test,
+by its exit status and its closing line. The target names every failing run and closes with
+``N passed, N failed``. ``HUNT_FIRST`` and ``HUNT_LAST`` set another range of seeds, and a run that
+takes more than ``HUNT_TIMEOUT`` seconds (1800 by default) fails.
+
 Each top-level testbench closes with its figures, if any, and one line ``N passed, N failed``. You
 can run any of them on another program with ``+program=FILE``, where a name without a leading
 slash is looked up in ``dv/tests/cases``. A comma-separated list of programs runs them in turn.
