@@ -55,8 +55,12 @@ measurement that moves in steps of 2 network cycles, and the measured figure is 
 Features not built or not passing
 ---------------------------------
 
-Every feature of the interface specification is built, and every sign-off run of release 1.0
-passes (README, Release status).
+Signature compaction is specified in the interface specification (Signature compaction, SIGN and
+the SIGN rows of Where requests meet) but not built. The design discards a SIGN packet as a packet
+of an unknown type, with an ERROR response and an abort of every open pattern, answers no SIGN with
+a SIGN_RSP, and reads bit 6 of EP_SHAPE as reserved, so response modes 2 and 3 behave as modes 0 and
+1. The status bits of the signature counts and the void flag read 0. Every other feature of the
+interface specification is built.
 
 Weaknesses
 ----------
@@ -186,10 +190,11 @@ Weaknesses
        request, and their invariant names every slicer flop in the same way. The M045 invariant
        names every flop of the ring writer. The four proofs are SymbiYosys miters written for their
        rows, not eqy or mcy runs, so each rests on its own miter and invariant.
-   * - mutants in the fabric
-     - no row of the mutant table lies in ``rtl/fabric`` or ``rtl/top``. The fabric is covered by
-       ``tb_fabric``, ``tb_fabric_ep`` and the formal proofs, but no deliberate fault there has been
-       shown to be caught.
+   * - mutants in the top level
+     - no row of the mutant table lies in ``rtl/top``. These modules mostly connect the units, and
+       the only line there that ``scripts/draw_mutants.sh`` can fault is the network reset gate of
+       ``ctm_top_mem``, which was not among the six lines drawn over ``rtl/fabric`` and
+       ``rtl/top``.
    * - coverage of the full-size test
      - ``tb_top_targets`` is built without coverage (``dv/tb_top_targets/no_coverage``), so the
        coverage figure comes from the smaller tests alone.
