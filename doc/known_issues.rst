@@ -15,10 +15,6 @@ form ``:tb_name: reason`` are read by ``make test``.
    the first read beat 500 cycles after its request (Targets not met).
 :tb_axi_rate: the same measurement on the reader alone misses one word per cycle in the same way
    (Targets not met).
-:tb_top_hunt_seed3: status word 3 of the endpoints differs from the model after a SHIFT packet cut
-   between a pattern start descriptor and the group's first word (Weaknesses, pattern start cut
-   before its first word).
-:tb_top_hunt_weighted: fails on seed 1 for the same reason alone, in 23 status answers.
 
 Targets not met
 ---------------
