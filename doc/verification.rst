@@ -115,8 +115,11 @@ that fails appear at a known pattern, cycle and channel. The clock controller mo
 acknowledge with random delays. Both models flag a scan pulse without scan enable or during a
 launch, a request with scan enable high and a pulse count that changes during a request. The clock
 controller model also flags a request withdrawn before its acknowledge, unless a network reset by
-pin or by NET_SRST has come since it took the request. It then gives the request up, because a
-network reset may cut a capture handshake off.
+pin or by NET_SRST has come since the second core edge before the one that raised the request, or a
+NET_SRST is on its way through the TAP. It then gives the request up, because a network reset may
+cut a capture handshake off. The window starts before the request because a core side stops only
+within two core cycles of a network reset, so a request can still rise at either of those edges
+and then be cut off.
 
 With the harness parameter ``WRAPPERS`` set, each endpoint of the last hop (ids 128 to 135 at full
 size, 4 and 5 in a 2 x 3 fabric) drives a ``ctm_wrapper`` through its wrapper ports, and ``wso_i``
@@ -620,15 +623,119 @@ Testbenches
        held across traffic, and tester, TRST, TAM disable, network and NET_SRST resets in the middle
        of a SHIFT packet or between packets, each followed by an access right after. Quiet points
        compare scan pulse and capture counts, ``common_o``, the wrapper pins and TAM_STATUS with the
-       model
+       model. The odds of each choice are knobs, described below
+   * - ``tb_top_hunt_weighted``
+     - as ``tb_top_hunt``
+     - ``tb_top_hunt`` with the knobs of its ``args``: 160 steps with more patterns, LAUNCHes,
+       domain events and link resets, a tester clock pause in a fifth of the packets, CRC errors in
+       12 % and other packet errors in 4 %, four in five common-register writes in broadcast,
+       compare on in 95 % of the groups and 95 % of the WRAP packets to the wrapped cores
+   * - ``tb_top_hunt_seed3``
+     - as ``tb_top_hunt``
+     - ``tb_top_hunt`` on the program of seed 3 (``+seed=3``), which cuts a SHIFT packet by a tester
+       reset after its descriptors and before the first word of its groups
+   * - ``tb_top_hunt_reset_cut``
+     - as ``tb_top_hunt``
+     - ``tb_top_hunt`` with ``+reset_sweep`` on the clocks of seed 1: 46 rounds of a pattern in every
+       group at divider 4, its LAUNCH and a network reset, moved by 2 ns from round to round. At
+       least one capture request must rise in the first core cycle after a reset and be cut off,
+       which the clock controller model must accept
 
 A test folder holds either a module of its own name that sets the parameters of ``ctm_tb_top`` or
 ``ctm_tb_top_mem``, or a file ``build`` that names the folder whose simulator it runs, with its
 program given in ``args``. ``tb_top_errors``, ``tb_top_egress_reset``, ``tb_top_held_reset`` and
 ``tb_top_unload_pause`` run the simulator of ``tb_top_resets``, ``tb_top_wrap_order`` runs that of
-``tb_top_wrap``, ``tb_mem_errors``, ``tb_mem_rate``, ``tb_mem_rate_burst`` and ``tb_mem_ring_rate``
-run that of ``tb_mem_host``, and ``tb_axi_rate`` and ``tb_axi_rate_burst`` run that of
-``tb_axi_host``.
+``tb_top_wrap``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3`` and ``tb_top_hunt_reset_cut`` run
+that of ``tb_top_hunt``, ``tb_mem_errors``, ``tb_mem_rate``, ``tb_mem_rate_burst`` and
+``tb_mem_ring_rate`` run that of ``tb_mem_host``, and ``tb_axi_rate`` and ``tb_axi_rate_burst`` run
+that of ``tb_axi_host``. The ``args`` of a folder may give its own ``+seed``, which then draws the
+program in place of ``SEED``.
+
+``tb_top_hunt`` draws its program from its seed with the odds below, each set by a plusarg. At each
+step it first draws whether to launch some of the groups whose patterns are loaded, and otherwise
+draws a step kind in proportion to the weights. The defaults draw the program of ``make test``, so
+a seed gives the same program with or without them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - plusarg
+     - default
+     - meaning
+   * - ``+steps=N``
+     - 120
+     - steps of the program
+   * - ``+weight_pattern=W``
+     - 26
+     - a pattern in one to three SHIFT packets, sometimes with its last packets held back
+   * - ``+weight_common=W``
+     - 14
+     - a common-register write to all or some domains
+   * - ``+weight_wrap=W``
+     - 16
+     - a WRAP packet of one to four operations
+   * - ``+weight_status=W``
+     - 10
+     - a status query
+   * - ``+weight_unload=W``
+     - 5
+     - an unload of an endpoint with no pattern open
+   * - ``+weight_check=W``
+     - 8
+     - a quiet point that compares the pins and counts with the model
+   * - ``+weight_domain=W``
+     - 9
+     - a clock stop, a core reset, or the return of a domain taken away
+   * - ``+weight_link=W``
+     - 5
+     - a tester, TRST, TAM disable, network or NET_SRST reset, in a SHIFT packet or between packets
+   * - ``+weight_regroup=W``
+     - 3
+     - new groups once every loaded pattern is launched
+   * - ``+weight_divider=W``
+     - 4
+     - a divider write to a member of a group with its pattern open
+   * - ``+launch=P``
+     - 35
+     - percent of steps that launch some loaded groups, when there are any
+   * - ``+pause=P``
+     - 10
+     - percent of SHIFT, CFG, WRAP and STATUS packets with a tester clock pause
+   * - ``+crc=P``
+     - 7
+     - percent of the same packets with a CRC error
+   * - ``+packet_error=P``
+     - 2
+     - percent of the same packets with a descriptor, length or type error
+   * - ``+launch_pause=P``
+     - 5
+     - percent of LAUNCH packets with a tester clock pause
+   * - ``+launch_crc=P``
+     - 5
+     - percent of LAUNCH packets with a CRC error, except those that launch every loaded group
+       ahead of a reset, a regroup or the end
+   * - ``+broadcast=P``
+     - 50
+     - percent of common-register writes sent to all domains in broadcast
+   * - ``+compare=P``
+     - 85
+     - percent of groups with compare on
+   * - ``+wrapped=P``
+     - 90
+     - percent of WRAP packets sent to the wrapped cores
+   * - ``+reset_sweep``
+     - off
+     - the reset sweep of ``tb_top_hunt_reset_cut`` in place of the drawn program, with
+       ``wait ns=N`` between the LAUNCH and ``event net_reset`` and N from ``+sweep_from=N`` to
+       ``+sweep_to=N`` (180 to 270)
+
+``make hunt`` runs ``tb_top_hunt`` outside CI on seeds 1 to 200 in its default configuration and
+in that of ``tb_top_hunt_weighted``, 400 runs in all. It builds the simulator once without coverage
+in ``build/hunt`` and runs ``HUNT_JOBS`` at a time (4 by default). Each run writes its own log in
+``build/hunt/logs``, named by configuration and seed, and is judged as ``make test`` judges a test,
+by its exit status and its closing line. The target names every failing run and closes with
+``N passed, N failed``. ``HUNT_FIRST`` and ``HUNT_LAST`` set another range of seeds, and a run that
+takes more than ``HUNT_TIMEOUT`` seconds (1800 by default) fails.
 
 Each top-level testbench closes with its figures, if any, and one line ``N passed, N failed``. You
 can run any of them on another program with ``+program=FILE``, where a name without a leading
