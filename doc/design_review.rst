@@ -497,3 +497,21 @@ reading of the RTL against the specification, the full-size target run and the m
      - The sequencer counts writes in 16 bits, reports all of them in CFG_DONE and sends the low
        byte as the fabric tag. The assertion ``write_tag_steps_by_one`` states it.
      - ``tb_sequencer`` (300 CFG packets after a reset)
+   * - 53
+     - A tester reset, TRST, a TAM disable, a network reset or NET_SRST cuts a SHIFT packet after
+       the descriptor of a group with pattern start set and before the group's first frame word, or
+       a descriptor lists a group with pattern start and N = 0. The slicer issued the pattern start
+       at the descriptor, so every endpoint of the group counted an aborted pattern, and an
+       unchecked load with compare on and chain-valid clear, for a pattern that the interface
+       specification never opened.
+     - minor
+     - The slicer holds the pattern start and its pattern id from the descriptor and issues the
+       start on the cycle that takes the group's first frame word of the packet. That word enters
+       the emptied accumulator in the same cycle, so the forward lane loses no cycle. A held start
+       is dropped at the packet's END, an abort or the next SHIFT header. The assertions
+       ``start_with_own_word``, ``start_before_first_word``, ``start_dropped_at_end``,
+       ``start_dropped_at_header`` and ``start_dropped_at_abort`` state it.
+     - ``tb_top_hunt`` seed 3, ``tb_endpoint`` (pattern starts with no word of the group and SHIFT
+       packets cut ahead of the group's first word, with the open flag, chain-valid, aborts and
+       unchecked loads checked against the unit model), ``tb_top_targets`` (CI-sized run of
+       ``make test-tb_top_targets``, 97.27 % payload efficiency and no stall, as before the change)

@@ -214,20 +214,21 @@ Weaknesses
      - the unit model of ``tb_endpoint`` expects an answer to an UNLOAD of zero cycles, which the
        interface specification (Unload) rules out. ``tb_endpoint`` never sends one, so its runs are
        not affected.
-   * - pattern start cut before its first word
-     - when a SHIFT packet is cut by a tester reset, TRST, a TAM disable, a network reset or NET_SRST
-       after a group's descriptor with pattern start set but before the group's first frame word,
-       each endpoint of the group counts an aborted pattern, and also an unchecked load when compare
-       is on and chain-valid is clear. A descriptor with pattern start and no words for the group
-       opens a pattern in the same way. The interface specification (SHIFT, Shift layout) starts a
-       pattern with the group's first word, so no pattern was open and neither count should move.
-       Only the two status counts are affected, and the chains, the compare results and chain-valid
-       are as specified. ``tb_top_hunt`` fails for this alone (status word 3 only) on seeds 3, 4, 6,
-       8, 9 and 10 and on 115 of seeds 11 to 200, and passes on seed 1, which ``make test`` runs. A
-       change of the endpoint's slicer that opens the pattern when the group's first word arrives
-       passes ``tb_top_hunt`` on seeds 1 to 10 and ``tb_endpoint`` on seeds 1 and 2, but it is not
-       part of the design yet, because the full-size synthesis, the gate-level checks, the endpoint
-       layout and the full-size target runs would have to be repeated on it.
+   * - pattern start with no words in the reference model
+     - the reference model of the top-level tests opens a pattern for a descriptor with pattern
+       start set and N = 0 in a SHIFT packet that arrives whole, although the interface
+       specification (SHIFT) starts a pattern with the group's first word and the endpoint opens
+       none. The ATE model never lists a group with no words, and its descriptor error changes only
+       the group id, so no top-level test reaches the case. ``tb_endpoint`` covers it with its own
+       unit model.
+   * - sign-off runs on the changed slicer
+     - the slicer that issues a pattern start with the group's first word (design review row 53)
+       has not been through ``make synth``, ``make timing``, ``make pnr``, ``make gate`` or
+       ``make targets-full``, so the timing, cell and layout figures of the README are those of the
+       release design. The timing of the change rests on reading. The start decision adds the
+       own-slot compare, which the word-accept path already decodes, ahead of the issue select, and
+       a 2-to-1 select ahead of the accumulator's lane decode. The routed endpoint of the release
+       design had +66.0 ps of setup slack at the slow corner.
    * - capture handshake cut by a network reset
      - the clock controller model of the top-level harness reads the network reset count at the
        edge where it takes a capture request, so a request that rises in the first core cycle after

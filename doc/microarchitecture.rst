@@ -354,6 +354,14 @@ the entry issues, and a word that arrives on that cycle may take the space the e
 slicer therefore takes one word of its group per network cycle at every group width, as long as its
 command queue has room.
 
+A pattern starts with the group's first frame word of a packet whose descriptor has pattern start
+set. The slicer holds the start and its pattern id from the descriptor and issues ``CMD_START`` on
+the cycle that takes that word, which enters the emptied accumulator in the same cycle, so a pattern
+start costs the forward lane no cycle. The start waits only for queue credit and for an open packed
+entry to finish, as any issue does. A held start that meets the packet's END, an abort or the next
+SHIFT header first is dropped and opens nothing, and so is one whose domain is down when the word
+arrives.
+
 The core side answers through a 4-entry ``ctm_async_fifo`` of ``rsp_t``. Each answer begins with a
 ``core_rsp_hdr_t`` word and ends with ``last``. A status answer carries status words 0 to 3, and the
 network side adds the down and missed flags to word 0 and appends word 4. Unload and wrapper data
