@@ -15,13 +15,20 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 TB_WAIVERS := dv/lint_waivers.vlt
 LINT_BUILD := $(BUILD)/lint
 
-# Testbench lint: both harness builds through one top-level testbench each, and every unit testbench
-TB_LINT_TOPS := tb_top_smoke tb_mem_host
+# Testbench lint: every top-level testbench with code of its own, those that elaborate each part of
+# the two harnesses, and every unit testbench. tb_top_wrap_behind, tb_top_lifo_clock, tb_top_hunt
+# and tb_mem_wrap elaborate the wrapped cores, with the LIFO's functional clock running in
+# tb_top_lifo_clock and tied low in the others. gate_smoke is linted from dv/gate_smoke/lint, where
+# a stand-in with the netlist's flat ports takes the place of the netlist. That lints its top level,
+# its ctm_top_pin shim and the environment at its size, but not the netlist or the cell models.
+# tb_top_targets has a part of its own.
+TB_LINT_TOPS := tb_top_smoke tb_top_wrap_behind tb_top_lifo_clock tb_top_hunt gate_smoke \
+  tb_mem_host tb_mem_wrap
 UNIT_TBS := $(sort $(notdir $(patsubst %/files.f,%,$(shell grep -L 'rtl/ctm_top_' dv/tb_*/files.f))))
 TB_LINT := verilator --lint-only -Wall --timing $(LINT_WAIVERS) $(TB_WAIVERS)
 
-.PHONY: all lint lint-pin lint-mem lint-wrapper lint-tb test elab model mutants targets-full coverage \
-  clean $(addprefix test-,$(TESTS))
+.PHONY: all lint lint-pin lint-mem lint-wrapper lint-tb lint-tb-small lint-tb-targets test elab \
+  model mutants targets-full coverage clean $(addprefix test-,$(TESTS))
 
 all: lint test elab
 
@@ -34,8 +41,9 @@ all: lint test elab
 SLANG_WAIVERS := -Wno-unused -Wno-sign-compare -Wno-sign-conversion -Wno-arith-op-mismatch \
   -Wno-bitwise-op-mismatch -Wno-comparison-mismatch -Wno-case-default
 
-# The parts are independent, so make -j runs them side by side
-lint: lint-pin lint-mem lint-wrapper lint-tb
+# The parts are independent, so make -j runs them side by side. The full-size testbench lint is
+# the longest and goes first.
+lint: lint-tb-targets lint-pin lint-mem lint-wrapper lint-tb
 
 lint-pin:
 	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(PIN_F) --top-module ctm_top_pin
@@ -51,21 +59,35 @@ lint-wrapper:
 	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(WRAPPER_F) --top-module ctm_wrapper -GCLOCK_CELL2=1
 	slang -f $(WRAPPER_F) --top ctm_wrapper -Weverything $(SLANG_WAIVERS) -G CLOCK_CELL2=1
 
-# Lint every testbench before failing, so that one run lists all warnings
-lint-tb:
+lint-tb: lint-tb-targets lint-tb-small
+
+# Lint every testbench before failing, so that one run lists all warnings. A testbench with a lint
+# folder is prepared and read from there.
+lint-tb-small:
 	@mkdir -p $(LINT_BUILD)
 	@status=0; \
 	for tb in $(TB_LINT_TOPS); do \
 	  echo "lint $$tb"; \
-	  dv/$$tb/prepare $(LINT_BUILD)/test/$$tb/gen >$(LINT_BUILD)/$$tb.prepare.log 2>&1 || \
+	  dir=dv/$$tb; \
+	  if [ -d $$dir/lint ]; then dir=$$dir/lint; fi; \
+	  $$dir/prepare $(LINT_BUILD)/test/$$tb/gen >$(LINT_BUILD)/$$tb.prepare.log 2>&1 || \
 	    { cat $(LINT_BUILD)/$$tb.prepare.log; status=1; continue; }; \
-	  CTM_BUILD=$(LINT_BUILD) $(TB_LINT) -f dv/$$tb/files.f --top-module $$tb || status=1; \
+	  CTM_BUILD=$(LINT_BUILD) $(TB_LINT) -f $$dir/files.f --top-module $$tb || status=1; \
 	done; \
 	for tb in $(UNIT_TBS); do \
 	  echo "lint $$tb"; \
 	  $(TB_LINT) -f dv/$$tb/files.f --top-module $$tb || status=1; \
 	done; \
 	exit $$status
+
+# The 136 endpoints of tb_top_targets take Verilator about two minutes and 5 GB
+lint-tb-targets:
+	@mkdir -p $(LINT_BUILD)
+	@echo "lint tb_top_targets"
+	@dv/tb_top_targets/prepare $(LINT_BUILD)/test/tb_top_targets/gen \
+	  >$(LINT_BUILD)/tb_top_targets.prepare.log 2>&1 || \
+	  { cat $(LINT_BUILD)/tb_top_targets.prepare.log; exit 1; }
+	@CTM_BUILD=$(LINT_BUILD) $(TB_LINT) -f dv/tb_top_targets/files.f --top-module tb_top_targets
 
 elab:
 	mkdir -p $(BUILD)/elab

@@ -23,6 +23,9 @@ lint_off -rule BLKSEQ -file "*/dv/tb_*"
 // stimulus processes
 lint_off -rule PROCASSINIT -file "*/dv/tb_*"
 
+// The wrapper monitor's edge times start at -1, no edge yet, before any process runs at time zero
+lint_off -rule PROCASSINIT -file "*/dv/env/ctm_wrap_monitor.sv" -match "*'*_edge_ps'*"
+
 // Class, task and model code mixes int counters and indices with sized vectors. Every value fits
 // the narrower side, and the results are checked against the reference model.
 lint_off -rule WIDTHEXPAND -file "*/dv/env/*.svh"
@@ -52,6 +55,7 @@ lint_off -rule VARHIDDEN -file "*/rtl/endpoint/ctm_ep_slicer.sv" -match "*'lane'
 // Delays computed at run time are guarded so that they are never zero
 lint_off -rule ZERODLY -file "*/dv/env/ctm_env.svh"
 lint_off -rule ZERODLY -file "*/dv/env/ctm_tb_endpoints.sv"
+lint_off -rule ZERODLY -file "*/dv/env/ctm_tb_wrapped_core.sv"
 lint_off -rule ZERODLY -file "*/dv/tb_*"
 
 // The tile chains shift on scan pulses and load the captured state from the capture process.
@@ -63,6 +67,10 @@ lint_off -rule MULTIDRIVEN -file "*/dv/tb_ep_core/tb_ep_core.sv"
 lint_off -rule MULTIDRIVENPROC -file "*/dv/env/ctm_axi_mem.sv"
 lint_off -rule MULTIDRIVENPROC -file "*/dv/tb_ep_core/tb_ep_core.sv"
 lint_off -rule MULTIDRIVENPROC -file "*/dv/tb_sequencer/tb_sequencer.sv"
+
+// A LIFO core without a functional clock has its clock pin tied low. The wrapper's clock gate then
+// sees a constant clock, and its latch folds into plain logic.
+lint_off -rule NOLATCH -file "*/rtl/prim/ctm_clock_gate.sv"
 
 // The order monitor keeps the state of an open wrapper operation in an event-driven process
 lint_off -rule LATCH -file "*/dv/env/ctm_wrap_order_monitor.sv"

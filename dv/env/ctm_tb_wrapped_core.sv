@@ -58,9 +58,11 @@ module ctm_tb_wrapped_core #(
   // and falls at 1 ps like the other clocks, so a clock gate latch that starts random opens once.
   if (FUNC_CLOCK_PS != 0) begin : g_func_clock
     initial begin
+      int unsigned phase_ps;
       func_clock = 1'b1;
       #1 func_clock = 1'b0;
-      #($urandom % FUNC_CLOCK_PS);
+      phase_ps = $urandom % FUNC_CLOCK_PS;
+      if (phase_ps != 0) #(phase_ps);
       forever begin
         #(FUNC_CLOCK_PS / 2) func_clock = 1'b1;
         #(FUNC_CLOCK_PS - FUNC_CLOCK_PS / 2) func_clock = 1'b0;
