@@ -244,11 +244,11 @@ Weaknesses
        times. It then fails falsely. The order of the list in ``tb_mem_host`` keeps it in its window.
    * - testbench lint
      - the testbenches are linted with Verilator ``-Wall`` in ``make lint``, with the waivers and
-       reasons in ``dv/lint_waivers.vlt``, but not with slang. ``tb_top_smoke`` and ``tb_mem_host``
-       stand for all top-level testbenches, and most waivers of the environment and the unit
-       testbenches cover a whole rule per file. ``tb_top_targets``, ``tb_top_wrap_behind``,
-       ``gate_smoke`` and the wrapped-core part of the harness, which only ``WRAPPERS`` set
-       elaborates, are not linted.
+       reasons in ``dv/lint_waivers.vlt``, but not with slang. The top-level testbenches that are
+       only the shared harness with other parameters are not linted one by one, and most waivers
+       of the environment and the unit testbenches cover a whole rule per file. ``gate_smoke`` is
+       linted against a stand-in for the netlist, so the netlist and the cell models are not
+       linted.
    * - modules without assertions
      - ``ctm_sync``, ``ctm_clock_gate``, ``ctm_clock_merge``, ``ctm_ram_1r1w``, ``ctm_axi_alive``,
        ``ctm_core``, ``ctm_top_pin`` and ``ctm_top_mem`` contain no assertion macro.

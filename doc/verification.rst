@@ -776,10 +776,23 @@ testbenches that must hit them, and ``make coverage`` fails when an event is not
 Testbench lint
 --------------
 
-``make lint`` also runs Verilator ``-Wall`` on the testbenches. ``tb_top_smoke`` stands for the
-pin-fed harness and ``tb_mem_host`` for the memory-fed one, each with the environment packages, and
-each unit testbench is linted on its own. A unit testbench is a folder whose file list reads no
-top-level build. The RTL waivers apply to these runs too, and the testbench waivers are kept apart in
+``make lint`` also runs Verilator ``-Wall`` on the testbenches (``make lint-tb``). Every top-level
+testbench with code of its own is linted, and the others are instances of the same harnesses with
+other parameters. ``tb_top_smoke`` stands for the pin-fed harness and ``tb_mem_host`` for the
+memory-fed one, each with the environment packages. The wrapped cores that ``WRAPPERS`` adds are
+linted through ``tb_top_wrap_behind``, ``tb_top_hunt`` and ``tb_mem_wrap``, with the LIFO's
+functional clock tied low, and through ``tb_top_lifo_clock``, with that clock running. Each unit
+testbench is linted on its own. A unit testbench is a folder whose file list reads no top-level
+build.
+
+``tb_top_targets`` is linted at full size, which takes Verilator about two minutes and 5 GB, so it
+is a part of its own (``make lint-tb-targets``) that ``make -j`` runs beside the other parts.
+``gate_smoke`` needs the synthesized netlist, so its lint reads the file list in
+``dv/gate_smoke/lint``, where a stand-in with the netlist's flat ports takes the place of the
+netlist. That lints the gate-level top, the ``ctm_top_pin`` shim around the netlist and the
+environment at its size, but not the netlist or the cell models.
+
+The RTL waivers apply to these runs too, and the testbench waivers are kept apart in
 ``dv/lint_waivers.vlt``, each rule with its reason and limited to the files that need it. The lint of
 the shipped builds does not read the testbench waivers.
 

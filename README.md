@@ -98,7 +98,7 @@ that moves when a SHIFT packet is cut between a pattern start and the group's fi
 
 | command | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds and on the wrapper, with the waivers and reasons in `rtl/lint_waivers.vlt` and the Makefile, and Verilator `-Wall` on the testbenches with the waivers in `dv/lint_waivers.vlt` |
+| `make lint` | Verilator `-Wall` and slang on both builds and on the wrapper, with the waivers and reasons in `rtl/lint_waivers.vlt` and the Makefile, and Verilator `-Wall` on the testbenches with the waivers in `dv/lint_waivers.vlt`, `tb_top_targets` at full size and `gate_smoke` against a stand-in for its netlist |
 | `make test` | every testbench in `dv/tb_*`, closing with `N passed, N failed`. A test listed under Failing tests in the Known issues document is reported and does not fail the run |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets (the memory-fed build with two hops per branch) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy, with the equivalence proofs of `dv/mutants/proofs` for the survivors marked proved |
