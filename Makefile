@@ -42,8 +42,8 @@ SLANG_WAIVERS := -Wno-unused -Wno-sign-compare -Wno-sign-conversion -Wno-arith-o
   -Wno-bitwise-op-mismatch -Wno-comparison-mismatch -Wno-case-default
 
 # The parts are independent, so make -j runs them side by side. The full-size testbench lint is
-# the longest and goes first.
-lint: lint-tb-targets lint-pin lint-mem lint-wrapper lint-tb
+# the longest, so it goes first and the other testbenches go after the two builds.
+lint: lint-tb-targets lint-pin lint-mem lint-tb-small lint-wrapper lint-tb
 
 lint-pin:
 	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(PIN_F) --top-module ctm_top_pin
