@@ -51,8 +51,12 @@ measurement that moves in steps of 2 network cycles, and the measured figure is 
 Features not built or not passing
 ---------------------------------
 
-Every feature of the interface specification is built, and every sign-off run of release 1.0
-passes (README, Release status).
+Signature compaction is specified in the interface specification (Signature compaction, SIGN and
+the SIGN rows of Where requests meet) but not built. The design discards a SIGN packet as a packet
+of an unknown type, with an ERROR response and an abort of every open pattern, answers no SIGN with
+a SIGN_RSP, and reads bit 6 of EP_SHAPE as reserved, so response modes 2 and 3 behave as modes 0 and
+1. The status bits of the signature counts and the void flag read 0. Every other feature of the
+interface specification is built.
 
 Weaknesses
 ----------
@@ -182,10 +186,11 @@ Weaknesses
        request, and their invariant names every slicer flop in the same way. The M045 invariant
        names every flop of the ring writer. The four proofs are SymbiYosys miters written for their
        rows, not eqy or mcy runs, so each rests on its own miter and invariant.
-   * - mutants in the fabric
-     - no row of the mutant table lies in ``rtl/fabric`` or ``rtl/top``. The fabric is covered by
-       ``tb_fabric``, ``tb_fabric_ep`` and the formal proofs, but no deliberate fault there has been
-       shown to be caught.
+   * - mutants in the top level
+     - no row of the mutant table lies in ``rtl/top``. These modules mostly connect the units, and
+       the only line there that ``scripts/draw_mutants.sh`` can fault is the network reset gate of
+       ``ctm_top_mem``, which was not among the six lines drawn over ``rtl/fabric`` and
+       ``rtl/top``.
    * - coverage of the full-size test
      - ``tb_top_targets`` is built without coverage (``dv/tb_top_targets/no_coverage``), so the
        coverage figure comes from the smaller tests alone.
@@ -214,41 +219,21 @@ Weaknesses
      - the unit model of ``tb_endpoint`` expects an answer to an UNLOAD of zero cycles, which the
        interface specification (Unload) rules out. ``tb_endpoint`` never sends one, so its runs are
        not affected.
-   * - pattern start cut before its first word
-     - when a SHIFT packet is cut by a tester reset, TRST, a TAM disable, a network reset or NET_SRST
-       after a group's descriptor with pattern start set but before the group's first frame word,
-       each endpoint of the group counts an aborted pattern, and also an unchecked load when compare
-       is on and chain-valid is clear. A descriptor with pattern start and no words for the group
-       opens a pattern in the same way. The interface specification (SHIFT, Shift layout) starts a
-       pattern with the group's first word, so no pattern was open and neither count should move.
-       Only the two status counts are affected, and the chains, the compare results and chain-valid
-       are as specified. ``tb_top_hunt`` fails for this alone (status word 3 only) on seeds 3, 4, 6,
-       8, 9 and 10 and on 115 of seeds 11 to 200, and passes on seed 1, which ``make test`` runs. A
-       change of the endpoint's slicer that opens the pattern when the group's first word arrives
-       passes ``tb_top_hunt`` on seeds 1 to 10 and ``tb_endpoint`` on seeds 1 and 2, but it is not
-       part of the design yet, because the full-size synthesis, the gate-level checks, the endpoint
-       layout and the full-size target runs would have to be repeated on it.
-   * - capture handshake cut by a network reset
-     - the clock controller model of the top-level harness reads the network reset count at the
-       edge where it takes a capture request, so a request that rises in the first core cycle after
-       a network reset and is then cut off, as the interface specification (Clocks and resets)
-       allows, is reported as a protocol error. A variant of ``tb_top_hunt`` with more LAUNCHes and
-       resets (seed 431, not in the suite) shows it, and the tests of ``make test`` do not meet it.
-   * - seeds of ``tb_fabric_ep``
-     - on seed 2 the network reset scenario of ``tb_fabric_ep`` resets the network after endpoints 0
-       and 2 have finished their pattern, and the test fails its own check that the pattern was
-       still running. ``make test`` runs seed 1, which passes.
-   * - timing of ``core_reset`` in ``tb_mem_host``
-     - the ``core_reset`` test waits for a write burst to be open beside the reads before it resets
-       the core domain, and misses that window when the tests ahead of it in the list take other
-       times. It then fails falsely. The order of the list in ``tb_mem_host`` keeps it in its window.
+   * - sign-off runs on the changed slicer
+     - the slicer that issues a pattern start with the group's first word (design review row 53)
+       has not been through ``make synth``, ``make timing``, ``make pnr``, ``make gate`` or
+       ``make targets-full``, so the timing, cell and layout figures of the README are those of the
+       release design. The timing of the change rests on reading. The start decision adds the
+       own-slot compare, which the word-accept path already decodes, ahead of the issue select, and
+       a 2-to-1 select ahead of the accumulator's lane decode. The routed endpoint of the release
+       design had +66.0 ps of setup slack at the slow corner.
    * - testbench lint
      - the testbenches are linted with Verilator ``-Wall`` in ``make lint``, with the waivers and
-       reasons in ``dv/lint_waivers.vlt``, but not with slang. ``tb_top_smoke`` and ``tb_mem_host``
-       stand for all top-level testbenches, and most waivers of the environment and the unit
-       testbenches cover a whole rule per file. ``tb_top_targets``, ``tb_top_wrap_behind``,
-       ``gate_smoke`` and the wrapped-core part of the harness, which only ``WRAPPERS`` set
-       elaborates, are not linted.
+       reasons in ``dv/lint_waivers.vlt``, but not with slang. The top-level testbenches that are
+       only the shared harness with other parameters are not linted one by one, and most waivers
+       of the environment and the unit testbenches cover a whole rule per file. ``gate_smoke`` is
+       linted against a stand-in for the netlist, so the netlist and the cell models are not
+       linted.
    * - known values
      - Verilator simulates two states, so no assertion checks that an address, an enable or read
        data of ``ctm_ram_1r1w`` is known. Its read data is checked against a model of the written

@@ -115,8 +115,11 @@ that fails appear at a known pattern, cycle and channel. The clock controller mo
 acknowledge with random delays. Both models flag a scan pulse without scan enable or during a
 launch, a request with scan enable high and a pulse count that changes during a request. The clock
 controller model also flags a request withdrawn before its acknowledge, unless a network reset by
-pin or by NET_SRST has come since it took the request. It then gives the request up, because a
-network reset may cut a capture handshake off.
+pin or by NET_SRST has come since the second core edge before the one that raised the request, or a
+NET_SRST is on its way through the TAP. It then gives the request up, because a network reset may
+cut a capture handshake off. The window starts before the request because a core side stops only
+within two core cycles of a network reset, so a request can still rise at either of those edges
+and then be cut off.
 
 With the harness parameter ``WRAPPERS`` set, each endpoint of the last hop (ids 128 to 135 at full
 size, 4 and 5 in a 2 x 3 fabric) drives a ``ctm_wrapper`` through its wrapper ports, and ``wso_i``
@@ -263,9 +266,11 @@ Program commands
      - one CFG packet, or one per domain with ``serial``
    * - ``group gN ep=LIST chans=C len=L div=D cmp=on|off``
      - EP_GROUP, EP_SHAPE and EP_LENGTH writes
-   * - ``shift gA,gB pat=atpg_K [packets=P] [hold=H] [defer]``
+   * - ``shift gA,gB pat=atpg_K [packets=P] [hold=H] [defer] [empty=gC,gD]``
      - starts pattern K in the listed groups. ``packets`` splits it, ``hold`` sends only the first
-       H packets now and ``defer`` leaves the data to ride along with later packets
+       H packets now and ``defer`` leaves the data to ride along with later packets. ``empty`` also
+       lists each of its groups in the first packet, behind the others, with pattern start set,
+       N = 0 and one frame slot of padding
    * - ``launch gA,gB pulses=P [now]``
      - sends what the groups still owe, then the LAUNCH. With ``now`` the LAUNCH goes alone and
        closes a pattern that has been sent only in part
@@ -410,7 +415,10 @@ Testbenches
      - fabric with real endpoints and scan chains: every stimulus bit at every selected chain in
        order, broadcast over eight patterns on clocks 0.5 % apart with no stall, mixed groups,
        lengths 1 to 3, slow cores, a core clock stop that leaves its command queue full, and a
-       network reset
+       network reset while every endpoint is shifting. The pattern that the reset cuts spreads both
+       groups over all its packets in equal shares, and the reset waits until every endpoint has
+       pulsed eight times with none within a pulse of its pattern's end, failing if an endpoint
+       finishes first or 100,000 network cycles pass
    * - ``tb_endpoint``
      - unit
      - random group layouts, CFG acknowledgments with the domain up, down and masked, each status
@@ -476,7 +484,13 @@ Testbenches
        TAM_STATUS. Then LAUNCHes with no pattern open: a second LAUNCH after a captured pattern
        (its chains unloaded after three pulses in all), an UNLOAD followed by a LAUNCH and a LAUNCH
        of a pattern sent only in part, each capturing and followed by an unchecked load, and
-       LAUNCHes skipped after a discarded packet and after an EP_LENGTH write with no pattern open
+       LAUNCHes skipped after a discarded packet and after an EP_LENGTH write with no pattern open.
+       Last come three pattern starts that must open no pattern: a SHIFT packet cut by a TAM
+       disable after the descriptor of g0 and before its first frame word, the same cut by NET_SRST
+       with chain-valid clear, and a complete SHIFT packet that lists g1 (compare on, chain-valid
+       clear) with pattern start and N = 0 beside a pattern of g0. Each starts from a CLEAR, and
+       its status query must show the abort and unchecked counts unchanged and no pattern open in
+       g1, before a clean pattern follows
    * - ``tb_top_resets``
      - 2 x 3
      - tester clock paused mid-packet, tester reset, TRST and TAM disable during shift, network
@@ -609,15 +623,119 @@ Testbenches
        held across traffic, and tester, TRST, TAM disable, network and NET_SRST resets in the middle
        of a SHIFT packet or between packets, each followed by an access right after. Quiet points
        compare scan pulse and capture counts, ``common_o``, the wrapper pins and TAM_STATUS with the
-       model
+       model. The odds of each choice are knobs, described below
+   * - ``tb_top_hunt_weighted``
+     - as ``tb_top_hunt``
+     - ``tb_top_hunt`` with the knobs of its ``args``: 160 steps with more patterns, LAUNCHes,
+       domain events and link resets, a tester clock pause in a fifth of the packets, CRC errors in
+       12 % and other packet errors in 4 %, four in five common-register writes in broadcast,
+       compare on in 95 % of the groups and 95 % of the WRAP packets to the wrapped cores
+   * - ``tb_top_hunt_seed3``
+     - as ``tb_top_hunt``
+     - ``tb_top_hunt`` on the program of seed 3 (``+seed=3``), which cuts a SHIFT packet by a tester
+       reset after its descriptors and before the first word of its groups
+   * - ``tb_top_hunt_reset_cut``
+     - as ``tb_top_hunt``
+     - ``tb_top_hunt`` with ``+reset_sweep`` on the clocks of seed 1: 46 rounds of a pattern in every
+       group at divider 4, its LAUNCH and a network reset, moved by 2 ns from round to round. At
+       least one capture request must rise in the first core cycle after a reset and be cut off,
+       which the clock controller model must accept
 
 A test folder holds either a module of its own name that sets the parameters of ``ctm_tb_top`` or
 ``ctm_tb_top_mem``, or a file ``build`` that names the folder whose simulator it runs, with its
 program given in ``args``. ``tb_top_errors``, ``tb_top_egress_reset``, ``tb_top_held_reset`` and
 ``tb_top_unload_pause`` run the simulator of ``tb_top_resets``, ``tb_top_wrap_order`` runs that of
-``tb_top_wrap``, ``tb_mem_errors``, ``tb_mem_rate``, ``tb_mem_rate_burst`` and ``tb_mem_ring_rate``
-run that of ``tb_mem_host``, and ``tb_axi_rate`` and ``tb_axi_rate_burst`` run that of
-``tb_axi_host``.
+``tb_top_wrap``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3`` and ``tb_top_hunt_reset_cut`` run
+that of ``tb_top_hunt``, ``tb_mem_errors``, ``tb_mem_rate``, ``tb_mem_rate_burst`` and
+``tb_mem_ring_rate`` run that of ``tb_mem_host``, and ``tb_axi_rate`` and ``tb_axi_rate_burst`` run
+that of ``tb_axi_host``. The ``args`` of a folder may give its own ``+seed``, which then draws the
+program in place of ``SEED``.
+
+``tb_top_hunt`` draws its program from its seed with the odds below, each set by a plusarg. At each
+step it first draws whether to launch some of the groups whose patterns are loaded, and otherwise
+draws a step kind in proportion to the weights. The defaults draw the program of ``make test``, so
+a seed gives the same program with or without them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - plusarg
+     - default
+     - meaning
+   * - ``+steps=N``
+     - 120
+     - steps of the program
+   * - ``+weight_pattern=W``
+     - 26
+     - a pattern in one to three SHIFT packets, sometimes with its last packets held back
+   * - ``+weight_common=W``
+     - 14
+     - a common-register write to all or some domains
+   * - ``+weight_wrap=W``
+     - 16
+     - a WRAP packet of one to four operations
+   * - ``+weight_status=W``
+     - 10
+     - a status query
+   * - ``+weight_unload=W``
+     - 5
+     - an unload of an endpoint with no pattern open
+   * - ``+weight_check=W``
+     - 8
+     - a quiet point that compares the pins and counts with the model
+   * - ``+weight_domain=W``
+     - 9
+     - a clock stop, a core reset, or the return of a domain taken away
+   * - ``+weight_link=W``
+     - 5
+     - a tester, TRST, TAM disable, network or NET_SRST reset, in a SHIFT packet or between packets
+   * - ``+weight_regroup=W``
+     - 3
+     - new groups once every loaded pattern is launched
+   * - ``+weight_divider=W``
+     - 4
+     - a divider write to a member of a group with its pattern open
+   * - ``+launch=P``
+     - 35
+     - percent of steps that launch some loaded groups, when there are any
+   * - ``+pause=P``
+     - 10
+     - percent of SHIFT, CFG, WRAP and STATUS packets with a tester clock pause
+   * - ``+crc=P``
+     - 7
+     - percent of the same packets with a CRC error
+   * - ``+packet_error=P``
+     - 2
+     - percent of the same packets with a descriptor, length or type error
+   * - ``+launch_pause=P``
+     - 5
+     - percent of LAUNCH packets with a tester clock pause
+   * - ``+launch_crc=P``
+     - 5
+     - percent of LAUNCH packets with a CRC error, except those that launch every loaded group
+       ahead of a reset, a regroup or the end
+   * - ``+broadcast=P``
+     - 50
+     - percent of common-register writes sent to all domains in broadcast
+   * - ``+compare=P``
+     - 85
+     - percent of groups with compare on
+   * - ``+wrapped=P``
+     - 90
+     - percent of WRAP packets sent to the wrapped cores
+   * - ``+reset_sweep``
+     - off
+     - the reset sweep of ``tb_top_hunt_reset_cut`` in place of the drawn program, with
+       ``wait ns=N`` between the LAUNCH and ``event net_reset`` and N from ``+sweep_from=N`` to
+       ``+sweep_to=N`` (180 to 270)
+
+``make hunt`` runs ``tb_top_hunt`` outside CI on seeds 1 to 200 in its default configuration and
+in that of ``tb_top_hunt_weighted``, 400 runs in all. It builds the simulator once without coverage
+in ``build/hunt`` and runs ``HUNT_JOBS`` at a time (4 by default). Each run writes its own log in
+``build/hunt/logs``, named by configuration and seed, and is judged as ``make test`` judges a test,
+by its exit status and its closing line. The target names every failing run and closes with
+``N passed, N failed``. ``HUNT_FIRST`` and ``HUNT_LAST`` set another range of seeds, and a run that
+takes more than ``HUNT_TIMEOUT`` seconds (1800 by default) fails.
 
 Each top-level testbench closes with its figures, if any, and one line ``N passed, N failed``. You
 can run any of them on another program with ``+program=FILE``, where a name without a leading
@@ -675,6 +793,14 @@ follows, and STATUS and CFG packets must land whole from offset 0 through the ri
 reset comes after the framer has taken the whole program, so no descriptor is being read. DESC_DONE
 must count the program once, DESC_ERROR must not move, and the root's link error count in every
 later root answer must equal the model's, which counts no cut.
+
+``core_reset`` resets the last endpoint's core domain in the first cycle in which at least two
+reads are outstanding, the reads have passed 400 words into the idle SHIFT, and a monitor bound to
+the AXI memory model (``ctm_write_channel_monitor``) counts a write burst whose AW has been taken
+and whose B has not. It fails when that cycle does not come within 12,000 network cycles. To keep
+the bursts of the status answers at the start of its descriptor open while the reads go on, the
+memory model answers each write burst 1500 cycles after its AW. You can run it first, last or alone
+with ``+programs``, for example ``+programs=core_reset``.
 
 ``srst_drain`` sets NET_SRST with read bursts outstanding and holds it until the memory model has
 returned the last of them, reading HOST_STATUS throughout. Bit 4 must read 1 in every read that
@@ -931,10 +1057,23 @@ turns the assertions on (Power-on) and the release of the resets inside the bloc
 Testbench lint
 --------------
 
-``make lint`` also runs Verilator ``-Wall`` on the testbenches. ``tb_top_smoke`` stands for the
-pin-fed harness and ``tb_mem_host`` for the memory-fed one, each with the environment packages, and
-each unit testbench is linted on its own. A unit testbench is a folder whose file list reads no
-top-level build. The RTL waivers apply to these runs too, and the testbench waivers are kept apart in
+``make lint`` also runs Verilator ``-Wall`` on the testbenches (``make lint-tb``). Every top-level
+testbench with code of its own is linted, and the others are instances of the same harnesses with
+other parameters. ``tb_top_smoke`` stands for the pin-fed harness and ``tb_mem_host`` for the
+memory-fed one, each with the environment packages. The wrapped cores that ``WRAPPERS`` adds are
+linted through ``tb_top_wrap_behind``, ``tb_top_hunt`` and ``tb_mem_wrap``, with the LIFO's
+functional clock tied low, and through ``tb_top_lifo_clock``, with that clock running. Each unit
+testbench is linted on its own. A unit testbench is a folder whose file list reads no top-level
+build.
+
+``tb_top_targets`` is linted at full size, which takes Verilator about two minutes and 5 GB, so it
+is a part of its own (``make lint-tb-targets``) that ``make -j`` runs beside the other parts.
+``gate_smoke`` needs the synthesized netlist, so its lint reads the file list in
+``dv/gate_smoke/lint``, where a stand-in with the netlist's flat ports takes the place of the
+netlist. That lints the gate-level top, the ``ctm_top_pin`` shim around the netlist and the
+environment at its size, but not the netlist or the cell models.
+
+The RTL waivers apply to these runs too, and the testbench waivers are kept apart in
 ``dv/lint_waivers.vlt``, each rule with its reason and limited to the files that need it. The lint of
 the shipped builds does not read the testbench waivers.
 
@@ -1661,6 +1800,53 @@ differ only while the network side is not yet up and no burst is open, because t
 until then clears the flag. On a shared machine it took 350 s. With the reset value of the
 open-burst flag changed instead, the same miter fails in its base case.
 
+The table holds 64 rows, 41 of them in control logic. Their tests kill 58 rows, four survive and
+are proved equivalent (M014, M027, M028 and M045), and two survive and are waived (M003 and M010).
+The figures of the 58 rows up to M062 are those of ``make mutants-ci`` in the CI run of What was
+run. The six fabric rows M063 to M068 were run on the same RTL with
+``make mutants-ci MUTANT_UNITS="fabric top" MUTANT_JOBS=2``, which closed with
+``6 passed, 0 failed``.
+
+The fabric rows were drawn with ``scripts/draw_mutants.sh -n 6`` over every file of ``rtl/fabric``
+and ``rtl/top``, naming ``tb_fabric`` for the fabric files and a top-level test for each top-level
+file. No data line in these folders is changed by any operator of the script, so the script filled
+the data half with control lines and all six rows are in control logic. Every row is killed by
+``tb_fabric`` as shown below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - line
+     - fault
+     - caught by
+   * - M063
+     - ``ctm_fab_buffer.sv`` 44
+     - the write pointer moves when no word is stored and stays when one is
+     - assertion ``ep_word_stable`` of the hop
+   * - M064
+     - ``ctm_fab_hop.sv`` 189
+     - a hop returns a credit to the farther hop whenever that buffer has a head or the merge grants
+       it, not only when a word leaves
+     - assertion ``return_needs_room`` of the credit counter
+   * - M065
+     - ``ctm_fab_credit.sv`` 25
+     - the count drops by one when a credit is spent and another returns in the same cycle
+     - the forward and return throughput checks
+   * - M066
+     - ``ctm_fab_merge.sv`` 54
+     - the merge moves its lock and round-robin pointer whenever its output is ready, with or
+       without a beat
+     - assertion ``fire_is_granted`` of the merge
+   * - M067
+     - ``ctm_fab_hop.sv`` 118
+     - a hop returns a credit in the first cycle after reset
+     - assertion ``return_needs_room`` of the root's credit counter
+   * - M068
+     - ``ctm_fab_credit.sv`` 32
+     - credits are offered while the fabric is in reset
+     - the check that every port is closed in reset
+
 What was run
 ------------
 
@@ -1777,3 +1963,14 @@ their lines of the table above. The CFG sent while tile 1 unloads completed with
 cycles (60 to 66 at the ports) against the broadcast write target of about 76 cycles.
 
 The runs with ``+full`` are given in Sign-off runs (Full-size targets).
+
+After that run, the tests of the network reset wait in ``tb_fabric_ep``, the ``core_reset`` wait in
+``tb_mem_host`` and the pattern start cases of ``errors.tam`` were run alone on the design with the
+slicer that opens a pattern at the group's first word. ``tb_fabric_ep`` closed with
+``8 passed, 0 failed`` on each of ``SEED`` 1 to 5. ``tb_mem_host`` closed with
+``3000 passed, 0 failed`` on seed 1 and ``2971 passed, 0 failed`` on seed 2 in the default order,
+with ``423 passed, 0 failed`` for ``+programs=core_reset`` and with ``3007 passed, 0 failed`` for the
+default list with ``core_reset`` moved to its end. ``tb_top_errors`` closed with
+``726 passed, 0 failed`` and ``tb_mem_errors`` with ``2530 passed, 0 failed``. On the release
+slicer the same two closed with ``706 passed, 20 failed`` and ``2497 passed, 33 failed``, every
+failure in the abort and unchecked counts or the open flag of a status answer.
