@@ -36,11 +36,11 @@ Targets not met
        each burst keeps its slot for its latency plus its 16 beats, so no reader with eight
        outstanding bursts can reach full rate at 500 cycles (design review row 27).
    * - ``.ci/run`` within half an hour
-     - 2638 s from a clean clone on the release design, every check passing (2034 s on the design
-       before ``tb_top_hunt`` and the fixes of design review rows 47 to 52)
-     - missed. Lint, elab, formal and the mutants end by 1663 s, and the tests job ends at 2634 s.
-       Its 15 top-level simulators are each built for their own harness parameters, and until
-       1663 s they share the 8 cores with the other jobs.
+     - 1337 s from a clean clone with an empty HOME on this machine's 8 cores, every check passing,
+       with 10,373 s of user and system CPU time (Verification, What was run)
+     - met on 8 cores. On a machine with two cores the CPU time alone needs at least 5,190 s, which
+       is within the CI limit of 7,200 s but not within half an hour. The landing run of release
+       1.0 on the CI machine took 2708 s.
 
 The other three targets of the interface specification (Performance) are met by
 ``make targets-full`` on seeds 1, 2 and 3 (README, Results). The stall margin of the cores rests on
@@ -220,13 +220,12 @@ Weaknesses
        interface specification (Unload) rules out. ``tb_endpoint`` never sends one, so its runs are
        not affected.
    * - sign-off runs on the changed slicer
-     - the slicer that issues a pattern start with the group's first word (design review row 53)
-       has not been through ``make synth``, ``make timing``, ``make pnr``, ``make gate`` or
-       ``make targets-full``, so the timing, cell and layout figures of the README are those of the
-       release design. The timing of the change rests on reading. The start decision adds the
-       own-slot compare, which the word-accept path already decodes, ahead of the issue select, and
-       a 2-to-1 select ahead of the accumulator's lane decode. The routed endpoint of the release
-       design had +66.0 ps of setup slack at the slow corner.
+     - the slicer that opens a pattern at its group's first word (design review row 53) has been
+       through the endpoint part of ``make synth`` only (Verification, Full-size synthesis), where
+       every clock meets setup at both corners and hold between flops. ``make timing``, ``make pnr``,
+       ``make gate``, ``make targets-full`` and the fabric and root parts of ``make synth`` were not
+       repeated on it, so those figures of the README are of the release design. The endpoint
+       layout was repeated on the release RTL and gave the same figures.
    * - testbench lint
      - the testbenches are linted with Verilator ``-Wall`` in ``make lint``, with the waivers and
        reasons in ``dv/lint_waivers.vlt``, but not with slang. The top-level testbenches that are

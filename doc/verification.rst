@@ -737,6 +737,12 @@ by its exit status and its closing line. The target names every failing run and 
 ``N passed, N failed``. ``HUNT_FIRST`` and ``HUNT_LAST`` set another range of seeds, and a run that
 takes more than ``HUNT_TIMEOUT`` seconds (1800 by default) fails.
 
+``make hunt HUNT_JOBS=6`` on commit 5bd8247, whose RTL and testbench are those of the current design
+but for the cover point list, closed with ``400 passed, 0 failed`` in 740 s. A default run took 4
+to 16 s and a weighted one 8 to 24 s, and the first default run, which includes the build, 52 s.
+Before the slicer opened a pattern with its group's first word, seeds 3, 4, 6, 8, 9 and 10 of the
+default configuration and 115 of seeds 11 to 200 failed on that fault alone (status word 3).
+
 Each top-level testbench closes with its figures, if any, and one line ``N passed, N failed``. You
 can run any of them on another program with ``+program=FILE``, where a name without a leading
 slash is looked up in ``dv/tests/cases``. A comma-separated list of programs runs them in turn.
@@ -1131,8 +1137,9 @@ that they reuse the compiled files of the tests from the compiler cache.
 
 ``make coverage`` needs ``lcov`` (Debian package ``lcov``) besides Verilator.
 
-On the release design ``make coverage`` passed in ``.ci/run`` (commit 25904fa) on the data of
-that run's ``make test``, with seed 1 and ``tb_top_targets`` left out as stated above:
+On the current design ``make coverage`` passed in the ``.ci/run`` of What was run (commit 8937a4f)
+on the data of that run's ``make test``, with seed 1 and ``tb_top_targets`` left out as stated
+above:
 
 .. list-table::
    :header-rows: 1
@@ -1142,13 +1149,13 @@ that run's ``make test``, with seed 1 and ``tb_top_targets`` left out as stated 
      - reached
    * - lines of ``rtl/``
      - 90 %
-     - 99.3 % (3000 of 3021)
+     - 99.3 % (3040 of 3062)
    * - branches of ``rtl/``
      - 90 %
-     - 98.5 % (1154 of 1172)
+     - 98.5 % (1174 of 1192)
    * - cover points of the test plan
      - every one
-     - 53 of 53
+     - 55 of 55
 
 Memory macro models
 -------------------
@@ -1249,6 +1256,12 @@ together in an earlier run (``2 passed, 0 failed``), in which they shared the ma
 layouts, full-size simulations and synthesis, so the endpoint took 190 minutes against about 55 on
 a quiet machine. The rows marked earlier run come from the layout run before that, which judged all
 twelve units together (``12 passed, 0 failed``).
+
+The endpoint was laid out once more with ``make pnr-endpoint`` on commit 1973fae, whose RTL and
+constraints are those of f63cd35, with only small simulations beside it, and the summary script
+judged it alone (``1 passed, 0 failed``). It gave the cell count, area, slacks and router result of
+the table exactly, in 67.1 minutes and at most 8.1 GB. The endpoint with the slicer that opens a
+pattern at its group's first word (design review row 53) has not been laid out.
 
 .. list-table::
    :header-rows: 1
@@ -1423,6 +1436,14 @@ The figures of this section were measured by ``make synth`` on commit f63cd35. T
 took from 2 min 24 s (the endpoint with its hierarchy kept) to 15 min 25 s (the fabric with its
 hierarchy kept) and used at most 0.9 GB each, on a machine that was running two unit layouts and a
 full-size simulation at the same time. The whole target took 19 min 49 s and at most 1.3 GB.
+
+The flat endpoint alone was synthesized and timed again with ``make synth-time-endpoint`` on commit
+5bd8247, which has the slicer that opens a pattern at its group's first word (design review row 53).
+It has 22,264 cells against 22,178 on f63cd35. Its worst setup slack is +769.7 ps on the network
+clock and +474.9 ps on the core clocks at the slow corner, its worst hold slack between flops is
++67.2 ps at the slow corner and +30.8 ps at the fast corner, and its 339 crossings have a worst slack
+of +966.3 ps. Only the endpoint part of ``make synth`` was run on this RTL, so the table below and the
+other parts are those of f63cd35.
 
 ``make synth`` gives the worst slack per clock over the three parts below, in picoseconds and over
 every path, ports included, and the worst slack between flops. No path fails setup at either
@@ -1802,8 +1823,8 @@ open-burst flag changed instead, the same miter fails in its base case.
 
 The table holds 64 rows, 41 of them in control logic. Their tests kill 58 rows, four survive and
 are proved equivalent (M014, M027, M028 and M045), and two survive and are waived (M003 and M010).
-The figures of the 58 rows up to M062 are those of ``make mutants-ci`` in the CI run of What was
-run. The six fabric rows M063 to M068 were run on the same RTL with
+These figures are those of ``make mutants-ci`` in the CI run of What was run, which closed with
+``64 passed, 0 failed``. The six fabric rows M063 to M068 had first been run alone with
 ``make mutants-ci MUTANT_UNITS="fabric top" MUTANT_JOBS=2``, which closed with
 ``6 passed, 0 failed``.
 
@@ -1850,12 +1871,12 @@ the data half with control lines and all six rows are in control logic. Every ro
 What was run
 ------------
 
-``.ci/run`` passed from a clean clone with an empty HOME in 2638 s, on commit 25904fa, which differs from the release
-commit only in the documents and in a stricter HOST_STATUS check under NET_SRST (``tb_mem_host`` on
-seeds 1 and 2 and ``tb_mem_errors`` pass with it).
-Its ``make test`` built and ran every testbench with seed 1 and random initial state, and every
-one passed but the two rate tests listed in Known issues (Failing tests), which do not fail the
-run. The closing lines below are those of that run.
+``.ci/run`` passed from a clean clone with an empty HOME in 1337 s, on commit 8937a4f, whose RTL and
+tests are those of the current design. Its processes used 9864 s of user and 509 s of system CPU
+time on the 8 cores of this machine, 10,373 s in all, against the 14,400 s of CPU time that two
+cores give in the CI limit of 7,200 s. Its ``make test`` built and ran every testbench with seed 1 and random initial state, and
+every one passed but the two rate tests listed in Known issues (Failing tests), which do not fail
+the run. The closing lines below are those of that run.
 
 .. list-table::
    :header-rows: 1
@@ -1875,7 +1896,7 @@ run. The closing lines below are those of that run.
    * - ``tb_axi_rate_burst``
      - 1 passed, 0 failed
    * - ``tb_endpoint``
-     - 17359 passed, 0 failed
+     - 14092 passed, 0 failed
    * - ``tb_ep_core``
      - 49 passed, 0 failed
    * - ``tb_fabric``
@@ -1887,9 +1908,9 @@ run. The closing lines below are those of that run.
    * - ``tb_mem_bcast``
      - 777 passed, 0 failed
    * - ``tb_mem_errors``
-     - 2096 passed, 0 failed
+     - 2530 passed, 0 failed
    * - ``tb_mem_host``
-     - 2927 passed, 0 failed
+     - 3000 passed, 0 failed
    * - ``tb_mem_host_macro``
      - 436 passed, 0 failed
    * - ``tb_mem_rate``
@@ -1915,11 +1936,17 @@ run. The closing lines below are those of that run.
    * - ``tb_top_egress_reset``
      - 376 passed, 0 failed
    * - ``tb_top_errors``
-     - 531 passed, 0 failed
+     - 726 passed, 0 failed
    * - ``tb_top_held_reset``
      - 129 passed, 0 failed
    * - ``tb_top_hunt``
      - 1489 passed, 0 failed
+   * - ``tb_top_hunt_reset_cut``
+     - 1049 passed, 0 failed
+   * - ``tb_top_hunt_seed3``
+     - 1605 passed, 0 failed
+   * - ``tb_top_hunt_weighted``
+     - 2342 passed, 0 failed
    * - ``tb_top_lifo``
      - 142 passed, 0 failed
    * - ``tb_top_lifo_clock``
@@ -1964,7 +1991,7 @@ cycles (60 to 66 at the ports) against the broadcast write target of about 76 cy
 
 The runs with ``+full`` are given in Sign-off runs (Full-size targets).
 
-After that run, the tests of the network reset wait in ``tb_fabric_ep``, the ``core_reset`` wait in
+Before that run, the tests of the network reset wait in ``tb_fabric_ep``, the ``core_reset`` wait in
 ``tb_mem_host`` and the pattern start cases of ``errors.tam`` were run alone on the design with the
 slicer that opens a pattern at the group's first word. ``tb_fabric_ep`` closed with
 ``8 passed, 0 failed`` on each of ``SEED`` 1 to 5. ``tb_mem_host`` closed with

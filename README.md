@@ -75,24 +75,30 @@ internal formats in [Microarchitecture](doc/microarchitecture.rst), and the test
 
 ## Release status
 
-This is release 1.0. Its RTL and constraints are those of commit f63cd35, and the later commits
-change only the tests, the reference model and the documents. `.ci/run` ran on commit 25904fa, which
-differs from the release commit only in the documents and in a stricter HOST_STATUS check under
-NET_SRST in the memory-fed environment (`tb_mem_host` on seeds 1 and 2 and `tb_mem_errors` pass with it), and the other runs on f63cd35 or, for some
-unit layouts, on identical RTL (Verification, Sign-off runs).
+This is release 1.0, whose RTL and constraints are those of commit f63cd35. The RTL of this commit
+differs from it in two ways. The endpoint slicer opens a pattern at its group's first word, so a
+SHIFT packet cut between a pattern start and that word, or a pattern start with no words for the
+group, no longer counts an abort or an unchecked load (design review row 53). And eight modules that
+had none now carry assertions, which synthesis does not read. The sign-off runs below name the RTL
+they were made on.
 
-| run | result |
-|---|---|
-| `make lint`, `make elab`, `make formal`, `make mutants-ci`, `make test`, `make coverage` | pass in one `.ci/run` from a clean clone, 2638 s in all. The two rate tests listed as failing in the Known issues document do not fail `make test` |
-| `make synth` | every clock meets setup at both corners at full size |
-| `make timing` | every clock meets setup at both corners in the layout configuration |
-| `make gate` | `2 passed, 0 failed` |
-| `make pnr` | every one of the twelve units passes, the host, the sequencer and the tester port ingress in one run (`3 passed, 0 failed`), the endpoint and the TAP in an earlier one (`2 passed, 0 failed`) and the other seven in the run before that (`12 passed, 0 failed`), each from RTL and constraints equal to those of f63cd35 |
-| `make targets-full`, seeds 1, 2 and 3 | `2363 passed, 0 failed` on each seed |
+| run | RTL | result |
+|---|---|---|
+| `make lint`, `make elab`, `make formal`, `make mutants-ci`, `make test`, `make coverage` | this commit's, in one `.ci/run` from a clean clone with an empty HOME on 8937a4f | every check passes, 1337 s in all. The two rate tests listed as failing in the Known issues document do not fail `make test` |
+| `make hunt` | this commit's (5bd8247, which differs only in the cover point list) | `400 passed, 0 failed` |
+| `make synth`, endpoint part (`make synth-time-endpoint`) | this commit's (5bd8247) | every clock meets setup at both corners, and hold between flops |
+| `make synth`, all three parts | f63cd35 | every clock meets setup at both corners at full size |
+| `make timing` | f63cd35 | every clock meets setup at both corners in the layout configuration |
+| `make gate` | f63cd35 | `2 passed, 0 failed` |
+| `make pnr` | f63cd35 | every one of the twelve units passes, the host, the sequencer and the tester port ingress in one run (`3 passed, 0 failed`), the endpoint and the TAP in an earlier one (`2 passed, 0 failed`) and the other seven in the run before that (`12 passed, 0 failed`). The endpoint was laid out again on 1973fae, whose RTL is that of f63cd35, with the same figures (`1 passed, 0 failed`) |
+| `make targets-full`, seeds 1, 2 and 3 | f63cd35 | `2363 passed, 0 failed` on each seed |
 
-The Known issues document lists the missed targets (the memory-fed reader at 500 cycles of read
-latency and the CI time), the failing tests and the known weaknesses, among them an abort count
-that moves when a SHIFT packet is cut between a pattern start and the group's first word.
+The slicer change has not been through `make timing`, `make gate`, `make pnr`, `make targets-full`
+or the fabric and root parts of `make synth`. The Known issues document lists this, the missed
+targets (the memory-fed reader at 500 cycles of read latency, and the CI time on two cores), the
+failing tests,
+the known weaknesses and signature compaction, which the interface specification describes and the
+design does not yet have.
 
 ## Using the repository
 
@@ -157,7 +163,9 @@ way.
 
 ## Results
 
-Each figure names the make target that measured it. The timing rows of `make timing` are after
+Each figure names the make target that measured it. The rows of `make timing`, `make pnr`,
+`make gate`, `make synth` and `make targets-full` were measured on the RTL of release 1.0, as the
+Release status gives, and the others on this commit's. The timing rows of `make timing` are after
 synthesis, before placement, with ideal clocks and unbuffered resets.
 
 | figure | target | measured | make target |
@@ -170,10 +178,10 @@ synthesis, before placement, with ideal clocks and unbuffered resets.
 | clock crossings with a maximum delay, layout configuration | every crossing | 2910 endpoints, worst +912 ps | `make timing` |
 | cells of the layout configuration | | 206,614 | `make timing` |
 | layout of every unit of the layout configuration, routed at both corners | every net routed, no DRC, no negative slack | all 12 units pass. The smallest setup slack is +66.0 ps (the endpoint, slow corner) and the smallest hold slack +2.6 ps (the host, fast corner) | `make pnr` |
-| CI run: lint, elab, formal, mutants and tests side by side on 8 cores, then coverage, from a clean clone with an empty HOME | half an hour | missed: 2638 s, every check passing | `.ci/run` |
-| RTL lines and branches run by the tests | 90 % each | 99.3 % of 3,021 lines, 98.5 % of 1,172 branches, 53 of 53 cover points | `make coverage` |
+| CI run: lint, elab, formal, mutants and tests side by side on 8 cores, then coverage, from a clean clone with an empty HOME | half an hour | 1337 s, every check passing, with 10,373 s of CPU time (at least 5,190 s on two cores) | `.ci/run` |
+| RTL lines and branches run by the tests | 90 % each | 99.3 % of 3,062 lines, 98.5 % of 1,192 branches, 55 of 55 cover points | `make coverage` |
 | formal proofs | every proof passes | 25 SymbiYosys tasks and 8 Verilator runs pass (`33 passed, 0 failed`), three of the tasks bounded (the hop at DEPTH 4, inside and at the end of a branch, and the broadcast root at eight branches) | `make formal` |
-| mutants | every one killed, proved equivalent or waived (at most two) | 58 rows: 52 killed, 4 proved equivalent, 2 waived (`58 passed, 0 failed` on the current design) | `make mutants-ci` |
+| mutants | every one killed, proved equivalent or waived (at most two) | 64 rows: 58 killed, 4 proved equivalent, 2 waived (`64 passed, 0 failed` on the current design) | `make mutants-ci` |
 | synthesized netlist of the `tb_top_smoke` size: smoke test, and every output known after reset from X | both pass | 160,651 cells, `2 passed, 0 failed` | `make gate` |
 | cells of the full-size block (136 endpoints, the fabric and the root) | | 3,229,873 | `make synth` |
 | worst slack at full size, every clock, both corners | 0 ps or more at the stated clocks, every crossing with a maximum delay | setup +460 ps (network clock, slow corner), hold between flops +31 ps, 46,302 crossing endpoints with a maximum delay, worst +980 ps | `make synth` |
