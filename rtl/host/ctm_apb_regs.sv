@@ -57,24 +57,6 @@ module ctm_apb_regs
   localparam int unsigned RING_MIN_W = $clog2(RING_MIN);
   localparam int unsigned NUM_IRQ = 5;
 
-  // Register offsets
-  localparam logic [PADDR_W-1:0] ADDR_CTRL = 12'h000;
-  localparam logic [PADDR_W-1:0] ADDR_STATUS = 12'h004;
-  localparam logic [PADDR_W-1:0] ADDR_HOST_STATUS = 12'h008;
-  localparam logic [PADDR_W-1:0] ADDR_DESC_ADDR = 12'h010;
-  localparam logic [PADDR_W-1:0] ADDR_DESC_LENGTH = 12'h014;
-  localparam logic [PADDR_W-1:0] ADDR_DESC_PUSH = 12'h018;
-  localparam logic [PADDR_W-1:0] ADDR_DESC_DONE = 12'h020;
-  localparam logic [PADDR_W-1:0] ADDR_DESC_ERROR = 12'h024;
-  localparam logic [PADDR_W-1:0] ADDR_DESC_REFUSED = 12'h028;
-  localparam logic [PADDR_W-1:0] ADDR_WRITE_ERROR = 12'h02C;
-  localparam logic [PADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h030;
-  localparam logic [PADDR_W-1:0] ADDR_IRQ_STATUS = 12'h034;
-  localparam logic [PADDR_W-1:0] ADDR_RING_BASE = 12'h040;
-  localparam logic [PADDR_W-1:0] ADDR_RING_SIZE = 12'h044;
-  localparam logic [PADDR_W-1:0] ADDR_RING_WPTR = 12'h048;
-  localparam logic [PADDR_W-1:0] ADDR_RING_RPTR = 12'h04C;
-
   // Readable registers, selected one-hot from the setup cycle on
   localparam int unsigned NUM_READ = 15;
   localparam logic [NUM_READ-1:0][PADDR_W-1:0] READ_ADDR = {

@@ -420,6 +420,25 @@ package ctm_pkg;
   localparam int unsigned AXI_ID_W = 4;
   localparam int unsigned DESC_LEN_W = 24;
 
+  // APB register offsets
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_HOST_STATUS = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_DESC_ADDR = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_DESC_LENGTH = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_DESC_PUSH = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] ADDR_DESC_DONE = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_DESC_ERROR = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] ADDR_DESC_REFUSED = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] ADDR_WRITE_ERROR = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RING_BASE = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RING_SIZE = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RING_WPTR = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RING_RPTR = 12'h04C;
+
   typedef struct packed {
     logic [AXI_ADDR_W-1:0] addr;
     logic [DESC_LEN_W-1:0] length;

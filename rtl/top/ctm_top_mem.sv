@@ -243,13 +243,11 @@ module ctm_top_mem
 
   // Checks
 `ifndef SYNTHESIS
-  localparam logic [PADDR_W-1:0] ADDR_DESC_PUSH = 12'h018;
-
   logic push_act;
 
   // Note a DESC_PUSH in the cycle in which it acts
   assign push_act = s_psel_i && s_penable_i && !s_pready_o && s_pwrite_i &&
-      (s_paddr_i == ADDR_DESC_PUSH);
+      (s_paddr_i == ctm_pkg::ADDR_DESC_PUSH);
 `endif
 
   // Complete no APB transfer while the registers are in reset, and drive no AXI valid or ready
