@@ -408,6 +408,23 @@ module tb_endpoint;
     wait_ack(tag, model.ack_missed, what);
   endtask
 
+  // Write the group, shape and length registers in that order
+  task automatic set_group(bit member, logic [3:0] group_id, int chains, bit compare, int divider,
+                           int length, string what);
+    ep_group_t group_value;
+    ep_shape_t shape_value;
+    group_value = '0;
+    group_value.member = member;
+    group_value.group_id = group_id;
+    shape_value = '0;
+    shape_value.chains = 5'(chains);
+    shape_value.compare = compare;
+    shape_value.divider = 8'(divider);
+    cfg(REG_EP_GROUP, word_t'(group_value), 1, {what, " group"});
+    cfg(REG_EP_SHAPE, word_t'(shape_value), 1, {what, " shape"});
+    cfg(REG_EP_LENGTH, word_t'(length), 1, {what, " length"});
+  endtask
+
   task automatic send_status(logic [7:0] tag, bit selected = 1);
     fwd_t words[$];
     words.push_back(lane_word(header(MSG_STATUS, tag, 16'd0), 1, 0));
@@ -626,20 +643,7 @@ module tb_endpoint;
       member = $urandom_range(9) != 0;
       own_group = 4'($urandom());
 
-      begin
-        ep_group_t group_value;
-        ep_shape_t shape_value;
-        group_value = '0;
-        group_value.member = member;
-        group_value.group_id = own_group;
-        shape_value = '0;
-        shape_value.chains = 5'(chains);
-        shape_value.compare = compare;
-        shape_value.divider = 8'($urandom_range(0, 3));
-        cfg(REG_EP_GROUP, word_t'(group_value), 1, "group");
-        cfg(REG_EP_SHAPE, word_t'(shape_value), 1, "shape");
-        cfg(REG_EP_LENGTH, word_t'(length), 1, "length");
-      end
+      set_group(member, own_group, chains, compare, $urandom_range(0, 3), length, "random");
 
       bits = compare ? 3 * model.clamp_chains(chains) : model.clamp_chains(chains);
       patterns = $urandom_range(1, 3);
@@ -688,20 +692,9 @@ module tb_endpoint;
   endtask
 
   task automatic phase_registers();
-    ep_group_t group_value;
-    ep_shape_t shape_value;
     logic [7:0] tag;
     $display("[%0d] endpoint and core registers", cycle);
-    group_value = '0;
-    group_value.member = 1'b1;
-    group_value.group_id = 4'd3;
-    cfg(REG_EP_GROUP, word_t'(group_value), 1, "group write");
-    shape_value = '0;
-    shape_value.chains = 5'd4;
-    shape_value.compare = 1'b1;
-    shape_value.divider = 8'd2;
-    cfg(REG_EP_SHAPE, word_t'(shape_value), 1, "shape write");
-    cfg(REG_EP_LENGTH, 32'd5, 1, "length write");
+    set_group(1'b1, 4'd3, 4, 1'b1, 2, 5, "register");
     cfg(8'h2F, 32'h1234, 1, "unused address");
     cfg(REG_TILE_CTL, 32'h34D, 1, "core register");
     wait_quiet("core register");
@@ -732,8 +725,6 @@ module tb_endpoint;
   endtask
 
   task automatic phase_throughput();
-    ep_group_t group_value;
-    ep_shape_t shape_value;
     word_t stream[$];
     longint unsigned first;
     longint unsigned last;
@@ -741,15 +732,7 @@ module tb_endpoint;
     $display("[%0d] one shift cycle per network cycle", cycle);
     core_half = 1.5;
     bubble_pct = 0;
-    group_value = '0;
-    group_value.member = 1'b1;
-    group_value.group_id = 4'd9;
-    cfg(REG_EP_GROUP, word_t'(group_value), 1, "throughput group");
-    shape_value = '0;
-    shape_value.chains = 5'd1;
-    shape_value.divider = 8'd1;
-    cfg(REG_EP_SHAPE, word_t'(shape_value), 1, "throughput shape");
-    cfg(REG_EP_LENGTH, 32'd320, 1, "throughput length");
+    set_group(1'b1, 4'd9, 1, 1'b0, 1, 320, "throughput");
     wait_quiet("throughput setup");
     for (int i = 0; i < 10; i++) stream.push_back($urandom());
     seen = commands_seen;
@@ -768,22 +751,11 @@ module tb_endpoint;
   // The widest group, 48 bits per cycle, still takes one word per network cycle. The pattern fits
   // under the first-pulse hold level, so the command queue never runs out of room.
   task automatic phase_wide_throughput();
-    ep_group_t group_value;
-    ep_shape_t shape_value;
     word_t stream[$];
     $display("[%0d] one word per network cycle for 16 chains with compare", cycle);
     core_half = 1.5;
     bubble_pct = 0;
-    group_value = '0;
-    group_value.member = 1'b1;
-    group_value.group_id = 4'd9;
-    cfg(REG_EP_GROUP, word_t'(group_value), 1, "wide group");
-    shape_value = '0;
-    shape_value.chains = 5'd16;
-    shape_value.compare = 1'b1;
-    shape_value.divider = 8'd1;
-    cfg(REG_EP_SHAPE, word_t'(shape_value), 1, "wide shape");
-    cfg(REG_EP_LENGTH, 32'd24, 1, "wide length");
+    set_group(1'b1, 4'd9, 16, 1'b1, 1, 24, "wide");
     wait_quiet("wide setup");
     for (int i = 0; i < 36; i++) stream.push_back($urandom());
     refusals = 0;
@@ -883,21 +855,10 @@ module tb_endpoint;
   // Pattern starts whose group has no word in the packet, and packets cut ahead of the group's
   // first word. Neither opens a pattern, so neither counts an abort or an unchecked load.
   task automatic phase_start_cut();
-    ep_group_t group_value;
-    ep_shape_t shape_value;
     word_t stream[$];
     word_t none[$];
     $display("[%0d] pattern start without a word of its group", cycle);
-    group_value = '0;
-    group_value.member = 1'b1;
-    group_value.group_id = 4'd9;
-    cfg(REG_EP_GROUP, word_t'(group_value), 1, "start cut group");
-    shape_value = '0;
-    shape_value.chains = 5'd4;
-    shape_value.compare = 1'b1;
-    shape_value.divider = 8'd1;
-    cfg(REG_EP_SHAPE, word_t'(shape_value), 1, "start cut shape");
-    cfg(REG_EP_LENGTH, 32'd6, 1, "start cut length");
+    set_group(1'b1, 4'd9, 4, 1'b1, 1, 6, "start cut");
     cfg(REG_CLEAR, 32'd0, 1, "start cut clear");
     status_check(8'hC0, "start cut: after CLEAR");
 
