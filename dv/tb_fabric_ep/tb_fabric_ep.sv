@@ -702,23 +702,9 @@ module tb_fabric_ep;
     end
   endtask
 
-  // Wait until the endpoints in eps have pulsed at least count times since start
-  task automatic wait_pulses(int start[NE], logic [NE-1:0] eps, int count);
-    bit reached;
-    int waited;
-    waited = 0;
-    do begin
-      @(negedge net_clk);
-      reached = 1'b1;
-      for (int e = 0; e < NE; e++) if (eps[e] && board.pulses[e] - start[e] < count) reached = 1'b0;
-      waited++;
-    end while (!reached && waited < 100_000);
-    if (!reached) board.error("endpoints never started shifting the disturbed pattern");
-  endtask
-
-  // Wait until every endpoint has pulsed at least count times since start and none is within one
-  // pulse of its pattern's end. Fail when an endpoint finishes first or the bound passes.
-  task automatic wait_shifting(int start[NE], int count);
+  // Wait until the endpoints in eps have pulsed at least count times since start. With before_end
+  // set, also fail when one of them comes within one pulse of its pattern's end first.
+  task automatic wait_pulses(int start[NE], logic [NE-1:0] eps, int count, bit before_end = 1'b0);
     bit reached;
     bit finished;
     int done;
@@ -729,9 +715,10 @@ module tb_fabric_ep;
       reached  = 1'b1;
       finished = 1'b0;
       for (int e = 0; e < NE; e++) begin
+        if (!eps[e]) continue;
         done = board.pulses[e] - start[e];
         if (done < count) reached = 1'b0;
-        if (done >= group_length[ep_group[e]] - 1) begin
+        if (before_end && done >= group_length[ep_group[e]] - 1) begin
           finished = 1'b1;
           board.error(
               $sformatf(
@@ -741,9 +728,11 @@ module tb_fabric_ep;
       end
       waited++;
     end while (!reached && !finished && waited < 100_000);
-    if (!reached && !finished) board.error("endpoints never all shifted the disturbed pattern");
-    $display("[tb_fabric_ep] %0t every endpoint shifting after %0d network cycles", $realtime,
-             waited);
+    if (!reached && !finished) board.error("endpoints never started shifting the disturbed pattern");
+    if (before_end) begin
+      $display("[tb_fabric_ep] %0t every endpoint shifting after %0d network cycles", $realtime,
+               waited);
+    end
   endtask
 
   // Scenarios
@@ -870,7 +859,7 @@ module tb_fabric_ep;
         round_running = 1'b0;
       end
     join_none
-    wait_shifting(start, 8);
+    wait_pulses(start, '1, 8, 1'b1);
     #(137);
     net_rst_n = 1'b0;
     board.reset_time = $realtime;
