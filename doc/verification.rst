@@ -801,9 +801,8 @@ must count the program once, DESC_ERROR must not move, and the root's link error
 later root answer must equal the model's, which counts no cut.
 
 ``core_reset`` resets the last endpoint's core domain in the first cycle in which at least two
-reads are outstanding, the reads have passed 400 words into the idle SHIFT, and a monitor bound to
-the AXI memory model (``ctm_write_channel_monitor``) counts a write burst whose AW has been taken
-and whose B has not. It fails when that cycle does not come within 12,000 network cycles. To keep
+reads are outstanding, the reads have passed 400 words into the idle SHIFT, and the AXI memory
+model counts a write burst whose AW has been taken and whose B has not. It fails when that cycle does not come within 12,000 network cycles. To keep
 the bursts of the status answers at the start of its descriptor open while the reads go on, the
 memory model answers each write burst 1500 cycles after its AW. You can run it first, last or alone
 with ``+programs``, for example ``+programs=core_reset``.

@@ -258,6 +258,7 @@ module ctm_axi_mem #(
       wbeat_q.delete();
       bresp_q.delete();
       writes_open <= 0;
+      store.bursts_awaiting_response = 0;
       mute_q <= 1'b0;
       mute_qq <= 1'b0;
       mute_qqq <= 1'b0;
@@ -383,6 +384,8 @@ module ctm_axi_mem #(
 
       store.writes_open = write_q.size() + (write_q.size() == 0 && wbeat_q.size() != 0);
       writes_open <= writes_open + (awvalid_i && awready_o) - (bvalid_o && bready_i);
+      store.bursts_awaiting_response =
+          int'(writes_open + (awvalid_i && awready_o) - (bvalid_o && bready_i));
       awready_o <= !store.stall(store.aw_stall);
       wready_o <= !store.stall(store.w_stall);
     end

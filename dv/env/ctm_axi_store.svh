@@ -59,6 +59,7 @@ class ctm_axi_store;
   longint write_errors;
   int outstanding_reads;
   int writes_open;
+  int bursts_awaiting_response;
   int most_outstanding;
   longint first_read_cycle;
   longint last_read_cycle;

@@ -1,37 +1,5 @@
 // Directed tests of the memory-fed host
 
-// Handshakes on the AXI write channel, counted by a monitor bound to the memory model
-class ctm_write_channel_log;
-  bit present;
-  longint addresses;
-  longint last_beats;
-  longint responses;
-
-  function void clear();
-    addresses  = 0;
-    last_beats = 0;
-    responses  = 0;
-  endfunction
-
-  function void observe(bit address, bit last_beat, bit response);
-    addresses += longint'(address);
-    last_beats += longint'(last_beat);
-    responses += longint'(response);
-  endfunction
-
-  // Bursts whose AW has been taken and whose last W or B has not
-  function int open_bursts();
-    return int'(addresses - responses);
-  endfunction
-endclass
-
-ctm_write_channel_log write_channel_handle;
-
-function automatic ctm_write_channel_log write_channel();
-  if (write_channel_handle == null) write_channel_handle = new();
-  return write_channel_handle;
-endfunction
-
 class ctm_host_tests extends ctm_env_mem;
   localparam bit [3:0] IdleGroup = 4'd15;
   localparam int FullRateLatency = 494;
@@ -966,29 +934,23 @@ class ctm_host_tests extends ctm_env_mem;
   // Wait for reads in flight well into the SHIFT and a write burst open on the AXI write channel
   // in the same cycle, and fail if that cycle does not come within the bound
   task wait_reads_and_write(longint beats_start, int fed);
-    ctm_write_channel_log writes;
     int waited;
     bit reads_ready;
-    writes = write_channel();
-    check(writes.present, "core_reset: the AXI write channel monitor is bound");
     waited = 0;
     forever begin
       reads_ready = mem.read_beats - beats_start >= (fed + 400) / 4 && mem.outstanding_reads >= 2;
-      if (reads_ready && writes.open_bursts() > 0) break;
+      if (reads_ready && mem.bursts_awaiting_response > 0) break;
       if (waited == CoreResetWaitCycles) break;
       @(posedge hif.clk);
       waited++;
     end
     say($sformatf(
-        "core_reset window after %0d cycles: %0d reads outstanding, %0d write bursts open (%0d AW, %0d last W, %0d B)",
+        "core_reset window after %0d cycles: %0d reads outstanding, %0d write bursts open",
         waited,
         mem.outstanding_reads,
-        writes.open_bursts(),
-        writes.addresses,
-        writes.last_beats,
-        writes.responses
+        mem.bursts_awaiting_response
         ));
-    check(reads_ready && writes.open_bursts() > 0, $sformatf(
+    check(reads_ready && mem.bursts_awaiting_response > 0, $sformatf(
           "core_reset: reads and a write burst open together within %0d cycles", CoreResetWaitCycles
           ));
   endtask

@@ -3,5 +3,4 @@
 -f ${CTM_ROOT}/dv/env/host.f
 ${CTM_BUILD}/test/tb_mem_host/gen/ctm_tile_logic_gates.v
 ${CTM_ROOT}/dv/tb_mem_host/ctm_ring_input_monitor.sv
-${CTM_ROOT}/dv/tb_mem_host/ctm_write_channel_monitor.sv
 ${CTM_ROOT}/dv/tb_mem_host/tb_mem_host.sv
