@@ -36,9 +36,9 @@ Targets not met
        each burst keeps its slot for its latency plus its 16 beats, so no reader with eight
        outstanding bursts can reach full rate at 500 cycles (design review row 27).
    * - ``.ci/run`` within half an hour
-     - 1337 s from a clean clone with an empty HOME on this machine's 8 cores, every check passing,
-       with 10,373 s of user and system CPU time (Verification, What was run)
-     - met on 8 cores. On a machine with two cores the CPU time alone needs at least 5,190 s, which
+     - 1382 s from a clean clone with an empty HOME on this machine's 8 cores, every check passing,
+       with 10,223 s of user and system CPU time (Verification, What was run)
+     - met on 8 cores. On a machine with two cores the CPU time alone needs at least 5,110 s, which
        is within the CI limit of 7,200 s but not within half an hour. The landing run of release
        1.0 on the CI machine took 2708 s.
 

@@ -737,8 +737,9 @@ by its exit status and its closing line. The target names every failing run and 
 ``N passed, N failed``. ``HUNT_FIRST`` and ``HUNT_LAST`` set another range of seeds, and a run that
 takes more than ``HUNT_TIMEOUT`` seconds (1800 by default) fails.
 
-``make hunt HUNT_JOBS=6`` on commit 5bd8247, whose RTL and testbench are those of the current design
-but for the cover point list, closed with ``400 passed, 0 failed`` in 740 s. A default run took 4
+``make hunt HUNT_JOBS=6`` on commit 5bd8247, whose RTL and ``tb_top_hunt`` are those of the current
+design but for the place of the APB register offsets, which moved into the package with the same
+values, closed with ``400 passed, 0 failed`` in 740 s. A default run took 4
 to 16 s and a weighted one 8 to 24 s, and the first default run, which includes the build, 52 s.
 Before the slicer opened a pattern with its group's first word, seeds 3, 4, 6, 8, 9 and 10 of the
 default configuration and 115 of seeds 11 to 200 failed on that fault alone (status word 3).
@@ -1136,7 +1137,7 @@ that they reuse the compiled files of the tests from the compiler cache.
 
 ``make coverage`` needs ``lcov`` (Debian package ``lcov``) besides Verilator.
 
-On the current design ``make coverage`` passed in the ``.ci/run`` of What was run (commit 8937a4f)
+On the current design ``make coverage`` passed in the ``.ci/run`` of What was run (commit 128adb7)
 on the data of that run's ``make test``, with seed 1 and ``tb_top_targets`` left out as stated
 above:
 
@@ -1870,9 +1871,9 @@ the data half with control lines and all six rows are in control logic. Every ro
 What was run
 ------------
 
-``.ci/run`` passed from a clean clone with an empty HOME in 1337 s, on commit 8937a4f, whose RTL and
-tests are those of the current design. Its processes used 9864 s of user and 509 s of system CPU
-time on the 8 cores of this machine, 10,373 s in all, against the 14,400 s of CPU time that two
+``.ci/run`` passed from a clean clone with an empty HOME in 1382 s, on commit 128adb7, whose RTL and
+tests are those of the current design. Its processes used 9706 s of user and 517 s of system CPU
+time on the 8 cores of this machine, 10,223 s in all, against the 14,400 s of CPU time that two
 cores give in the CI limit of 7,200 s. Its ``make test`` built and ran every testbench with seed 1 and random initial state, and
 every one passed but the two rate tests listed in Known issues (Failing tests), which do not fail
 the run. The closing lines below are those of that run.
@@ -1909,7 +1910,7 @@ the run. The closing lines below are those of that run.
    * - ``tb_mem_errors``
      - 2530 passed, 0 failed
    * - ``tb_mem_host``
-     - 3000 passed, 0 failed
+     - 2999 passed, 0 failed
    * - ``tb_mem_host_macro``
      - 436 passed, 0 failed
    * - ``tb_mem_rate``
@@ -1996,7 +1997,10 @@ slicer that opens a pattern at the group's first word. ``tb_fabric_ep`` closed w
 ``8 passed, 0 failed`` on each of ``SEED`` 1 to 5. ``tb_mem_host`` closed with
 ``3000 passed, 0 failed`` on seed 1 and ``2971 passed, 0 failed`` on seed 2 in the default order,
 with ``423 passed, 0 failed`` for ``+programs=core_reset`` and with ``3007 passed, 0 failed`` for the
-default list with ``core_reset`` moved to its end. ``tb_top_errors`` closed with
+default list with ``core_reset`` moved to its end. Each of these counts held one check that a
+separate write channel monitor was bound. Once ``core_reset`` took the open bursts from the memory
+model's own count instead, seed 1 closed with ``2999 passed, 0 failed`` in the default order,
+``422 passed, 0 failed`` alone and ``3006 passed, 0 failed`` last. ``tb_top_errors`` closed with
 ``726 passed, 0 failed`` and ``tb_mem_errors`` with ``2530 passed, 0 failed``. On the release
 slicer the same two closed with ``706 passed, 20 failed`` and ``2497 passed, 33 failed``, every
 failure in the abort and unchecked counts or the open flag of a status answer.

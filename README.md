@@ -79,14 +79,15 @@ This is release 1.0, whose RTL and constraints are those of commit f63cd35. The 
 differs from it in two ways. The endpoint slicer opens a pattern at its group's first word, so a
 SHIFT packet cut between a pattern start and that word, or a pattern start with no words for the
 group, no longer counts an abort or an unchecked load (design review row 53). And eight modules that
-had none now carry assertions, which synthesis does not read. The sign-off runs below name the RTL
+had none now carry assertions, which synthesis does not read. The APB register offsets also moved
+from `ctm_apb_regs` into the package, with the same values. The sign-off runs below name the RTL
 they were made on.
 
 | run | RTL | result |
 |---|---|---|
-| `make lint`, `make elab`, `make formal`, `make mutants-ci`, `make test`, `make coverage` | this commit's, in one `.ci/run` from a clean clone with an empty HOME on 8937a4f | every check passes, 1337 s in all. The two rate tests listed as failing in the Known issues document do not fail `make test` |
-| `make hunt` | this commit's (5bd8247, which differs only in the cover point list) | `400 passed, 0 failed` |
-| `make synth`, endpoint part (`make synth-time-endpoint`) | this commit's (5bd8247) | every clock meets setup at both corners, and hold between flops |
+| `make lint`, `make elab`, `make formal`, `make mutants-ci`, `make test`, `make coverage` | this commit's, in one `.ci/run` from a clean clone with an empty HOME on 128adb7 | every check passes, 1382 s in all. The two rate tests listed as failing in the Known issues document do not fail `make test` |
+| `make hunt` | 5bd8247, whose RTL and `tb_top_hunt` equal this commit's but for the place of the APB offsets | `400 passed, 0 failed` |
+| `make synth`, endpoint part (`make synth-time-endpoint`) | 5bd8247, whose endpoint RTL equals this commit's | every clock meets setup at both corners, and hold between flops |
 | `make synth`, all three parts | f63cd35 | every clock meets setup at both corners at full size |
 | `make timing` | f63cd35 | every clock meets setup at both corners in the layout configuration |
 | `make gate` | f63cd35 | `2 passed, 0 failed` |
@@ -178,7 +179,7 @@ synthesis, before placement, with ideal clocks and unbuffered resets.
 | clock crossings with a maximum delay, layout configuration | every crossing | 2910 endpoints, worst +912 ps | `make timing` |
 | cells of the layout configuration | | 206,614 | `make timing` |
 | layout of every unit of the layout configuration, routed at both corners | every net routed, no DRC, no negative slack | all 12 units pass. The smallest setup slack is +66.0 ps (the endpoint, slow corner) and the smallest hold slack +2.6 ps (the host, fast corner) | `make pnr` |
-| CI run: lint, elab, formal, mutants and tests side by side on 8 cores, then coverage, from a clean clone with an empty HOME | half an hour | 1337 s, every check passing, with 10,373 s of CPU time (at least 5,190 s on two cores) | `.ci/run` |
+| CI run: lint, elab, formal, mutants and tests side by side on 8 cores, then coverage, from a clean clone with an empty HOME | half an hour | 1382 s, every check passing, with 10,223 s of CPU time (at least 5,110 s on two cores) | `.ci/run` |
 | RTL lines and branches run by the tests | 90 % each | 99.3 % of 3,062 lines, 98.5 % of 1,192 branches, 55 of 55 cover points | `make coverage` |
 | formal proofs | every proof passes | 25 SymbiYosys tasks and 8 Verilator runs pass (`33 passed, 0 failed`), three of the tasks bounded (the hop at DEPTH 4, inside and at the end of a branch, and the broadcast root at eight branches) | `make formal` |
 | mutants | every one killed, proved equivalent or waived (at most two) | 64 rows: 58 killed, 4 proved equivalent, 2 waived (`64 passed, 0 failed` on the current design) | `make mutants-ci` |
