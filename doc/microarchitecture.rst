@@ -258,6 +258,10 @@ The forward lane carries ``fwd_t`` beats: a 32-bit word, ``sop`` on the first wo
      - 0
      - 0
      - none
+   * - ``MSG_SIGN``
+     - bit 7 CHECK, bit 6 REPORT
+     - group bit mask
+     - signature id word (bits 15:0), expected signature word
 
 An END word with ``good`` clear, and every ``MSG_ABORT``, aborts the open pattern of every endpoint
 and clears its chain-valid flag. The sequencer sends ``MSG_ABORT`` after every packet that it
@@ -319,6 +323,16 @@ The network side of an endpoint pushes ``cmd_t`` entries into a 32-entry ``ctm_a
      - ``cmd_wdata_t``: final flag and 32 bits of wrapper shift data
    * - ``CMD_ABORT``
      - none
+   * - ``CMD_SIGN``
+     - ``cmd_sign_t``: CHECK, REPORT and signature id
+   * - ``CMD_SEXPECT``
+     - ``cmd_sexpect_t``: expected signature, always the entry right behind its ``CMD_SIGN``
+
+The two entries of a SIGN are pushed in consecutive cycles and only when the queue has room for
+both, so the core side never holds a ``CMD_SIGN`` at the head without its ``CMD_SEXPECT`` close
+behind. In signature mode the slicer puts the mask bits of each cycle in the mask field and zeros in
+the expected field. In signature unmasked mode it sets every mask bit, and the core side keeps the
+chains at and above the chain count out of the MISR.
 
 A group of up to eight chains packs its shift cycles so that the queue holds more of them. Each of
 the three 16-bit fields of ``cmd_shift_t`` is split into lanes of 4 bits (up to four chains) or 8
@@ -364,7 +378,11 @@ arrives.
 
 The core side answers through a 4-entry ``ctm_async_fifo`` of ``rsp_t``. Each answer begins with a
 ``core_rsp_hdr_t`` word and ends with ``last``. A status answer carries status words 0 to 3, and the
-network side adds the down and missed flags to word 0 and appends word 4. Unload and wrapper data
+network side adds the down and missed flags to word 0 and appends word 4. The completion of a SIGN
+with CHECK or REPORT set has type ``PKT_SIGN_RSP``, its verdict (``sign_code_e``) as code, the low
+byte of the signature id as tag and one data word, the MISR value that the SIGN took. The network
+side sends it as SIGN_RSP with the signature id that it kept when REPORT is set, and drops it
+otherwise. Unload and wrapper data
 come in chunks of at most five words, and the network side numbers the chunks.
 
 ``ctm_ep_rsp`` copies every answer into its assembly buffer before it offers the response. The

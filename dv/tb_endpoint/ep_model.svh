@@ -132,13 +132,13 @@ class ep_model;
     start.length = length;
     start.pattern_id = pattern_id;
     start.divider = (shape.divider == 0) ? 8'd1 : shape.divider;
-    start.compare = shape.compare;
+    start.mode = shape.mode;
     start.chains = 5'(shape_chains);
     emit(CMD_START, CMD_ARG_W'(start));
     active = length != 0;
     cycles_left = length;
     chains = shape_chains;
-    compare = shape.compare;
+    compare = shape.mode == MODE_COMPARE;
     bits = compare ? 3 * chains : chains;
     acc.delete();
 

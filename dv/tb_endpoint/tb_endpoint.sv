@@ -418,7 +418,7 @@ module tb_endpoint;
     group_value.group_id = group_id;
     shape_value = '0;
     shape_value.chains = 5'(chains);
-    shape_value.compare = compare;
+    shape_value.mode = compare ? MODE_COMPARE : MODE_OFF;
     shape_value.divider = 8'(divider);
     cfg(REG_EP_GROUP, word_t'(group_value), 1, {what, " group"});
     cfg(REG_EP_SHAPE, word_t'(shape_value), 1, {what, " shape"});

@@ -314,7 +314,7 @@ package tb_ep_core_pkg;
       arg.length = 16'(new_length);
       arg.pattern_id = 16'(pid);
       arg.divider = 8'(new_divider);
-      arg.compare = compare;
+      arg.mode = compare ? MODE_COMPARE : MODE_OFF;
       arg.chains = 5'(new_chains);
       push(CMD_START, CMD_ARG_W'(arg));
       valid_at_start = chain_valid && !open;

@@ -274,7 +274,7 @@ module tb_fabric_ep;
         end
         REG_EP_SHAPE: begin
           model[ep].divider = (shape.divider == 0) ? 1 : shape.divider;
-          model[ep].compare = shape.compare;
+          model[ep].compare = shape.mode == MODE_COMPARE;
           model[ep].chains  = (shape.chains == 0) ? 1 : (shape.chains > 16) ? 16 : shape.chains;
         end
         REG_EP_LENGTH: model[ep].length = value;

@@ -267,7 +267,7 @@ module ctm_ep_shift
   assign abort_now = flush_i || do_abort || (do_end && !cmd_i.arg[0]);
   assign abort_o = abort_now && open_q;
   assign chain_valid_at_start = chain_valid_q && !open_q;
-  assign unchecked_o = do_start && start_arg.compare && !chain_valid_at_start;
+  assign unchecked_o = do_start && (start_arg.mode == MODE_COMPARE) && !chain_valid_at_start;
 
   // Pattern state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -449,7 +449,7 @@ module ctm_ep_shift
     issue_d         = '0;
     issue_d.start   = do_start;
     issue_d.pattern = start_arg.pattern_id;
-    issue_d.check   = start_arg.compare && chain_valid_at_start;
+    issue_d.check   = (start_arg.mode == MODE_COMPARE) && chain_valid_at_start;
     issue_d.chains  = start_arg.chains;
     issue_d.commit  = do_end && cmd_i.arg[0];
     issue_d.discard = do_abort || (do_end && !cmd_i.arg[0]);

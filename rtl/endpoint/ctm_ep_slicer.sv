@@ -192,7 +192,7 @@ module ctm_ep_slicer
       shape_chains = chains_t'(MAX_CHAINS);
     end
     shape_bits = BITS_W'(shape_chains);
-    if (shape_i.compare) begin
+    if (shape_i.mode == MODE_COMPARE) begin
       shape_bits = BITS_W'(shape_chains) + {shape_chains, 1'b0};
     end
     shape_lanes = shift_lanes(shape_chains);
@@ -353,7 +353,7 @@ module ctm_ep_slicer
       cycles_left_d = length_i;
       bits_d = shape_bits;
       chains_d = shape_chains;
-      compare_d = shape_i.compare;
+      compare_d = shape_i.mode == MODE_COMPARE;
       fill_d = start_fill ? FILL_W'(WORD_W) : '0;
       read_pos_d = '0;
       write_lane_d = start_fill ? lane_step(write_high) : '0;
@@ -462,7 +462,7 @@ module ctm_ep_slicer
     start_arg.length = length_i;
     start_arg.pattern_id = start_id_q;
     start_arg.divider = (shape_i.divider == '0) ? 8'd1 : shape_i.divider;
-    start_arg.compare = shape_i.compare;
+    start_arg.mode = shape_i.mode;
     start_arg.chains = shape_chains;
 
     issue_cmd = req_i.cmd;

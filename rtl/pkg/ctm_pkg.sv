@@ -31,11 +31,13 @@ package ctm_pkg;
     PKT_UNLOAD      = 4'h4,
     PKT_STATUS      = 4'h5,
     PKT_WRAP        = 4'h6,
+    PKT_SIGN        = 4'h7,
     PKT_CFG_DONE    = 4'h8,
     PKT_STATUS_RSP  = 4'h9,
     PKT_UNLOAD_DATA = 4'hA,
     PKT_WRAP_DATA   = 4'hB,
     PKT_ERROR       = 4'hC,
+    PKT_SIGN_RSP    = 4'hD,
     PKT_SYNC        = 4'hF
   } pkt_type_e;
 
@@ -122,11 +124,22 @@ package ctm_pkg;
     group_id_t   group_id;
   } ep_group_t;
 
+  typedef enum logic [1:0] {
+    MODE_OFF            = 2'd0,
+    MODE_COMPARE        = 2'd1,
+    MODE_SIGN           = 2'd2,
+    MODE_SIGN_UNMASKED  = 2'd3
+  } resp_mode_e;
+
+  function automatic logic mode_is_sign(input resp_mode_e mode);
+    return mode inside {MODE_SIGN, MODE_SIGN_UNMASKED};
+  endfunction
+
   typedef struct packed {
     logic [15:0] reserved;
     logic [7:0]  divider;
-    logic [1:0]  reserved_mode;
-    logic        compare;
+    logic        reserved_mode;
+    resp_mode_e  mode;
     logic [4:0]  chains;
   } ep_shape_t;
 
@@ -151,6 +164,22 @@ package ctm_pkg;
     logic [1:0]  pulses;
     logic [15:0] groups;
   } launch_t;
+
+  // SIGN payload
+  typedef struct packed {
+    logic        check;
+    logic        report;
+    logic [13:0] reserved;
+    logic [15:0] groups;
+  } sign_ctl_t;
+
+  typedef struct packed {
+    logic [15:0] reserved;
+    logic [15:0] sig_id;
+  } sign_id_t;
+
+  // MISR polynomial x^32 + x^22 + x^2 + x + 1, Galois form
+  localparam word_t MISR_POLY = 32'h0040_0007;
 
   // UNLOAD payload
   typedef struct packed {
@@ -217,10 +246,21 @@ package ctm_pkg;
     STS_DOMAIN_DOWN = 8'h01
   } sts_code_e;
 
+  typedef enum logic [7:0] {
+    SIGN_PASS        = 8'h00,
+    SIGN_FAIL        = 8'h01,
+    SIGN_VOID        = 8'h02,
+    SIGN_DOMAIN_DOWN = 8'h03,
+    SIGN_UNCHECKED   = 8'h04
+  } sign_code_e;
+
   // STATUS_RSP data words of an endpoint
   typedef struct packed {
     logic [15:0] fail_count;
-    logic [10:0] reserved;
+    logic [7:0]  void_count;
+    logic        reserved;
+    logic        void_flag;
+    logic        first_is_sign;
     logic        open;
     logic        chain_valid;
     logic        missed;
@@ -235,7 +275,8 @@ package ctm_pkg;
 
   typedef struct packed {
     logic [15:0] stalls;
-    logic [11:0] reserved;
+    logic [7:0]  failing_signs;
+    logic [3:0]  reserved;
     logic [3:0]  first_chan;
   } sts_word2_t;
 
@@ -245,7 +286,7 @@ package ctm_pkg;
   } sts_word3_t;
 
   typedef struct packed {
-    logic [15:0] reserved;
+    logic [15:0] missed_checks;
     logic [15:0] dropped;
   } sts_word4_t;
 
@@ -257,7 +298,8 @@ package ctm_pkg;
     MSG_UNLOAD = 4'h4,
     MSG_STATUS = 4'h5,
     MSG_WRAP   = 4'h6,
-    MSG_ABORT  = 4'h7
+    MSG_ABORT  = 4'h7,
+    MSG_SIGN   = 4'h8
   } msg_type_e;
 
   typedef struct packed {
@@ -344,7 +386,9 @@ package ctm_pkg;
     CMD_WRAP    = 4'h7,
     CMD_WDATA   = 4'h8,
     CMD_ABORT   = 4'h9,
-    CMD_PACK    = 4'hA
+    CMD_PACK    = 4'hA,
+    CMD_SIGN    = 4'hB,
+    CMD_SEXPECT = 4'hC
   } cmd_e;
 
   typedef struct packed {
@@ -367,10 +411,23 @@ package ctm_pkg;
     logic [15:0] length;
     logic [15:0] pattern_id;
     logic [7:0]  divider;
-    logic [1:0]  reserved_mode;
-    logic        compare;
+    logic        reserved_mode;
+    resp_mode_e  mode;
     logic [4:0]  chains;
   } cmd_start_t;
+
+  // A SIGN takes a CMD_SIGN entry and the CMD_SEXPECT entry behind it, pushed together
+  typedef struct packed {
+    logic [29:0] reserved;
+    logic        check;
+    logic        report;
+    logic [15:0] sig_id;
+  } cmd_sign_t;
+
+  typedef struct packed {
+    logic [15:0] reserved;
+    word_t       expected;
+  } cmd_sexpect_t;
 
   typedef struct packed {
     logic [15:0] reserved;
