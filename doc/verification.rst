@@ -1806,7 +1806,7 @@ enter reset together, and a side in reset is seen as empty by the other. The row
 and write pointers are equal in both copies, and each latch is equal while the network clock is low.
 On a shared machine the proof took 6 to 9 s. The slicer proofs assume that the flops without a reset
 power up the same in both copies, and that a request carries only LAUNCH, CFG, STATUS, UNLOAD, WRAP,
-WDATA or ABORT, which is all the network side sends. Without the second assumption a SHIFT request
+WDATA, ABORT or SIGN, which is all the network side sends. Without the second assumption a SHIFT request
 differs in its chain mask. Their invariant states that the copies differ only in the mutated
 register and the pipeline flops that copy it, and only while no shift can read them. It also keeps
 the read position inside the accumulator, because an unreachable position would read undefined bits.

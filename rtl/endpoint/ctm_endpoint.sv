@@ -9,6 +9,8 @@ module ctm_endpoint
   import ctm_pkg::cmd_t;
   import ctm_pkg::ep_group_t;
   import ctm_pkg::ep_shape_t;
+  import ctm_pkg::word_t;
+  import ctm_pkg::cmd_sign_t;
   import ctm_pkg::NUM_COMMON;
   import ctm_pkg::COMMON_W;
   import ctm_pkg::CMD_W;
@@ -98,6 +100,7 @@ module ctm_endpoint
   logic word_ready;
   logic req_valid;
   cmd_t req;
+  word_t req_expected;
   logic req_ready;
   logic flush_hard;
   logic queue_valid;
@@ -112,7 +115,10 @@ module ctm_endpoint
   logic query_valid;
   logic [7:0] query_tag;
   logic query_wrap;
+  logic query_sign;
+  cmd_sign_t query_sign_ctl;
   logic query_ready;
+  logic clear;
   logic missed;
   logic [15:0] dropped_count;
   logic answer_valid;
@@ -174,37 +180,41 @@ module ctm_endpoint
       .BRANCHES   (BRANCHES),
       .BRANCH_HOPS(BRANCH_HOPS)
   ) u_net (
-      .clk_i          (net_clk_i),
-      .rst_ni         (net_rst_ni),
-      .fwd_valid_i    (fwd_valid_i),
-      .fwd_i          (fwd_i),
-      .fwd_ready_o    (fwd_ready_o),
-      .ack_o          (ack_o),
-      .core_up_i      (core_up),
-      .heartbeat_i    (heartbeat_sync),
-      .ack_toggle_i   (ack_toggle_sync),
-      .queue_up_i     (queue_up_q),
-      .flush_o        (flush),
-      .flush_hard_o   (flush_hard),
-      .ep_up_o        (ep_up),
-      .group_o        (group),
-      .shape_o        (shape),
-      .length_o       (length),
-      .shift_hdr_o    (shift_hdr),
-      .shift_groups_o (shift_groups),
-      .word_valid_o   (word_valid),
-      .word_o         (word),
-      .word_ready_i   (word_ready),
-      .req_valid_o    (req_valid),
-      .req_o          (req),
-      .req_ready_i    (req_ready),
-      .dropped_i      (dropped),
-      .query_valid_o  (query_valid),
-      .query_tag_o    (query_tag),
-      .query_wrap_o   (query_wrap),
-      .query_ready_i  (query_ready),
-      .missed_o       (missed),
-      .dropped_count_o(dropped_count)
+      .clk_i           (net_clk_i),
+      .rst_ni          (net_rst_ni),
+      .fwd_valid_i     (fwd_valid_i),
+      .fwd_i           (fwd_i),
+      .fwd_ready_o     (fwd_ready_o),
+      .ack_o           (ack_o),
+      .core_up_i       (core_up),
+      .heartbeat_i     (heartbeat_sync),
+      .ack_toggle_i    (ack_toggle_sync),
+      .queue_up_i      (queue_up_q),
+      .flush_o         (flush),
+      .flush_hard_o    (flush_hard),
+      .ep_up_o         (ep_up),
+      .group_o         (group),
+      .shape_o         (shape),
+      .length_o        (length),
+      .shift_hdr_o     (shift_hdr),
+      .shift_groups_o  (shift_groups),
+      .word_valid_o    (word_valid),
+      .word_o          (word),
+      .word_ready_i    (word_ready),
+      .req_valid_o     (req_valid),
+      .req_o           (req),
+      .req_expected_o  (req_expected),
+      .req_ready_i     (req_ready),
+      .dropped_i       (dropped),
+      .query_valid_o   (query_valid),
+      .query_tag_o     (query_tag),
+      .query_wrap_o    (query_wrap),
+      .query_sign_o    (query_sign),
+      .query_sign_ctl_o(query_sign_ctl),
+      .query_ready_i   (query_ready),
+      .clear_o         (clear),
+      .missed_o        (missed),
+      .dropped_count_o (dropped_count)
   );
 
   ctm_ep_slicer #(
@@ -224,6 +234,7 @@ module ctm_endpoint
       .word_ready_o  (word_ready),
       .req_valid_i   (req_valid),
       .req_i         (req),
+      .req_expected_i(req_expected),
       .req_ready_o   (req_ready),
       .queue_free_i  (queue_free_q),
       .queue_up_i    (queue_up_q),
@@ -237,22 +248,25 @@ module ctm_endpoint
   ctm_ep_rsp #(
       .EP_ID(EP_ID)
   ) u_rsp (
-      .clk_i          (net_clk_i),
-      .rst_ni         (net_rst_ni),
-      .ep_up_i        (ep_up),
-      .commands_idle_i(commands_idle),
-      .query_valid_i  (query_valid),
-      .query_tag_i    (query_tag),
-      .query_wrap_i   (query_wrap),
-      .query_ready_o  (query_ready),
-      .missed_i       (missed),
-      .dropped_i      (dropped_count),
-      .core_valid_i   (answer_valid),
-      .core_i         (rsp_t'(answer)),
-      .core_ready_o   (answer_ready),
-      .rsp_valid_o    (rsp_valid_o),
-      .rsp_o          (rsp_o),
-      .rsp_ready_i    (rsp_ready_i)
+      .clk_i           (net_clk_i),
+      .rst_ni          (net_rst_ni),
+      .ep_up_i         (ep_up),
+      .commands_idle_i (commands_idle),
+      .query_valid_i   (query_valid),
+      .query_tag_i     (query_tag),
+      .query_wrap_i    (query_wrap),
+      .query_sign_i    (query_sign),
+      .query_sign_ctl_i(query_sign_ctl),
+      .query_ready_o   (query_ready),
+      .clear_i         (clear),
+      .missed_i        (missed),
+      .dropped_i       (dropped_count),
+      .core_valid_i    (answer_valid),
+      .core_i          (rsp_t'(answer)),
+      .core_ready_o    (answer_ready),
+      .rsp_valid_o     (rsp_valid_o),
+      .rsp_o           (rsp_o),
+      .rsp_ready_i     (rsp_ready_i)
   );
 
   // Command queue

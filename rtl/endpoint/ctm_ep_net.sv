@@ -29,22 +29,26 @@ module ctm_ep_net
     output ep_shape_t shape_o,
     output logic [15:0] length_o,
 
-    output logic        shift_hdr_o,
-    output logic [15:0] shift_groups_o,
-    output logic        word_valid_o,
-    output fwd_t        word_o,
-    input  logic        word_ready_i,
-    output logic        req_valid_o,
-    output cmd_t        req_o,
-    input  logic        req_ready_i,
-    input  logic [ 1:0] dropped_i,
+    output logic         shift_hdr_o,
+    output logic  [15:0] shift_groups_o,
+    output logic         word_valid_o,
+    output fwd_t         word_o,
+    input  logic         word_ready_i,
+    output logic         req_valid_o,
+    output cmd_t         req_o,
+    output word_t        req_expected_o,
+    input  logic         req_ready_i,
+    input  logic  [ 1:0] dropped_i,
 
-    output logic        query_valid_o,
-    output logic [ 7:0] query_tag_o,
-    output logic        query_wrap_o,
-    input  logic        query_ready_i,
-    output logic        missed_o,
-    output logic [15:0] dropped_count_o
+    output logic             query_valid_o,
+    output logic      [ 7:0] query_tag_o,
+    output logic             query_wrap_o,
+    output logic             query_sign_o,
+    output cmd_sign_t        query_sign_ctl_o,
+    input  logic             query_ready_i,
+    output logic             clear_o,
+    output logic             missed_o,
+    output logic      [15:0] dropped_count_o
 );
 
   localparam int unsigned HOP = EP_ID / BRANCHES;
@@ -81,6 +85,13 @@ module ctm_ep_net
   logic cfg_reg_write;
   cmd_cfg_t cfg_arg;
   cmd_unload_t unload_arg;
+
+  // SIGN message
+  logic sign_hit_q;
+  logic [15:0] sign_id_q;
+  logic sign_owned;
+  sign_id_t head_sign_id;
+  cmd_sign_t sign_arg;
 
   // WRAP message
   logic wrap_live_q;
@@ -161,16 +172,18 @@ module ctm_ep_net
 
   // Ignore reserved fields
   assign unused_fields = ^{hdr_q.mtype, hdr_q.reserved, head_launch.reserved, head_launch.pulses,
-                           wrap_op.reserved, wrap_bits_rounded[4:0]};
+                           wrap_op.reserved, wrap_bits_rounded[4:0], head_sign_id.reserved};
 
   // Decode the head word
   assign head_hdr = msg_hdr_t'(head.data);
   assign head_launch = launch_t'(head.data);
+  assign head_sign_id = sign_id_t'(head.data);
   assign own_bit = head.data[HOP];
   assign launch_hit = group_q.member && head_launch.groups[group_q.group_id];
   assign cfg_value = head_valid && !head.sop && in_msg_q && (msg_type_q == MSG_CFG) &&
       (index_q == INDEX_W'(2));
   assign cfg_core = reg_is_core(hdr_q.arg[7:0]);
+  assign sign_owned = hdr_q.tag[7] || hdr_q.tag[6];
   assign cfg_shaping = (hdr_q.arg[7:0] == REG_EP_GROUP) || (hdr_q.arg[7:0] == REG_EP_SHAPE) ||
       (hdr_q.arg[7:0] == REG_EP_LENGTH);
 
@@ -179,6 +192,11 @@ module ctm_ep_net
     cfg_arg.tag = hdr_q.tag;
     cfg_arg.addr = hdr_q.arg[7:0];
     cfg_arg.value = head.data[15:0];
+
+    sign_arg = '0;
+    sign_arg.check = hdr_q.tag[7];
+    sign_arg.report = hdr_q.tag[6];
+    sign_arg.sig_id = sign_id_q;
 
     unload_arg = '0;
     unload_arg.cycles = hdr_q.arg;
@@ -216,6 +234,7 @@ module ctm_ep_net
     req_o = '0;
     query_valid_o = 1'b0;
     query_wrap_o = 1'b0;
+    query_sign_o = 1'b0;
 
     if (head_valid && head.sop) begin
       if (head_hdr.mtype == MSG_LAUNCH && launch_hit) begin
@@ -286,6 +305,23 @@ module ctm_ep_net
             head_ready  = req_ready_i;
           end
         end
+        // Own a SIGN with CHECK or REPORT set as it is taken, and hand both entries to the
+        // slicer with the expected signature word
+        MSG_SIGN: begin
+          if (index_q == INDEX_W'(2) && sign_hit_q) begin
+            req_o.cmd = CMD_SIGN;
+            req_o.arg = CMD_ARG_W'(sign_arg);
+            if (sign_owned) begin
+              req_valid_o   = query_ready_i;
+              head_ready    = query_ready_i && req_ready_i;
+              query_valid_o = query_ready_i && req_ready_i;
+              query_sign_o  = 1'b1;
+            end else begin
+              req_valid_o = 1'b1;
+              head_ready  = req_ready_i;
+            end
+          end
+        end
         MSG_LAUNCH, MSG_ABORT: ;
         default: ;
       endcase
@@ -293,10 +329,13 @@ module ctm_ep_net
   end
 
   assign query_tag_o = hdr_q.tag;
+  assign query_sign_ctl_o = sign_arg;
+  assign req_expected_o = head.data;
   assign shift_hdr_o = pop && head.sop && (head_hdr.mtype == MSG_SHIFT);
   assign shift_groups_o = head_hdr.arg;
   assign word_o = head;
   assign cfg_reg_write = pop && cfg_value && selected_q;
+  assign clear_o = cfg_reg_write && (hdr_q.arg[7:0] == REG_CLEAR) && ep_up;
 
   // Follow the message
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -323,6 +362,20 @@ module ctm_ep_net
         if (index_q == INDEX_W'(1)) begin
           selected_q <= own_bit;
         end
+      end
+    end
+  end
+
+  // Select a SIGN by the group held when its header arrives, and keep its signature id
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sign_hit_q <= 1'b0;
+      sign_id_q  <= '0;
+    end else if (pop) begin
+      if (head.sop) begin
+        sign_hit_q <= (head_hdr.mtype == MSG_SIGN) && launch_hit;
+      end else if (in_msg_q && (msg_type_q == MSG_SIGN) && (index_q == INDEX_W'(1))) begin
+        sign_id_q <= head_sign_id.sig_id;
       end
     end
   end
@@ -498,6 +551,11 @@ module ctm_ep_net
                                                                                                  ))
   `CTM_ASSERT(query_with_command, clk_i, rst_ni,
               query_valid_o && !query_wrap_o |-> req_valid_o && req_ready_i)
+  `CTM_ASSERT(
+      sign_query_with_command, clk_i, rst_ni,
+      query_valid_o && query_sign_o |-> req_valid_o && req_ready_i && (req_o.cmd == CMD_SIGN))
+  `CTM_ASSERT(sign_query_owned, clk_i, rst_ni,
+              query_valid_o && query_sign_o |-> query_sign_ctl_o.check || query_sign_ctl_o.report)
   `CTM_ASSERT(wrap_query_on_mask_word, clk_i, rst_ni,
               query_valid_o && query_wrap_o |-> index_q == INDEX_W'(1) && own_bit && pop)
   `CTM_ASSERT(flush_while_down, clk_i, rst_ni, down_q |-> !ep_up)

@@ -13,11 +13,14 @@ module ctm_ep_rsp
     input logic ep_up_i,
     input logic commands_idle_i,
 
-    input  logic       query_valid_i,
-    input  logic [7:0] query_tag_i,
-    input  logic       query_wrap_i,
-    output logic       query_ready_o,
+    input  logic            query_valid_i,
+    input  logic      [7:0] query_tag_i,
+    input  logic            query_wrap_i,
+    input  logic            query_sign_i,
+    input  cmd_sign_t       query_sign_ctl_i,
+    output logic            query_ready_o,
 
+    input logic        clear_i,
     input logic        missed_i,
     input logic [15:0] dropped_i,
 
@@ -45,6 +48,7 @@ module ctm_ep_rsp
     ASM_STATUS,
     ASM_CHUNK,
     ASM_SKIP,
+    ASM_SIGN,
     ASM_SEND
   } asm_state_e;
 
@@ -52,6 +56,10 @@ module ctm_ep_rsp
   logic [QUERIES-1:0][7:0] query_tag_q;
   logic [QUERIES-1:0] query_bound_q;
   logic [QUERIES-1:0] query_wrap_q;
+  logic [QUERIES-1:0] query_sign_q;
+  logic [QUERIES-1:0] query_check_q;
+  logic [QUERIES-1:0] query_report_q;
+  logic [QUERIES-1:0][15:0] query_id_q;
   logic [QUERY_PTR_W-1:0] query_head_q;
   logic [QUERY_PTR_W-1:0] query_tail_q;
   logic [QUERY_COUNT_W-1:0] query_count_q;
@@ -61,6 +69,14 @@ module ctm_ep_rsp
   logic head_bound;
   logic [7:0] head_tag;
   logic head_wrap;
+  logic head_sign;
+  logic head_check;
+  logic head_report;
+  logic [15:0] head_id;
+
+  // Missed checks
+  logic [15:0] missed_checks_q;
+  logic missed_check;
 
   // Assembly buffer. The header and source words are rebuilt from their fields as they leave.
   asm_state_e state_q;
@@ -81,6 +97,12 @@ module ctm_ep_rsp
   core_rsp_hdr_t core_hdr;
   logic core_pop;
   logic local_answer;
+  logic local_send;
+  logic sign_begin;
+  logic sign_done;
+  logic sign_drop;
+  logic [7:0] sign_code_q;
+  rsp_src_t sign_src;
   logic status_done;
   logic send_local_q;
   logic send_final_q;
@@ -102,6 +124,10 @@ module ctm_ep_rsp
   assign head_bound = query_bound_q[query_head_q];
   assign head_tag = query_tag_q[query_head_q];
   assign head_wrap = query_wrap_q[query_head_q];
+  assign head_sign = query_sign_q[query_head_q];
+  assign head_check = query_check_q[query_head_q];
+  assign head_report = query_report_q[query_head_q];
+  assign head_id = query_id_q[query_head_q];
   assign query_ready_o = query_count_q != QUERY_COUNT_W'(QUERIES);
   assign query_push = query_valid_i && query_ready_o;
 
@@ -134,24 +160,36 @@ module ctm_ep_rsp
 
   always_ff @(posedge clk_i) begin
     if (query_push) begin
-      query_tag_q[query_tail_q]  <= query_tag_i;
-      query_wrap_q[query_tail_q] <= query_wrap_i;
+      query_tag_q[query_tail_q]    <= query_tag_i;
+      query_wrap_q[query_tail_q]   <= query_wrap_i;
+      query_sign_q[query_tail_q]   <= query_sign_i;
+      query_check_q[query_tail_q]  <= query_sign_ctl_i.check;
+      query_report_q[query_tail_q] <= query_sign_ctl_i.report;
+      query_id_q[query_tail_q]     <= query_sign_ctl_i.sig_id;
     end
   end
 
   // Ignore reserved fields
-  assign unused_fields = ^{core_hdr.reserved, core_hdr.code, send_src_q.source};
+  assign unused_fields = ^{core_hdr.reserved, send_src_q.source, query_sign_ctl_i.reserved};
 
   // Read core answers
   assign core_hdr = core_rsp_hdr_t'(core_i.data);
   // Answer locally only once earlier commands have been counted, so the dropped count is exact
   assign local_answer = (state_q == ASM_IDLE) && head_valid && !head_bound && commands_idle_i;
+  // A SIGN without REPORT leaves with no answer
+  assign local_send = local_answer && (!head_sign || head_report);
+  assign missed_check = local_answer && head_sign && head_check;
   assign core_ready_o = (state_q == ASM_IDLE) ? !(head_valid && !head_bound) :
-      (state_q inside {ASM_STATUS, ASM_CHUNK, ASM_SKIP});
+      (state_q inside {ASM_STATUS, ASM_CHUNK, ASM_SKIP, ASM_SIGN});
   assign core_pop = core_valid_i && core_ready_o;
   assign status_done = core_pop && (state_q == ASM_STATUS) && core_i.last;
   assign chunk_done = core_pop && (state_q == ASM_CHUNK) && core_i.last;
-  assign query_pop = local_answer || (send_commit && send_final_q);
+  assign sign_begin = core_pop && (state_q == ASM_IDLE) && !core_i.last &&
+      (core_hdr.ptype == PKT_SIGN_RSP) && head_valid && head_sign;
+  assign sign_done = core_pop && (state_q == ASM_SIGN) && core_i.last;
+  // The completion of a SIGN without REPORT retires it as its header is taken
+  assign sign_drop = sign_begin && !head_report;
+  assign query_pop = local_answer || sign_drop || (send_commit && send_final_q);
 
   // A final WRAP_DATA chunk without data words comes as a lone header
   assign empty_chunk = core_pop && (state_q == ASM_IDLE) && core_i.last &&
@@ -179,6 +217,7 @@ module ctm_ep_rsp
     local_word0.missed = missed_i;
 
     word4 = '0;
+    word4.missed_checks = missed_checks_q;
     word4.dropped = dropped_i;
 
     status_src = '0;
@@ -190,6 +229,11 @@ module ctm_ep_rsp
     chunk_src.seq = (chunk_type_q == PKT_WRAP_DATA) ? wrap_seq_q : chunk_seq_q;
     chunk_src.code = 8'(chunk_final_q);
     chunk_src.source = ep_id_t'(EP_ID);
+
+    sign_src = '0;
+    sign_src.seq = head_id;
+    sign_src.code = local_answer ? SIGN_DOMAIN_DOWN : sign_code_q;
+    sign_src.source = ep_id_t'(EP_ID);
 
     // Number the domain-down answer of a WRAP packet after its chunks already sent
     wrap_src = '0;
@@ -214,15 +258,22 @@ module ctm_ep_rsp
         ASM_IDLE: begin
           read_idx_q  <= '0;
           write_idx_q <= WORD_IDX_W'(FIRST_DATA);
-          if (local_answer) begin
-            last_idx_q <= head_wrap ? WORD_IDX_W'(1) : WORD_IDX_W'(STATUS_LAST);
-            state_q    <= ASM_SEND;
+          if (local_send) begin
+            if (head_sign) begin
+              last_idx_q <= WORD_IDX_W'(FIRST_DATA);
+            end else begin
+              last_idx_q <= head_wrap ? WORD_IDX_W'(1) : WORD_IDX_W'(STATUS_LAST);
+            end
+            state_q <= ASM_SEND;
           end else if (empty_chunk) begin
             last_idx_q <= WORD_IDX_W'(1);
             state_q    <= ASM_SEND;
           end else if (core_pop && !core_i.last) begin
             if (core_hdr.ptype == PKT_STATUS_RSP && head_valid) begin
               state_q <= ASM_STATUS;
+            end else if (sign_begin && head_report) begin
+              sign_code_q <= core_hdr.code;
+              state_q     <= ASM_SIGN;
             end else if (core_hdr.ptype inside {PKT_UNLOAD_DATA, PKT_WRAP_DATA}) begin
               chunk_type_q  <= core_hdr.ptype;
               chunk_final_q <= core_hdr.final_chunk;
@@ -256,6 +307,14 @@ module ctm_ep_rsp
               last_idx_q <= write_idx_q;
               state_q    <= ASM_SEND;
             end
+          end
+        end
+        ASM_SIGN: begin
+          if (!ep_up_i) begin
+            state_q <= ASM_IDLE;
+          end else if (sign_done) begin
+            last_idx_q <= WORD_IDX_W'(FIRST_DATA);
+            state_q    <= ASM_SEND;
           end
         end
         ASM_SKIP: begin
@@ -302,7 +361,7 @@ module ctm_ep_rsp
       send_prev_q <= state_q == ASM_SEND;
       if (state_q != ASM_SEND) begin
         send_local_q   <= local_answer;
-        send_final_q   <= status_done || wrap_final_done;
+        send_final_q   <= status_done || wrap_final_done || sign_done;
         send_offered_q <= 1'b0;
       end else if (rsp_valid_o) begin
         send_offered_q <= 1'b1;
@@ -318,6 +377,10 @@ module ctm_ep_rsp
     end else if (empty_chunk) begin
       send_type_q <= PKT_WRAP_DATA;
       send_src_q  <= wrap_src;
+    end else if (local_answer && head_sign) begin
+      send_type_q <= PKT_SIGN_RSP;
+      send_src_q <= sign_src;
+      buffer_q[FIRST_DATA] <= '0;
     end else if (local_answer) begin
       send_type_q <= PKT_STATUS_RSP;
       send_src_q  <= status_src;
@@ -337,12 +400,28 @@ module ctm_ep_rsp
         send_src_q <= status_src;
         buffer_q[STATUS_LAST] <= word_t'(word4);
       end
+    end else if (core_pop && state_q == ASM_SIGN && ep_up_i) begin
+      send_type_q <= PKT_SIGN_RSP;
+      send_src_q <= sign_src;
+      buffer_q[FIRST_DATA] <= core_i.data;
     end else if (core_pop && state_q == ASM_CHUNK && ep_up_i) begin
       buffer_q[write_idx_q] <= core_i.data;
       if (core_i.last) begin
         send_type_q <= chunk_type_q;
         send_src_q  <= chunk_src;
       end
+    end
+  end
+
+  // Count missed checks. A CLEAR clears what was counted before it, so a check missed in the same
+  // cycle still counts.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      missed_checks_q <= '0;
+    end else if (clear_i) begin
+      missed_checks_q <= 16'(missed_check);
+    end else if (missed_check && (missed_checks_q != '1)) begin
+      missed_checks_q <= missed_checks_q + 1'b1;
     end
   end
 
@@ -377,7 +456,7 @@ module ctm_ep_rsp
       core_pop && state_q == ASM_IDLE && core_hdr.ptype == PKT_WRAP_DATA |-> head_valid && head_wrap && head_bound)
   `CTM_ASSERT(
       status_answer_owned, clk_i, rst_ni,
-      core_pop && state_q == ASM_IDLE && core_hdr.ptype == PKT_STATUS_RSP |-> head_valid && !head_wrap && head_bound)
+      core_pop && state_q == ASM_IDLE && core_hdr.ptype == PKT_STATUS_RSP |-> head_valid && !head_wrap && !head_sign && head_bound)
   `CTM_ASSERT(wrap_final_pops, clk_i, rst_ni, wrap_final_done |-> head_valid && head_wrap)
   `CTM_ASSERT(
       wrap_final_commits, clk_i, rst_ni,
@@ -387,5 +466,18 @@ module ctm_ep_rsp
   `CTM_ASSERT(offer_held_once_made, clk_i, rst_ni,
               send_offered_q && (state_q == ASM_SEND) |-> rsp_valid_o)
   `CTM_ASSERT(no_pop_in_send, clk_i, rst_ni, state_q == ASM_SEND |-> !core_ready_o)
+  `CTM_ASSERT(
+      sign_answer_owned, clk_i, rst_ni,
+      core_pop && state_q == ASM_IDLE && core_hdr.ptype == PKT_SIGN_RSP |-> head_valid && head_sign && head_bound && (core_hdr.tag == head_id[7:0]))
+  `CTM_ASSERT(sign_query_owned, clk_i, rst_ni,
+              query_push && query_sign_i |-> query_sign_ctl_i.check || query_sign_ctl_i.report)
+  `CTM_ASSERT(sign_retired_once, clk_i, rst_ni, $onehot0({local_answer, sign_drop,
+                                                          send_commit && send_final_q}))
+  `CTM_ASSERT(
+      sign_answer_is_final, clk_i, rst_ni,
+      send_commit && (send_type_q == PKT_SIGN_RSP) |-> send_final_q && head_sign && head_report)
+  `CTM_ASSERT(missed_only_for_check, clk_i, rst_ni, missed_check |-> head_valid && head_check)
+  `CTM_ASSERT(missed_never_falls, clk_i, rst_ni, !$past(clear_i) |-> missed_checks_q >= $past
+                                                 (missed_checks_q))
 
 endmodule

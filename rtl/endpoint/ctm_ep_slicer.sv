@@ -22,9 +22,10 @@ module ctm_ep_slicer
     input  fwd_t        word_i,
     output logic        word_ready_o,
 
-    input  logic req_valid_i,
-    input  cmd_t req_i,
-    output logic req_ready_o,
+    input  logic  req_valid_i,
+    input  cmd_t  req_i,
+    input  word_t req_expected_i,
+    output logic  req_ready_o,
 
     input  logic [FREE_W-1:0] queue_free_i,
     input  logic              queue_up_i,
@@ -81,7 +82,7 @@ module ctm_ep_slicer
   logic [15:0] cycles_left_q, cycles_left_d;
   logic [BITS_W-1:0] bits_q, bits_d;
   chains_t chains_q, chains_d;
-  logic compare_q, compare_d;
+  resp_mode_e mode_q, mode_d;
   logic [FILL_W-1:0] fill_q, fill_d;
   logic [POS_W-1:0] read_pos_q, read_pos_d;
   logic [LANE_SEL_W-1:0] write_lane_q, write_lane_d;
@@ -105,11 +106,18 @@ module ctm_ep_slicer
   logic [WINDOW_W-1:0] p1_data_q;
   logic [  FINE_W-1:0] p1_fine_q;
   chains_t p1_chains_q, p2_chains_q, p3_chains_q;
-  logic p1_compare_q, p2_compare_q;
+  resp_mode_e p1_mode_q, p2_mode_q;
   logic [CMD_ARG_W-1:0] p2_data_q;
   logic [CMD_ARG_W-1:0] p3_data_q;
   cmd_shift_t p3_split;
   cmd_t p4_cmd_q;
+  logic sign_pushed_q;
+
+  // Second entry of a SIGN, issued in the cycle after its CMD_SIGN
+  logic pair_q;
+  logic pair_drop_q;
+  word_t pair_expected_q;
+  cmd_sexpect_t pair_arg;
 
   shift_desc_t desc;
   shift_desc_id_t desc_id;
@@ -140,6 +148,8 @@ module ctm_ep_slicer
   logic want_start;
   logic start_fill;
   logic req_abort;
+  logic req_sign;
+  logic credit_pair;
   logic [INFLIGHT_W-1:0] inflight;
   logic credit_ok;
   logic issue_start;
@@ -163,11 +173,14 @@ module ctm_ep_slicer
   logic [LANE_CHANS-1:0] expect_shifted;
   logic [LANE_CHANS-1:0] mask_shifted;
   logic [LANE_CHANS-1:0] chain_mask;
+  cmd_sign_t p4_sign;
+  logic count_drop;
   logic unused_fields;
 
   // Ignore reserved fields
   assign unused_fields = ^{group_i.reserved, shape_i.reserved, shape_i.reserved_mode, desc.pattern_end,
-                           desc.reserved, desc_id.reserved, end_word.reserved,
+                           desc.reserved, desc_id.reserved, end_word.reserved, p4_sign.reserved,
+                           p4_sign.sig_id,
                            fine_shifted[WINDOW_W-1:CMD_ARG_W], p1_data_q[WINDOW_W-1:CMD_ARG_W]};
 
   // Classify the head word
@@ -194,6 +207,8 @@ module ctm_ep_slicer
     shape_bits = BITS_W'(shape_chains);
     if (shape_i.mode == MODE_COMPARE) begin
       shape_bits = BITS_W'(shape_chains) + {shape_chains, 1'b0};
+    end else if (shape_i.mode == MODE_SIGN) begin
+      shape_bits = {shape_chains, 1'b0};
     end
     shape_lanes = shift_lanes(shape_chains);
     shape_pack_bits = shape_bits;
@@ -218,6 +233,7 @@ module ctm_ep_slicer
   assign start_due = is_payload && own_slot && start_held_q;
   assign want_start = start_due && ep_up_i;
   assign req_abort = req_i.cmd == CMD_ABORT;
+  assign req_sign = req_i.cmd == CMD_SIGN;
 
   // Start a packed entry only when all of its cycles are in the accumulator, so that an entry
   // never waits for the next word. A cycle goes alone when the group is too wide to pack, at the
@@ -237,15 +253,19 @@ module ctm_ep_slicer
   // Issue only while the queue has an entry free for every command in flight, so the
   // pipeline never has to stall
   assign credit_ok = !ep_up_i || (queue_free_i > FREE_W'(inflight));
+  // A SIGN takes two entries, so it also waits for a second free one
+  assign credit_pair = !ep_up_i || (queue_free_i > FREE_W'(inflight) + FREE_W'(1));
 
+  // No word of a SHIFT can be at the head in the cycle after a SIGN, and the accumulator had no
+  // cycle ready when the SIGN was granted, so only a request can meet the second entry
   assign issue_start = want_start && credit_ok && !pack_open;
-  assign req_ready_o = credit_ok && !pack_open && !want_start &&
-      (req_abort || (!want_unpack && !is_end));
+  assign req_ready_o = credit_ok && (credit_pair || !req_sign) && !pack_open && !pair_q &&
+      !want_start && (req_abort || (!want_unpack && !is_end));
   assign req_grant = req_valid_i && req_ready_o;
   assign issue_shift = want_unpack && credit_ok &&
       (pack_open || (!want_start && !(req_valid_i && req_abort)));
   assign issue_end = is_end && credit_ok && !want_unpack;
-  assign issue = issue_start || issue_shift || issue_end || req_grant;
+  assign issue = issue_start || issue_shift || issue_end || req_grant || pair_q;
 
   // Accept the head word
   always_comb begin
@@ -340,7 +360,7 @@ module ctm_ep_slicer
     cycles_left_d = cycles_left_q;
     bits_d = bits_q;
     chains_d = chains_q;
-    compare_d = compare_q;
+    mode_d = mode_q;
     fill_d = fill_q;
     read_pos_d = read_pos_q;
     write_lane_d = write_lane_q;
@@ -353,7 +373,7 @@ module ctm_ep_slicer
       cycles_left_d = length_i;
       bits_d = shape_bits;
       chains_d = shape_chains;
-      compare_d = shape_i.mode == MODE_COMPARE;
+      mode_d = shape_i.mode;
       fill_d = start_fill ? FILL_W'(WORD_W) : '0;
       read_pos_d = '0;
       write_lane_d = start_fill ? lane_step(write_high) : '0;
@@ -402,7 +422,7 @@ module ctm_ep_slicer
       cycles_left_q <= '0;
       bits_q        <= BITS_W'(1);
       chains_q      <= chains_t'(1);
-      compare_q     <= 1'b0;
+      mode_q        <= MODE_OFF;
       fill_q        <= '0;
       read_pos_q    <= '0;
       write_lane_q  <= '0;
@@ -427,7 +447,7 @@ module ctm_ep_slicer
       cycles_left_q <= cycles_left_d;
       bits_q        <= bits_d;
       chains_q      <= chains_d;
-      compare_q     <= compare_d;
+      mode_q        <= mode_d;
       fill_q        <= fill_d;
       read_pos_q    <= read_pos_d;
       write_lane_q  <= write_lane_d;
@@ -465,8 +485,11 @@ module ctm_ep_slicer
     start_arg.mode = shape_i.mode;
     start_arg.chains = shape_chains;
 
-    issue_cmd = req_i.cmd;
-    issue_arg = req_i.arg;
+    pair_arg = '0;
+    pair_arg.expected = pair_expected_q;
+
+    issue_cmd = pair_q ? CMD_SEXPECT : req_i.cmd;
+    issue_arg = pair_q ? CMD_ARG_W'(pair_arg) : req_i.arg;
     if (issue_start) begin
       issue_cmd = CMD_START;
       issue_arg = CMD_ARG_W'(start_arg);
@@ -505,9 +528,31 @@ module ctm_ep_slicer
     split.stim = p2_data_q[LANE_CHANS-1:0] & chain_mask;
     split.expect_bits = '0;
     split.mask = '0;
-    if (p2_compare_q) begin
-      split.expect_bits = expect_shifted & chain_mask;
-      split.mask = mask_shifted & chain_mask;
+    case (p2_mode_q)
+      MODE_COMPARE: begin
+        split.expect_bits = expect_shifted & chain_mask;
+        split.mask = mask_shifted & chain_mask;
+      end
+      // The mask bits follow the stimulus directly in signature mode
+      MODE_SIGN: split.mask = expect_shifted & chain_mask;
+      MODE_SIGN_UNMASKED: split.mask = '1;
+      default: ;
+    endcase
+  end
+
+  // Hold the second entry of a granted SIGN
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_q <= 1'b0;
+    end else begin
+      pair_q <= req_grant && req_sign;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_grant && req_sign) begin
+      pair_drop_q <= !ep_up_i;
+      pair_expected_q <= req_expected_i;
     end
   end
 
@@ -527,7 +572,8 @@ module ctm_ep_slicer
   end
 
   always_ff @(posedge clk_i) begin
-    p1_drop_q <= !ep_up_i;
+    // Drop both entries of a SIGN or neither
+    p1_drop_q <= pair_q ? pair_drop_q : !ep_up_i;
     p1_push_q <= !issue_shift || issue_push;
     p1_pack_q <= issue_shift && issue_pack;
     p1_lane_q <= lane_q;
@@ -535,7 +581,7 @@ module ctm_ep_slicer
     p1_data_q <= issue_shift ? window : WINDOW_W'(issue_arg);
     p1_fine_q <= read_pos_q[FINE_W-1:0];
     p1_chains_q <= chains_q;
-    p1_compare_q <= compare_q;
+    p1_mode_q <= mode_q;
 
     p2_drop_q <= p1_drop_q;
     p2_push_q <= p1_push_q;
@@ -544,7 +590,7 @@ module ctm_ep_slicer
     p2_cmd_q <= p1_cmd_q;
     p2_data_q <= (p1_cmd_q == CMD_SHIFT) ? fine_shifted[CMD_ARG_W-1:0] : p1_data_q[CMD_ARG_W-1:0];
     p2_chains_q <= p1_chains_q;
-    p2_compare_q <= p1_compare_q;
+    p2_mode_q <= p1_mode_q;
 
     p3_drop_q <= p2_drop_q;
     p3_push_q <= p2_push_q;
@@ -586,14 +632,29 @@ module ctm_ep_slicer
     end
   end
 
-  // Push or count
-  assign queue_valid_o = p4_valid_q && !p4_drop_q && queue_up_i;
+  // Push or count. A CMD_SEXPECT goes only right behind its pushed CMD_SIGN, so the queue never
+  // holds one alone even if its up flag changed between the two.
+  assign queue_valid_o = p4_valid_q && !p4_drop_q && queue_up_i &&
+      ((p4_cmd_q.cmd != CMD_SEXPECT) || sign_pushed_q);
   assign queue_cmd_o = p4_cmd_q;
-  // Count dropped commands, and the group's words while the domain is down. A status query is
-  // answered by the network side, so it is not counted.
-  assign dropped_o = 2'(p4_valid_q && (p4_drop_q || !queue_up_i) && (p4_cmd_q.cmd != CMD_STATUS)) +
+  assign p4_sign = cmd_sign_t'(p4_cmd_q.arg);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sign_pushed_q <= 1'b0;
+    end else begin
+      sign_pushed_q <= queue_valid_o && (p4_cmd_q.cmd == CMD_SIGN);
+    end
+  end
+
+  // Count dropped commands, and the group's words while the domain is down. A status query and a
+  // SIGN with CHECK or REPORT set are answered by the network side, so they are not counted, and a
+  // SIGN counts once.
+  assign count_drop = (p4_cmd_q.cmd != CMD_STATUS) && (p4_cmd_q.cmd != CMD_SEXPECT) &&
+      !((p4_cmd_q.cmd == CMD_SIGN) && (p4_sign.check || p4_sign.report));
+  assign dropped_o = 2'(p4_valid_q && (p4_drop_q || !queue_up_i) && count_drop) +
       2'(word_fire && is_payload && own_slot && !ep_up_i);
-  assign idle_o = !p1_valid_q && !p2_valid_q && !p3_valid_q && !p4_valid_q && !pack_open;
+  assign idle_o = !p1_valid_q && !p2_valid_q && !p3_valid_q && !p4_valid_q && !pack_open && !pair_q;
 
   // Checks
   `CTM_ASSERT(push_has_credit, clk_i, rst_ni, queue_valid_o |-> queue_free_i != '0)
@@ -601,7 +662,21 @@ module ctm_ep_slicer
               queue_valid_o && !queue_ready_i |=> !queue_up_i)
   `CTM_ASSERT(fill_in_range, clk_i, rst_ni, fill_q <= FILL_W'(ACC_BITS))
   `CTM_ASSERT(write_has_room, clk_i, rst_ni, acc_write |-> room)
-  `CTM_ASSERT(one_issue, clk_i, rst_ni, $onehot0({issue_start, issue_shift, issue_end, req_grant}))
+  `CTM_ASSERT(one_issue, clk_i, rst_ni, $onehot0({issue_start, issue_shift, issue_end, req_grant,
+                                                  pair_q}))
+  `CTM_ASSERT(sign_two_credits, clk_i, rst_ni,
+              req_grant && req_sign && ep_up_i |-> queue_free_i > FREE_W'(inflight) + FREE_W'(1))
+  `CTM_ASSERT(sign_push_two_free, clk_i, rst_ni,
+              queue_valid_o && (queue_cmd_o.cmd == CMD_SIGN) |-> queue_free_i >= FREE_W'(2))
+  `CTM_ASSERT(
+      sexpect_after_sign, clk_i, rst_ni,
+      p4_valid_q && (p4_cmd_q.cmd == CMD_SIGN) |=> p4_valid_q && (p4_cmd_q.cmd == CMD_SEXPECT) && (p4_drop_q == $past
+      (p4_drop_q)))
+  `CTM_ASSERT(
+      sexpect_pushed_after_sign, clk_i, rst_ni,
+      queue_valid_o && (queue_cmd_o.cmd == CMD_SIGN) |=> !queue_up_i || (queue_valid_o && (queue_cmd_o.cmd == CMD_SEXPECT)))
+  `CTM_ASSERT(sexpect_only_after_sign, clk_i, rst_ni,
+              queue_valid_o && (queue_cmd_o.cmd == CMD_SEXPECT) |-> sign_pushed_q)
   `CTM_ASSERT(shift_has_bits, clk_i, rst_ni, issue_shift |-> fill_q >= FILL_W'(bits_q))
   `CTM_ASSERT(open_pack_has_cycle, clk_i, rst_ni, pack_open && taking |-> cycle_ready)
   `CTM_ASSERT(pack_within_pattern, clk_i, rst_ni,

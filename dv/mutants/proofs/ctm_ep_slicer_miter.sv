@@ -18,6 +18,7 @@ module ctm_ep_slicer_miter
     input fwd_t        word_i,
     input logic        req_valid_i,
     input cmd_t        req_i,
+    input word_t       req_expected_i,
     input logic [ 4:0] queue_free_i,
     input logic        queue_up_i,
     input logic        queue_ready_i
@@ -51,6 +52,7 @@ module ctm_ep_slicer_miter
       .word_ready_o  (original_word_ready),
       .req_valid_i   (req_valid_i),
       .req_i         (req_i),
+      .req_expected_i(req_expected_i),
       .req_ready_o   (original_req_ready),
       .queue_free_i  (queue_free_i),
       .queue_up_i    (queue_up_i),
@@ -75,6 +77,7 @@ module ctm_ep_slicer_miter
       .word_ready_o  (mutant_word_ready),
       .req_valid_i   (req_valid_i),
       .req_i         (req_i),
+      .req_expected_i(req_expected_i),
       .req_ready_o   (mutant_req_ready),
       .queue_free_i  (queue_free_i),
       .queue_up_i    (queue_up_i),
@@ -103,7 +106,7 @@ module ctm_ep_slicer_miter
       `SAME_START(p1_data_q)
       `SAME_START(p1_fine_q)
       `SAME_START(p1_chains_q)
-      `SAME_START(p1_compare_q)
+      `SAME_START(p1_mode_q)
       `SAME_START(p2_drop_q)
       `SAME_START(p2_push_q)
       `SAME_START(p2_pack_q)
@@ -111,7 +114,7 @@ module ctm_ep_slicer_miter
       `SAME_START(p2_cmd_q)
       `SAME_START(p2_data_q)
       `SAME_START(p2_chains_q)
-      `SAME_START(p2_compare_q)
+      `SAME_START(p2_mode_q)
       `SAME_START(p3_drop_q)
       `SAME_START(p3_push_q)
       `SAME_START(p3_pack_q)
@@ -121,14 +124,17 @@ module ctm_ep_slicer_miter
       `SAME_START(p3_chains_q)
       `SAME_START(p4_drop_q)
       `SAME_START(p4_cmd_q)
+      `SAME_START(pair_drop_q)
+      `SAME_START(pair_expected_q)
     end
   end
 
-  // Request only what the network side sends, which is never a shift, start, end or packed entry
+  // Request only what the network side sends, which is never a shift, start, end, packed or
+  // expected-signature entry
   always @* begin
     if (req_valid_i) begin
       assume (req_i.cmd inside {CMD_LAUNCH, CMD_CFG, CMD_STATUS, CMD_UNLOAD, CMD_WRAP, CMD_WDATA,
-                                CMD_ABORT});
+                                CMD_ABORT, CMD_SIGN});
     end
   end
 
@@ -165,7 +171,7 @@ module ctm_ep_slicer_miter
       `SAME(start_id_q)
       `SAME(active_q)
       `SAME(cycles_left_q)
-      `SAME(compare_q)
+      `SAME(mode_q)
       `SAME(fill_q)
       `SAME(read_pos_q)
       `SAME(write_lane_q)
@@ -196,8 +202,12 @@ module ctm_ep_slicer_miter
       `SAME(p3_cmd_q)
       `SAME(p1_data_q)
       `SAME(p1_fine_q)
-      `SAME(p1_compare_q)
-      `SAME(p2_compare_q)
+      `SAME(p1_mode_q)
+      `SAME(p2_mode_q)
+      `SAME(pair_q)
+      `SAME(pair_drop_q)
+      `SAME(pair_expected_q)
+      `SAME(sign_pushed_q)
       `SAME(p2_data_q)
 
       // Keep the window inside the accumulator, where an unreachable read position would read
