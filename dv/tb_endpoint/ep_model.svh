@@ -9,6 +9,15 @@ class ep_expected_rsp;
   bit is_wrap;
   int wrap_packet;
   int wrap_seq;
+  // A SIGN with CHECK or REPORT set that is still owed its completion. One without REPORT sends
+  // nothing and is only kept so that a domain loss can retire it.
+  bit is_sign;
+  bit silent;
+  bit sign_check;
+  bit sign_report;
+  logic [15:0] sign_id;
+  // A CLEAR behind the query may reach the endpoint before the answer is built
+  bit missed_either;
 endclass
 
 // Testbench wrapper: a 4-bit WIR and one data register, both entering at the top
@@ -34,11 +43,21 @@ class ep_model;
   int cycles_left;
   int bits;
   int chains;
-  bit compare;
+  resp_mode_e mode;
   bit acc[$];
 
   bit missed;
   int dropped;
+  int missed_checks;
+
+  // Signature register and void flag of the core side, each followed only while known. The load
+  // now shifting steps the register when it started with chain-valid set in a signature mode.
+  word_t misr;
+  bit misr_known;
+  bit void_flag;
+  bit void_known;
+  bit compacting;
+  bit compacting_known;
 
   // Pattern state and status counts of the core side, followed only from a known state. A write to
   // a group register sets the state and a CLEAR then sets the counts.
@@ -79,6 +98,7 @@ class ep_model;
     acc.delete();
     missed  = 0;
     dropped = 0;
+    missed_checks = 0;
     forget_state();
     commands.delete();
     responses.delete();
@@ -112,6 +132,19 @@ class ep_model;
     skip = 0;
     aborts = 0;
     unchecked = 0;
+    // Every reset and flush sets the void flag and leaves the register at a count of cycles that
+    // the model cannot know
+    misr = '0;
+    misr_known = 0;
+    void_flag = 1;
+    void_known = 1;
+    compacting = 0;
+    compacting_known = 1;
+  endfunction
+
+  function void set_void();
+    void_flag  = 1;
+    void_known = 1;
   endfunction
 
   // Abort the open pattern, if any, and skip to the group's next pattern start
@@ -122,6 +155,7 @@ class ep_model;
     complete = 0;
     chain_valid = 0;
     skip = 1;
+    set_void();
   endfunction
 
   // Open a pattern with the group's first word of a packet whose descriptor has pattern start set
@@ -138,9 +172,25 @@ class ep_model;
     active = length != 0;
     cycles_left = length;
     chains = shape_chains;
-    compare = shape.mode == MODE_COMPARE;
-    bits = compare ? 3 * chains : chains;
+    mode = shape.mode;
+    case (mode)
+      MODE_COMPARE: bits = 3 * chains;
+      MODE_SIGN: bits = 2 * chains;
+      default: bits = chains;
+    endcase
     acc.delete();
+
+    // A signature load compacts only when it starts with chain-valid set, and voids otherwise
+    compacting = mode_is_sign(mode) && chain_valid;
+    compacting_known = state_known || !mode_is_sign(mode);
+    if (mode_is_sign(mode)) begin
+      if (!state_known) begin
+        misr_known = 0;
+        if (!void_flag) void_known = 0;
+      end else if (!chain_valid) begin
+        set_void();
+      end
+    end
 
     // A start while a pattern is open, or of a pattern of no cycles, is left open by the
     // specification
@@ -148,7 +198,7 @@ class ep_model;
       state_known  = 0;
       counts_known = 0;
     end
-    if (compare && !chain_valid && unchecked != 16'hFFFF) unchecked++;
+    if (mode != MODE_OFF && !chain_valid && unchecked != 16'hFFFF) unchecked++;
     open = 1;
     loaded = 0;
     complete = 0;
@@ -162,8 +212,19 @@ class ep_model;
       int lost_packet = -1;
       word_t none[$];
       discard();
-      foreach (responses[i]) begin
-        if (responses[i].is_status && status_code(responses[i]) == STS_OK) begin
+
+      // Retire owed SIGNs and answer owed queries in order, so that a query behind a SIGN reports
+      // its missed check
+      for (int i = 0; i < responses.size(); i++) begin
+        if (responses[i].is_sign) begin
+          if (responses[i].sign_check) count_missed();
+          if (responses[i].sign_report) begin
+            responses[i] = sign_rsp(responses[i].sign_id, SIGN_DOMAIN_DOWN, '0, 1, 1);
+          end else begin
+            responses.delete(i);
+            i--;
+          end
+        end else if (responses[i].is_status && status_code(responses[i]) == STS_OK) begin
           responses[i] = status_rsp(responses[i].words[1][23:16], 1'b0);
         end
       end
@@ -214,7 +275,13 @@ class ep_model;
     word0.missed = missed;
     rsp.words.push_back(word_t'(word0));
     for (int i = 1; i < 4; i++) rsp.words.push_back('0);
-    rsp.words.push_back(word_t'(dropped));
+    begin
+      sts_word4_t word4;
+      word4 = '0;
+      word4.missed_checks = 16'(missed_checks);
+      word4.dropped = 16'(dropped);
+      rsp.words.push_back(word_t'(word4));
+    end
 
     // The core side owns most of an answer from a running domain
     for (int i = 0; i < 7; i++) rsp.care.push_back('1);
@@ -237,6 +304,106 @@ class ep_model;
       rsp.care[5] = '1;
     end
     return rsp;
+  endfunction
+
+  function void count_missed();
+    if (missed_checks != 16'hFFFF) missed_checks++;
+  endfunction
+
+  // A SIGN_RSP, with the code and the MISR value checked only where the model knows them
+  function ep_expected_rsp sign_rsp(logic [15:0] sig_id, logic [7:0] code, word_t value,
+                                    bit code_known, bit value_known);
+    ep_expected_rsp rsp = new();
+    rsp_src_t src;
+    src = '0;
+    src.seq = sig_id;
+    src.code = code;
+    src.source = ep_id_t'(ep_id);
+    rsp.words.push_back(make_hdr(PKT_SIGN_RSP, 4'h0, 16'd2));
+    rsp.words.push_back(word_t'(src));
+    rsp.words.push_back(value);
+    rsp.care.push_back('1);
+    rsp.care.push_back(code_known ? 32'hFFFF_FFFF : 32'hFFFF_00FF);
+    rsp.care.push_back(value_known ? 32'hFFFF_FFFF : 32'h0);
+    return rsp;
+  endfunction
+
+  // One owed SIGN: its answer when REPORT is set, else a silent entry
+  function ep_expected_rsp owed_sign(logic [15:0] sig_id, bit check, bit report, logic [7:0] code,
+                                     word_t value, bit code_known, bit value_known);
+    ep_expected_rsp rsp;
+    if (report) begin
+      rsp = sign_rsp(sig_id, code, value, code_known, value_known);
+    end else begin
+      rsp = new();
+      rsp.silent = 1;
+    end
+    rsp.is_sign = 1;
+    rsp.sign_check = check;
+    rsp.sign_report = report;
+    rsp.sign_id = sig_id;
+    return rsp;
+  endfunction
+
+  // Step the signature register by one shift cycle, with every scan-out bit at 1
+  static function word_t misr_step(word_t value, logic [CHANS-1:0] entered);
+    word_t input_word = '0;
+    for (int k = 0; k < CHANS; k++) begin
+      input_word[k] ^= entered[k];
+      input_word[31-k] ^= entered[k];
+    end
+    return {value[30:0], 1'b0} ^ (value[31] ? MISR_POLY : 32'h0) ^ input_word;
+  endfunction
+
+  // Close the interval at a SIGN that this endpoint takes
+  function void sign_message(fwd_t words[$]);
+    msg_hdr_t hdr = msg_hdr_t'(words[0].data);
+    bit check = hdr.tag[7];
+    bit report = hdr.tag[6];
+    logic [15:0] sig_id = words[1].data[15:0];
+    word_t expected = words[2].data;
+    cmd_sign_t arg;
+    cmd_sexpect_t expected_arg;
+    logic [7:0] code;
+    bit code_known;
+    arg = '0;
+    arg.check = check;
+    arg.report = report;
+    arg.sig_id = sig_id;
+    expected_arg = '0;
+    expected_arg.expected = expected;
+
+    // An owned SIGN at a down domain is answered here and never counted as dropped
+    if (!up) begin
+      if (check || report) begin
+        if (check) count_missed();
+        if (report) responses.push_back(sign_rsp(sig_id, SIGN_DOMAIN_DOWN, '0, 1, 1));
+      end else begin
+        emit(CMD_SIGN, CMD_ARG_W'(arg));
+      end
+      return;
+    end
+
+    emit(CMD_SIGN, CMD_ARG_W'(arg));
+    emit(CMD_SEXPECT, CMD_ARG_W'(expected_arg));
+    if (void_known && void_flag) begin
+      code = SIGN_VOID;
+      code_known = 1;
+    end else if (!check) begin
+      code = SIGN_UNCHECKED;
+      code_known = void_known;
+    end else begin
+      code = (misr == expected) ? SIGN_PASS : SIGN_FAIL;
+      code_known = void_known && misr_known;
+    end
+    if (check || report) begin
+      responses.push_back(owed_sign(sig_id, check, report, code, misr, code_known,
+                                    misr_known && !(void_known && void_flag)));
+    end
+    misr = '0;
+    misr_known = 1;
+    void_flag = 0;
+    void_known = 1;
   endfunction
 
   // Unload data with every scan-out bit at 1, split into chunks by the checker
@@ -374,11 +541,22 @@ class ep_model;
     for (int i = 0; i < bits; i++) cycle.push_back(acc.pop_front());
     for (int c = 0; c < chains; c++) begin
       entry.stim[c] = cycle[c];
-      if (compare) begin
+      if (mode == MODE_COMPARE) begin
         entry.expect_bits[c] = cycle[chains+c];
         entry.mask[c] = cycle[2*chains+c];
+      end else if (mode == MODE_SIGN) begin
+        entry.mask[c] = cycle[chains+c];
       end
     end
+    if (mode == MODE_SIGN_UNMASKED) entry.mask = '1;
+
+    // Every cycle that reaches the queue is pulsed, and chains above the count enter as 0
+    if (up && compacting) begin
+      logic [CHANS-1:0] entered = '0;
+      for (int c = 0; c < chains; c++) entered[c] = entry.mask[c];
+      misr = misr_step(misr, entered);
+    end
+    if (up && mode_is_sign(mode) && !compacting_known) misr_known = 0;
     return entry;
   endfunction
 
@@ -495,6 +673,10 @@ class ep_model;
             aborts = 0;
             unchecked = 0;
             counts_known = state_known;
+            foreach (responses[i]) begin
+              if (responses[i].is_status && missed_checks != 0) responses[i].missed_either = 1;
+            end
+            missed_checks = 0;
           end
         end else begin
           missed = 0;
@@ -549,7 +731,10 @@ class ep_model;
         if (up) abort_pattern();
       end
       MSG_WRAP: wrap_message(words);
-      default:   ;
+      MSG_SIGN: begin
+        if (group.member && hdr.arg[group.group_id]) sign_message(words);
+      end
+      default: ;
     endcase
   endfunction
 endclass

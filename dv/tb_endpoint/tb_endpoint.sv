@@ -294,10 +294,24 @@ module tb_endpoint;
     return 1;
   endfunction
 
+  // Drop the owed SIGNs without REPORT at the front, which the core side has executed by now
+  function automatic void skip_silent();
+    while (model.responses.size() != 0 && model.responses[0].silent) begin
+      void'(model.responses.pop_front());
+    end
+  endfunction
+
+  function automatic int answers_owed();
+    int owed = 0;
+    foreach (model.responses[i]) if (!model.responses[i].silent) owed++;
+    return owed;
+  endfunction
+
   function automatic void check_response(word_t words[$]);
     ep_expected_rsp expected;
     bit same;
     responses_seen++;
+    skip_silent();
     if (model.responses.size() == 0) begin
       check(0, $sformatf("unexpected response of %0d words, header %08h", words.size(), words[0]));
       return;
@@ -311,7 +325,9 @@ module tb_endpoint;
     for (int i = 0; i < words.size() && same; i++) begin
       if (expected.is_status && i == 6) begin
         same = (int'(words[i][15:0]) >= expected.dropped_low) &&
-            (int'(words[i][15:0]) <= model.dropped) && (words[i][31:16] == 0);
+            (int'(words[i][15:0]) <= model.dropped) &&
+            ((words[i][31:16] == expected.words[i][31:16]) ||
+             (expected.missed_either && words[i][31:16] == 0));
       end else begin
         same = ((words[i] ^ expected.words[i]) & expected.care[i]) == 0;
       end
@@ -411,6 +427,12 @@ module tb_endpoint;
   // Write the group, shape and length registers in that order
   task automatic set_group(bit member, logic [3:0] group_id, int chains, bit compare, int divider,
                            int length, string what);
+    set_group_mode(member, group_id, chains, compare ? MODE_COMPARE : MODE_OFF, divider, length,
+                   what);
+  endtask
+
+  task automatic set_group_mode(bit member, logic [3:0] group_id, int chains, resp_mode_e mode,
+                                int divider, int length, string what);
     ep_group_t group_value;
     ep_shape_t shape_value;
     group_value = '0;
@@ -418,7 +440,7 @@ module tb_endpoint;
     group_value.group_id = group_id;
     shape_value = '0;
     shape_value.chains = 5'(chains);
-    shape_value.mode = compare ? MODE_COMPARE : MODE_OFF;
+    shape_value.mode = mode;
     shape_value.divider = 8'(divider);
     cfg(REG_EP_GROUP, word_t'(group_value), 1, {what, " group"});
     cfg(REG_EP_SHAPE, word_t'(shape_value), 1, {what, " shape"});
@@ -442,6 +464,20 @@ module tb_endpoint;
   task automatic send_launch(logic [15:0] groups, logic [1:0] pulses);
     fwd_t words[$];
     words.push_back(lane_word(header(MSG_LAUNCH, 8'(pulses), groups), 1, 1));
+    send(words);
+  endtask
+
+  task automatic send_sign(logic [15:0] groups, bit check_flag, bit report, logic [15:0] sig_id,
+                           word_t expected);
+    fwd_t words[$];
+    sign_id_t id_word;
+    id_word = '0;
+    id_word.reserved = 16'($urandom());
+    id_word.sig_id = sig_id;
+    words.push_back(lane_word(header(MSG_SIGN, {check_flag, report, 6'($urandom())}, groups), 1,
+                              0));
+    words.push_back(lane_word(word_t'(id_word), 0, 0));
+    words.push_back(lane_word(expected, 0, 1));
     send(words);
   endtask
 
@@ -596,13 +632,13 @@ module tb_endpoint;
 
   task automatic wait_responses(string what);
     int waited = 0;
-    while (model.responses.size() != 0 && waited < WAIT_CYCLES) begin
+    while (answers_owed() != 0 && waited < WAIT_CYCLES) begin
       @(posedge net_clk);
       waited++;
     end
     repeat (50) @(posedge net_clk);
-    check(model.responses.size() == 0 && rsp_words.size() == 0, $sformatf(
-          "%s: every response arrived (%0d left)", what, model.responses.size()));
+    check(answers_owed() == 0 && rsp_words.size() == 0, $sformatf(
+          "%s: every response arrived (%0d left)", what, answers_owed()));
     model.responses.delete();
   endtask
 
@@ -616,12 +652,22 @@ module tb_endpoint;
     model.set_up(up);
   endtask
 
-  // Random pattern stream in the endpoint's own group
-  task automatic random_patterns(int cases, string what);
+  // Send a SIGN with random flags to a random group mask, which holds the own group as given
+  task automatic send_sign_random(logic [3:0] own_group, bit take, bit owned);
+    logic [15:0] groups = 16'($urandom());
+    bit check_flag = owned ? 1'($urandom()) : 1'b0;
+    bit report = owned ? 1'($urandom()) : 1'b0;
+    groups[own_group] = take;
+    send_sign(groups, check_flag, report, 16'($urandom()), $urandom());
+  endtask
+
+  // Random pattern stream in the endpoint's own group. SIGNs with CHECK or REPORT set go in only
+  // where owned_signs is set, because each waits for its completion from the core side.
+  task automatic random_patterns(int cases, string what, bit owned_signs = 0);
     int previous_length = 3;
     for (int n = 0; n < cases; n++) begin
       int chains;
-      bit compare;
+      resp_mode_e mode;
       int length;
       int bits;
       bit member;
@@ -630,7 +676,7 @@ module tb_endpoint;
 
       chains = $urandom_range(1, 16);
       if ($urandom_range(19) == 0) chains = ($urandom_range(1) == 0) ? 0 : 20;
-      compare = 1'($urandom());
+      mode = resp_mode_e'($urandom_range(0, 3));
       case ($urandom_range(
           3
       ))
@@ -643,9 +689,13 @@ module tb_endpoint;
       member = $urandom_range(9) != 0;
       own_group = 4'($urandom());
 
-      set_group(member, own_group, chains, compare, $urandom_range(0, 3), length, "random");
+      set_group_mode(member, own_group, chains, mode, $urandom_range(0, 3), length, "random");
 
-      bits = compare ? 3 * model.clamp_chains(chains) : model.clamp_chains(chains);
+      case (mode)
+        MODE_COMPARE: bits = 3 * model.clamp_chains(chains);
+        MODE_SIGN: bits = 2 * model.clamp_chains(chains);
+        default: bits = model.clamp_chains(chains);
+      endcase
       patterns = $urandom_range(1, 3);
       for (int p = 0; p < patterns; p++) begin
         int needed = (length * bits + 31) / 32;
@@ -664,16 +714,17 @@ module tb_endpoint;
                      good, $urandom_range(0, 3));
           if ($urandom_range(24) == 0) send_abort();
           if ($urandom_range(24) == 0) send_wrap_random();
+          if ($urandom_range(9) == 0) send_sign_random(own_group, $urandom_range(3) != 0, owned_signs);
         end
         if ($urandom_range(4) != 0) begin
           logic [15:0] launch_groups = 16'($urandom());
           launch_groups[own_group] = $urandom_range(4) != 0;
           send_launch(launch_groups, 2'($urandom_range(1, 3)));
         end
+        if ($urandom_range(2) == 0) send_sign_random(own_group, $urandom_range(3) != 0, owned_signs);
       end
-      wait_quiet(
-          $sformatf(
-          "%s case %0d (chains %0d, compare %0d, length %0d)", what, n, chains, compare, length));
+      wait_quiet($sformatf("%s case %0d (chains %0d, mode %0d, length %0d)", what, n, chains, mode,
+                           length));
     end
   endtask
 
