@@ -259,6 +259,40 @@ module tb_endpoint;
     end
   end
 
+  // SIGN entries: CMD_SEXPECT right behind CMD_SIGN, and CMD_SIGN only with two entries free
+  bit sign_pushed = 0;
+  int signs_pushed = 0;
+  int one_free_waits = 0;
+
+  always @(posedge net_clk) begin
+    if (!net_rst_n) begin
+      sign_pushed <= 0;
+    end else begin
+      bit pushing;
+      pushing = dut.queue_valid && dut.queue_ready;
+      if (sign_pushed) begin
+        check(pushing && dut.queue_cmd.cmd == CMD_SEXPECT, $sformatf(
+              "CMD_SEXPECT in the cycle after CMD_SIGN (%s)",
+              pushing ? cmd_text(
+                  dut.queue_cmd
+              ) : "none"
+              ));
+      end else if (pushing && dut.queue_cmd.cmd == CMD_SEXPECT) begin
+        check(0, "CMD_SEXPECT without a CMD_SIGN in the cycle before");
+      end
+      if (pushing && dut.queue_cmd.cmd == CMD_SIGN) begin
+        signs_pushed <= signs_pushed + 1;
+        check(dut.queue_free >= 2, $sformatf("CMD_SIGN pushed with %0d entries free", dut.queue_free
+              ));
+      end
+      sign_pushed <= pushing && dut.queue_cmd.cmd == CMD_SIGN;
+      if (dut.ep_up && dut.req_valid && dut.req.cmd == CMD_SIGN && dut.queue_free == 1) begin
+        one_free_waits <= one_free_waits + 1;
+        if (dut.req_ready) check(0, "SIGN taken with one entry free");
+      end
+    end
+  end
+
   // Response sink
   int ready_pct = 70;
   word_t rsp_words[$];
@@ -474,8 +508,8 @@ module tb_endpoint;
     id_word = '0;
     id_word.reserved = 16'($urandom());
     id_word.sig_id = sig_id;
-    words.push_back(lane_word(header(MSG_SIGN, {check_flag, report, 6'($urandom())}, groups), 1,
-                              0));
+    words.push_back(lane_word(header(MSG_SIGN, {check_flag, report, 6'($urandom())}, groups), 1, 0
+                    ));
     words.push_back(lane_word(word_t'(id_word), 0, 0));
     words.push_back(lane_word(expected, 0, 1));
     send(words);
@@ -714,17 +748,19 @@ module tb_endpoint;
                      good, $urandom_range(0, 3));
           if ($urandom_range(24) == 0) send_abort();
           if ($urandom_range(24) == 0) send_wrap_random();
-          if ($urandom_range(9) == 0) send_sign_random(own_group, $urandom_range(3) != 0, owned_signs);
+          if ($urandom_range(9) == 0)
+            send_sign_random(own_group, $urandom_range(3) != 0, owned_signs);
         end
         if ($urandom_range(4) != 0) begin
           logic [15:0] launch_groups = 16'($urandom());
           launch_groups[own_group] = $urandom_range(4) != 0;
           send_launch(launch_groups, 2'($urandom_range(1, 3)));
         end
-        if ($urandom_range(2) == 0) send_sign_random(own_group, $urandom_range(3) != 0, owned_signs);
+        if ($urandom_range(2) == 0)
+          send_sign_random(own_group, $urandom_range(3) != 0, owned_signs);
       end
-      wait_quiet($sformatf("%s case %0d (chains %0d, mode %0d, length %0d)", what, n, chains, mode,
-                           length));
+      wait_quiet($sformatf(
+                 "%s case %0d (chains %0d, mode %0d, length %0d)", what, n, chains, mode, length));
     end
   endtask
 
@@ -781,7 +817,7 @@ module tb_endpoint;
     longint unsigned last;
     int seen;
     $display("[%0d] one shift cycle per network cycle", cycle);
-    core_half = 1.5;
+    core_half  = 1.5;
     bubble_pct = 0;
     set_group(1'b1, 4'd9, 1, 1'b0, 1, 320, "throughput");
     wait_quiet("throughput setup");
@@ -804,7 +840,7 @@ module tb_endpoint;
   task automatic phase_wide_throughput();
     word_t stream[$];
     $display("[%0d] one word per network cycle for 16 chains with compare", cycle);
-    core_half = 1.5;
+    core_half  = 1.5;
     bubble_pct = 0;
     set_group(1'b1, 4'd9, 16, 1'b1, 1, 24, "wide");
     wait_quiet("wide setup");
@@ -839,8 +875,8 @@ module tb_endpoint;
     late = late_pulses;
     $display("[%0d] divider %0d: %0d unload pulses over %0d core cycles, %0d late", cycle, divider,
              pulses_tracked, last_pulse_cycle - first_pulse_cycle, late_pulses);
-    check(pulses_tracked == 200, $sformatf("divider %0d: %0d unload pulses", divider,
-                                           pulses_tracked));
+    check(pulses_tracked == 200, $sformatf("divider %0d: %0d unload pulses", divider, pulses_tracked
+          ));
   endtask
 
   // Unload at a 200 MHz core clock beside the 600 MHz network clock, where every slot must pulse,
@@ -853,8 +889,8 @@ module tb_endpoint;
     core_half = 15.0;
     for (int divider = 1; divider <= 4; divider++) begin
       unload_at(divider, late);
-      check(late == 0, $sformatf("divider %0d at a third of the network clock: %0d late pulses",
-                                 divider, late));
+      check(late == 0, $sformatf(
+            "divider %0d at a third of the network clock: %0d late pulses", divider, late));
     end
 
     $display("[%0d] unload rate at the network clock", cycle);
@@ -907,7 +943,7 @@ module tb_endpoint;
   // first word. Neither opens a pattern, so neither counts an abort or an unchecked load.
   task automatic phase_start_cut();
     word_t stream[$];
-    word_t none[$];
+    word_t none  [$];
     $display("[%0d] pattern start without a word of its group", cycle);
     set_group(1'b1, 4'd9, 4, 1'b1, 1, 6, "start cut");
     cfg(REG_CLEAR, 32'd0, 1, "start cut clear");
@@ -1159,7 +1195,9 @@ module tb_endpoint;
     stop_in_write_stage(tag, REG_CLEAR, 32'h0, "stage clear");
     check(int'(dut.u_core.u_compare.aborts_q) == aborts_before, $sformatf(
           "CLEAR reported missed never lands (aborts %0d, was %0d)",
-          dut.u_core.u_compare.aborts_q, aborts_before));
+          dut.u_core.u_compare.aborts_q,
+          aborts_before
+          ));
   endtask
 
   task automatic phase_net_reset();
@@ -1303,6 +1341,184 @@ module tb_endpoint;
     wait_responses({what, " after return"});
   endtask
 
+  // SIGNs behind a full command queue, and with exactly one entry free
+  task automatic phase_sign_queue();
+    word_t stream[$];
+    int pushed_before = signs_pushed;
+    $display("[%0d] SIGN behind a full command queue", cycle);
+    set_group_mode(1'b1, 4'd4, 16, MODE_SIGN, 64, 40, "sign queue");
+    for (int i = 0; i < 40; i++) stream.push_back($urandom());
+    one_free_waits = 0;
+    send_shift(1, 0, 4'd4, 1, 16'h4401, stream, 1);
+    for (int i = 0; i < 3; i++) send_sign(16'h0010, 1'b0, 1'b0, 16'h4410 + 16'(i), $urandom());
+    wait_quiet("sign queue");
+    $display("[%0d] %0d SIGNs pushed, %0d cycles waited with one entry free", cycle,
+             signs_pushed - pushed_before, one_free_waits);
+    check(signs_pushed - pushed_before == 3, "sign queue: three SIGNs pushed");
+    check(one_free_waits > 0, "sign queue: a SIGN waited with exactly one entry free");
+
+    // Let the slow pattern drain before the next phase
+    while (dut.core_cmd_fill != 0) @(posedge net_clk);
+    repeat (200) @(posedge net_clk);
+  endtask
+
+  // Owned SIGNs to a down domain, the missed check count and CLEAR while down and up
+  task automatic phase_sign_down();
+    $display("[%0d] SIGNs to a down domain", cycle);
+    set_group_mode(1'b1, 4'd6, 4, MODE_SIGN, 1, 8, "sign down");
+    wait_quiet("sign down setup");
+    @(negedge core_clk);
+    core_rst_n = 1'b0;
+    wait_domain(0, "sign down");
+    send_sign(16'h0040, 1'b0, 1'b1, 16'hD001, $urandom());
+    send_sign(16'h0040, 1'b1, 1'b0, 16'hD002, $urandom());
+    send_sign(16'h0040, 1'b1, 1'b1, 16'hD003, $urandom());
+    send_sign(16'h0040, 1'b0, 1'b0, 16'hD004, $urandom());
+    send_sign(16'hFFBF, 1'b1, 1'b1, 16'hD005, $urandom());
+    send_status(8'hD0);
+    wait_quiet("sign down");
+    wait_responses("sign down");
+    check(model.missed_checks == 2, $sformatf(
+          "sign down: model counts %0d missed checks", model.missed_checks));
+
+    // A CLEAR that reaches a down domain keeps the count
+    cfg(REG_CLEAR, 32'd0, 1, "sign down: clear while down");
+    send_status(8'hD1);
+    wait_quiet("sign down: clear while down");
+    wait_responses("sign down: clear while down");
+
+    @(negedge net_clk);
+    core_rst_n = 1'b1;
+    wait_domain(1, "sign down");
+    send_status(8'hD2);
+    wait_quiet("sign down: status after return");
+    wait_responses("sign down: status after return");
+
+    cfg(REG_CLEAR, 32'd0, 1, "sign down: clear while up");
+    check(model.missed_checks == 0, "sign down: model clears the count while up");
+    send_status(8'hD3);
+    wait_quiet("sign down: clear while up");
+    wait_responses("sign down: clear while up");
+  endtask
+
+  // Owned SIGNs queued behind slow shift data when the domain goes down
+  task automatic phase_sign_retire(bit by_reset);
+    word_t stream[$];
+    int seen;
+    string what = by_reset ? "core reset with SIGNs queued" : "clock stop with SIGNs queued";
+    $display("[%0d] %s", cycle, what);
+    set_group_mode(1'b1, 4'd2, 16, MODE_SIGN, 255, 10, what);
+    wait_quiet({what, " setup"});
+    wait_responses({what, " setup"});
+    for (int i = 0; i < 10; i++) stream.push_back($urandom());
+    send_shift(1, 0, 4'd2, 1, 16'hE0E0, stream, 1);
+    send_sign(16'h0004, 1'b1, 1'b1, 16'hE001, $urandom());
+    send_sign(16'h0004, 1'b1, 1'b0, 16'hE002, $urandom());
+    send_status(8'hE0);
+    send_sign(16'h0004, 1'b0, 1'b1, 16'hE003, $urandom());
+    seen = responses_seen;
+    wait_quiet({what, " queued"});
+    check(responses_seen == seen && answers_owed() == 3, {what, ": nothing answered yet"});
+
+    if (by_reset) begin
+      @(negedge core_clk);
+      core_rst_n = 1'b0;
+    end else begin
+      core_run = 0;
+    end
+    wait_domain(0, what);
+    wait_responses({what, ": retired"});
+    check(model.missed_checks == 2, $sformatf(
+          "%s: model counts %0d missed checks", what, model.missed_checks));
+    if (by_reset) begin
+      @(negedge net_clk);
+      core_rst_n = 1'b1;
+    end else begin
+      core_run = 1;
+    end
+    wait_domain(1, what);
+    send_status(8'hE1);
+    wait_quiet({what, " return"});
+    wait_responses({what, " return"});
+    cfg(REG_CLEAR, 32'd0, 1, {what, " clear"});
+  endtask
+
+  // Signature intervals run through the core side, with the verdicts and MISR values of the model
+  task automatic sign_pattern(logic [3:0] group_id, int words, logic [15:0] pattern_id);
+    word_t stream[$];
+    for (int i = 0; i < words; i++) stream.push_back($urandom());
+    send_shift($urandom_range(1, 4), 0, group_id, 1, pattern_id, stream, 1);
+    send_launch(16'(1) << group_id, 2'd1);
+  endtask
+
+  task automatic expect_sign_code(logic [7:0] code, string what);
+    ep_expected_rsp last;
+    last = model.responses[$];
+    check(last.is_sign && last.care[1][15:8] == 8'hFF && last.words[1][15:8] == code, $sformatf(
+          "%s: model expects code %0d", what, code));
+  endtask
+
+  task automatic phase_sign_intervals();
+    logic [15:0] own_mask = 16'h0800;
+    word_t stream[$];
+    $display("[%0d] signature intervals", cycle);
+    set_group_mode(1'b1, 4'd11, 3, MODE_SIGN, 1, 4, "intervals");
+    send_sign(own_mask, 1'b0, 1'b1, 16'h5101, $urandom());
+    expect_sign_code(SIGN_VOID, "intervals: first SIGN after the shape write");
+    sign_pattern(4'd11, 1, 16'h5001);
+    send_sign(own_mask, 1'b0, 1'b1, 16'h5102, $urandom());
+    expect_sign_code(SIGN_VOID, "intervals: SIGN after an unchecked load");
+    sign_pattern(4'd11, 1, 16'h5002);
+    send_sign(own_mask, 1'b1, 1'b1, 16'h5103, model.misr);
+    expect_sign_code(SIGN_PASS, "intervals: compacted load");
+    sign_pattern(4'd11, 1, 16'h5003);
+    sign_pattern(4'd11, 1, 16'h5004);
+    send_sign(own_mask, 1'b1, 1'b1, 16'h5104, model.misr ^ 32'h0000_0100);
+    expect_sign_code(SIGN_FAIL, "intervals: wrong expected signature");
+    send_sign(own_mask, 1'b0, 1'b1, 16'h5105, $urandom());
+    expect_sign_code(SIGN_UNCHECKED, "intervals: SIGN without CHECK");
+    wait_quiet("intervals");
+    wait_responses("intervals");
+
+    // A failing SHIFT packet of another group voids the interval, and so does an abort
+    sign_pattern(4'd11, 1, 16'h5006);
+    for (int i = 0; i < 3; i++) stream.push_back($urandom());
+    send_shift(1, 0, 4'd12, 1, 16'h5C00, stream, 0);
+    send_sign(own_mask, 1'b1, 1'b1, 16'h5106, model.misr);
+    expect_sign_code(SIGN_VOID, "intervals: CRC error in another group's packet");
+    sign_pattern(4'd11, 1, 16'h5007);
+    sign_pattern(4'd11, 1, 16'h5008);
+    send_sign(own_mask, 1'b1, 1'b0, 16'h5107, model.misr);
+    sign_pattern(4'd11, 1, 16'h5009);
+    send_abort();
+    send_sign(own_mask, 1'b1, 1'b1, 16'h5108, model.misr);
+    expect_sign_code(SIGN_VOID, "intervals: abort inside the interval");
+    wait_quiet("intervals: aborts");
+    wait_responses("intervals: aborts");
+
+    // Signature unmasked mode over two words per pattern, and a SIGN in the middle of a pattern
+    set_group_mode(1'b1, 4'd11, 13, MODE_SIGN_UNMASKED, 1, 5, "intervals unmasked");
+    sign_pattern(4'd11, 3, 16'h5010);
+    send_sign(own_mask, 1'b0, 1'b0, 16'h5110, $urandom());
+    sign_pattern(4'd11, 3, 16'h5011);
+    send_sign(own_mask, 1'b1, 1'b1, 16'h5111, model.misr);
+    expect_sign_code(SIGN_PASS, "intervals: unmasked mode");
+    stream.delete();
+    stream.push_back($urandom());
+    send_shift(1, 0, 4'd11, 1, 16'h5012, stream, 1);
+    send_sign(own_mask, 1'b1, 1'b1, 16'h5112, model.misr);
+    expect_sign_code(SIGN_PASS, "intervals: SIGN between the packets of a pattern");
+    stream.delete();
+    for (int i = 0; i < 2; i++) stream.push_back($urandom());
+    send_shift(1, 0, 4'd11, 0, 16'h5012, stream, 1);
+    send_launch(own_mask, 2'd1);
+    send_sign(own_mask, 1'b1, 1'b1, 16'h5113, model.misr);
+    expect_sign_code(SIGN_PASS, "intervals: rest of the pattern");
+    send_status(8'h51);
+    wait_quiet("intervals: unmasked");
+    wait_responses("intervals: unmasked");
+  endtask
+
   initial begin
     fwd_valid = 1'b0;
     rsp_ready = 1'b0;
@@ -1326,10 +1542,17 @@ module tb_endpoint;
     phase_missed_in_buffer();
     phase_missed_in_write_stage();
     phase_net_reset();
+    phase_sign_queue();
+    phase_sign_down();
+    phase_sign_retire(1);
+    phase_sign_retire(0);
     $display("[%0d] random patterns with a slow core clock", cycle);
     core_half = 23.3;
     random_patterns(30, "slow");
     core_half = 6.85;
+    phase_sign_intervals();
+    $display("[%0d] random patterns with owned SIGNs", cycle);
+    random_patterns(60, "random signatures", 1);
     $display("[%0d] %0d commands and %0d responses checked", cycle, commands_seen, responses_seen);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
