@@ -15,6 +15,8 @@ form ``:tb_name: reason`` are read by ``make test``.
    the first read beat 500 cycles after its request (Targets not met).
 :tb_axi_rate: the same measurement on the reader alone misses one word per cycle in the same way
    (Targets not met).
+:tb_endpoint: the phases "signature intervals" and "random patterns with owned SIGNs" need the
+   core side to execute ``CMD_SIGN``, which it does not yet (Features not built or not passing).
 
 Targets not met
 ---------------
@@ -52,11 +54,16 @@ Features not built or not passing
 ---------------------------------
 
 Signature compaction is specified in the interface specification (Signature compaction, SIGN and
-the SIGN rows of Where requests meet) but not built. The design discards a SIGN packet as a packet
-of an unknown type, with an ERROR response and an abort of every open pattern, answers no SIGN with
-a SIGN_RSP, and reads bit 6 of EP_SHAPE as reserved, so response modes 2 and 3 behave as modes 0 and
-1. The status bits of the signature counts and the void flag read 0. Every other feature of the
-interface specification is built.
+the SIGN rows of Where requests meet) and built only in part. The network side of the endpoint
+slices the two signature modes, takes a SIGN message as a ``CMD_SIGN`` and a ``CMD_SEXPECT`` entry,
+owns every SIGN with CHECK or REPORT set, answers it with the domain-down code and counts its missed
+check when the domain is down, and sends the SIGN_RSP of a core completion. The sequencer still
+discards a SIGN packet as a packet of an unknown type, with an ERROR response and an abort of every
+open pattern. The core side skips ``CMD_SIGN`` and ``CMD_SEXPECT`` and treats modes 2 and 3 as mode
+off, so an owned SIGN at a running domain gets no completion and keeps its entry in the outstanding
+list until the domain goes down, and four of them hold the forward lane. The status bits of the
+signature counts and the void flag read 0. Every other feature of the interface specification is
+built.
 
 Weaknesses
 ----------
@@ -258,6 +265,16 @@ Weaknesses
      - the scoreboard ignores the stall count outside the target run, the dropped count of a domain
        that has been down, and, after a cut or a network reset, the root's count of words accepted
        by the framer.
+   * - missed checks of SIGNs dropped at a down domain
+     - a SIGN with CHECK set that arrives while the domain is down is counted as missed when its
+       entry reaches the head of the outstanding list of ``ctm_ep_rsp``, after the queries ahead of
+       it are answered. If the domain comes back up and a CLEAR reaches the endpoint before that,
+       the count is taken after the clear, as for a SIGN retired by a loss of domain.
+   * - owed SIGNs without REPORT in the endpoint testbench
+     - the core side answers such a SIGN with nothing that leaves the endpoint, so the unit model of
+       ``tb_endpoint`` takes it as executed once a later response arrives or the test waits for its
+       responses. The directed cases that take a domain down with such a SIGN keep it behind slow
+       shift data, so that it cannot have executed.
    * - runs outside the make targets
      - the reader rate on the macro models and the ``targets_tiles.tam`` and ``targets_cores.tam``
        programs are run by hand only.

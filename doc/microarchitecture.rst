@@ -264,7 +264,11 @@ The forward lane carries ``fwd_t`` beats: a 32-bit word, ``sop`` on the first wo
      - signature id word (bits 15:0), expected signature word
 
 An END word with ``good`` clear, and every ``MSG_ABORT``, aborts the open pattern of every endpoint
-and clears its chain-valid flag. The sequencer sends ``MSG_ABORT`` after every packet that it
+and clears its chain-valid flag. The slicer pushes a ``CMD_END`` for every SHIFT packet at every
+endpoint whose domain is up, whether or not its group was in the packet, so the END of a packet whose
+CRC fails reaches every core side with verdict 0 and sets its void flag. ``MSG_ABORT`` becomes a
+``CMD_ABORT`` at every endpoint, and a write to EP_GROUP, EP_SHAPE or EP_LENGTH pushes one while the
+domain is up. No abort event needs a command of its own. The sequencer sends ``MSG_ABORT`` after every packet that it
 discards and after every framing error.
 
 Return path
@@ -332,7 +336,19 @@ The two entries of a SIGN are pushed in consecutive cycles and only when the que
 both, so the core side never holds a ``CMD_SIGN`` at the head without its ``CMD_SEXPECT`` close
 behind. In signature mode the slicer puts the mask bits of each cycle in the mask field and zeros in
 the expected field. In signature unmasked mode it sets every mask bit, and the core side keeps the
-chains at and above the chain count out of the MISR.
+chains at and above the chain count out of the MISR. The response mode is registered at the pattern
+start beside the chain count and selects the split in the pipeline stage that already separates
+stimulus, expected and mask, so the window and issue paths are unchanged.
+
+``ctm_ep_net`` selects a SIGN by the EP_GROUP value that it holds when the header arrives, keeps the
+signature id from the second word and hands the slicer one ``CMD_SIGN`` request with the expected
+signature beside it. The slicer grants the request only while the queue has an entry free for every
+command in flight plus two. It holds the expected signature and issues ``CMD_SEXPECT`` in the next
+cycle. Nothing else can issue in that cycle, because no SHIFT word reaches the slicer in the cycle
+after a message ends, the accumulator had no complete cycle at the grant, and requests are refused.
+Both entries carry the drop flag taken at the grant, and a ``CMD_SEXPECT`` is pushed only right
+behind a pushed ``CMD_SIGN``. A SIGN with both flags clear that is dropped at a down domain counts
+one dropped command. Its ``CMD_SEXPECT`` and every owned SIGN are never counted.
 
 A group of up to eight chains packs its shift cycles so that the queue holds more of them. Each of
 the three 16-bit fields of ``cmd_shift_t`` is split into lanes of 4 bits (up to four chains) or 8
@@ -384,6 +400,21 @@ byte of the signature id as tag and one data word, the MISR value that the SIGN 
 side sends it as SIGN_RSP with the signature id that it kept when REPORT is set, and drops it
 otherwise. Unload and wrapper data
 come in chunks of at most five words, and the network side numbers the chunks.
+
+``ctm_ep_rsp`` keeps each SIGN with CHECK or REPORT set in its four-entry list of status queries and
+WRAP packets (see `Wrapper controller`_), with the signature id and both flags. The entry is pushed
+as the SIGN is handed to the slicer and is bound when the domain is up then. The core's completion
+retires a bound entry. With REPORT set its data word becomes a SIGN_RSP of length 2, and without
+REPORT the entry leaves as the completion's header is taken and the data word is skipped. An unbound
+entry at the head of the list is retired locally once the slicer is idle. It counts one missed check
+when CHECK is set and is answered with code 3 and data word 0 when REPORT is set. The lane waits at
+a SIGN only while the list is full, which the local answers drain while the domain is down.
+
+The missed check count is held in ``ctm_ep_rsp`` and goes into bits 31:16 of status word 4, in
+local and core answers alike. ``ctm_ep_net`` flags a CLEAR that selects the endpoint while the
+domain is up as the write passes, and a check missed in the same network cycle counts after the
+clear. Core answers keep every core-held bit of word 0 and get only the down and missed flags
+patched in.
 
 ``ctm_ep_rsp`` copies every answer into its assembly buffer before it offers the response. The
 queue's read side is reset with its write side when the core domain goes down, and a response that

@@ -428,7 +428,16 @@ Testbenches
        stop in mid-packet (domain-down answer numbered after the chunks sent), WRAP in the first
        cycle after the core reset, one word per network cycle into a 16-chain group with compare,
        and unload pulse spacing for 16 chains at dividers 1 to 4 with the core clock at a third of
-       the network clock and at a divider of 3 with equal clocks, failing on any late pulse
+       the network clock and at a divider of 3 with equal clocks, failing on any late pulse. SIGN
+       messages in every response mode, random and directed: the two queue entries in consecutive
+       cycles and only with two entries free (a SIGN behind a full queue, which must wait while one
+       entry is free), SIGNs to a down domain (answered once with the domain-down code, a missed
+       check counted, a SIGN with both flags clear counted as dropped), SIGNs queued at a core reset
+       and a clock stop (retired, counted and answered down), the missed check count against a CLEAR
+       while down and while up, and signature intervals with the verdict and MISR value of the
+       unit model (void after a shape write, an unchecked load, a failing packet of another group
+       and an abort, pass, fail, not checked, unmasked mode and a SIGN between two packets of a
+       pattern)
    * - ``tb_ep_core``
      - unit
      - chains of length 1 to 3, dividers 1, 2 and 5, stalls, the first-pulse hold (also across a
