@@ -75,7 +75,7 @@ module ctm_ep_rsp
   logic [15:0] head_id;
 
   // Missed checks
-  logic [15:0] missed_checks_q;
+  logic [15:0] missed_checks_q, missed_checks_d;
   logic missed_check;
 
   // Assembly buffer. The header and source words are rebuilt from their fields as they leave.
@@ -415,13 +415,20 @@ module ctm_ep_rsp
 
   // Count missed checks. A CLEAR clears what was counted before it, so a check missed in the same
   // cycle still counts.
+  always_comb begin
+    missed_checks_d = missed_checks_q;
+    if (clear_i) begin
+      missed_checks_d = 16'(missed_check);
+    end else if (missed_check && (missed_checks_q != '1)) begin
+      missed_checks_d = missed_checks_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       missed_checks_q <= '0;
-    end else if (clear_i) begin
-      missed_checks_q <= 16'(missed_check);
-    end else if (missed_check && (missed_checks_q != '1)) begin
-      missed_checks_q <= missed_checks_q + 1'b1;
+    end else begin
+      missed_checks_q <= missed_checks_d;
     end
   end
 
@@ -476,8 +483,12 @@ module ctm_ep_rsp
   `CTM_ASSERT(
       sign_answer_is_final, clk_i, rst_ni,
       send_commit && (send_type_q == PKT_SIGN_RSP) |-> send_final_q && head_sign && head_report)
+  `CTM_ASSERT(
+      sign_leaves_one_way, clk_i, rst_ni,
+      query_pop && head_sign |-> local_answer || sign_drop || (send_commit && (send_type_q == PKT_SIGN_RSP)))
+  `CTM_ASSERT(sign_entry_owned, clk_i, rst_ni,
+              head_valid && head_sign |-> head_check || head_report)
   `CTM_ASSERT(missed_only_for_check, clk_i, rst_ni, missed_check |-> head_valid && head_check)
-  `CTM_ASSERT(missed_never_falls, clk_i, rst_ni, !$past(clear_i) |-> missed_checks_q >= $past
-                                                 (missed_checks_q))
+  `CTM_ASSERT(missed_never_falls, clk_i, rst_ni, !clear_i |-> missed_checks_d >= missed_checks_q)
 
 endmodule

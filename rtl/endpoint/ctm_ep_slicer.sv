@@ -529,6 +529,7 @@ module ctm_ep_slicer
     split.expect_bits = '0;
     split.mask = '0;
     case (p2_mode_q)
+      MODE_OFF: ;
       MODE_COMPARE: begin
         split.expect_bits = expect_shifted & chain_mask;
         split.mask = mask_shifted & chain_mask;
