@@ -14,6 +14,7 @@ ${CTM_ROOT}/rtl/endpoint/ctm_ep_net.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_rsp.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_shift.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_compare.sv
+${CTM_ROOT}/rtl/endpoint/ctm_ep_misr.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_cfg.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_wrap.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_core.sv

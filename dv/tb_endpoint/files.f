@@ -3,6 +3,7 @@
 +incdir+${CTM_ROOT}/dv/tb_endpoint
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_cfg.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_compare.sv
+${CTM_ROOT}/rtl/endpoint/ctm_ep_misr.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_shift.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_wrap.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_core.sv

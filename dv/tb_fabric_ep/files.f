@@ -8,6 +8,7 @@ ${CTM_ROOT}/rtl/fabric/ctm_fab_root.sv
 ${CTM_ROOT}/rtl/fabric/ctm_fabric.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_cfg.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_compare.sv
+${CTM_ROOT}/rtl/endpoint/ctm_ep_misr.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_shift.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_wrap.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_core.sv
