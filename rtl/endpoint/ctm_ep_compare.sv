@@ -30,6 +30,12 @@ module ctm_ep_compare #(
     input  logic [CHANS-1:0] mask_i,
     output logic             busy_o,
 
+    // Signature checks, one cycle each
+    input logic        sign_check_i,
+    input logic        sign_fail_i,
+    input logic        sign_void_i,
+    input logic [15:0] sign_id_i,
+
     // Committed results
     output logic              fail_o,
     output logic [      15:0] fail_count_o,
@@ -38,7 +44,10 @@ module ctm_ep_compare #(
     output logic [CHAN_W-1:0] first_chan_o,
     output logic [      15:0] stalls_o,
     output logic [      15:0] unchecked_o,
-    output logic [      15:0] aborts_o
+    output logic [      15:0] aborts_o,
+    output logic              first_is_sign_o,
+    output logic [       7:0] failing_signs_o,
+    output logic [       7:0] void_count_o
 );
 
   typedef struct packed {
@@ -53,6 +62,10 @@ module ctm_ep_compare #(
     logic [16:0] sum;
     sum = {1'b0, base} + {1'b0, addend};
     return sum[16] ? 16'hFFFF : sum[15:0];
+  endfunction
+
+  function automatic logic [7:0] count_sign(input logic [7:0] count, input logic event_bit);
+    return (&count) ? count : count + 8'(event_bit);
   endfunction
 
   function automatic logic [15:0] count_event(input logic [15:0] count, input logic event_bit,
@@ -97,6 +110,9 @@ module ctm_ep_compare #(
   logic    [           15:0] stalls_q;
   logic    [           15:0] unchecked_q;
   logic    [           15:0] aborts_q;
+  logic                      first_is_sign_q;
+  logic    [            7:0] failing_signs_q;
+  logic    [            7:0] void_count_q;
 
   // Mask off chains at and above the chain count, where 0 behaves as 1
   always_comb begin
@@ -202,6 +218,13 @@ module ctm_ep_compare #(
 
       if (clear_i) begin
         committed_q <= '0;
+      end else if (sign_check_i && sign_fail_i) begin
+        committed_q.fail <= 1'b1;
+        if (!committed_q.fail) begin
+          committed_q.first_pattern <= sign_id_i;
+          committed_q.first_cycle   <= '0;
+          committed_q.first_chan    <= '0;
+        end
       end else if (b_commit_q && !flush_i) begin
         committed_q.fail  <= committed_q.fail || pending_q.fail;
         committed_q.count <= add_saturate(committed_q.count, pending_q.count);
@@ -210,6 +233,26 @@ module ctm_ep_compare #(
           committed_q.first_cycle   <= pending_q.first_cycle;
           committed_q.first_chan    <= pending_q.first_chan;
         end
+      end
+    end
+  end
+
+  // Count signature checks. A check that meets a flush still counts, because the SIGN has already
+  // taken and cleared the signature.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_is_sign_q <= 1'b0;
+      failing_signs_q <= '0;
+      void_count_q    <= '0;
+    end else if (clear_i) begin
+      first_is_sign_q <= 1'b0;
+      failing_signs_q <= '0;
+      void_count_q    <= '0;
+    end else if (sign_check_i) begin
+      failing_signs_q <= count_sign(failing_signs_q, sign_fail_i);
+      void_count_q    <= count_sign(void_count_q, sign_void_i);
+      if (sign_fail_i && !committed_q.fail) begin
+        first_is_sign_q <= 1'b1;
       end
     end
   end
@@ -237,6 +280,9 @@ module ctm_ep_compare #(
   assign stalls_o = stalls_q;
   assign unchecked_o = unchecked_q;
   assign aborts_o = aborts_q;
+  assign first_is_sign_o = first_is_sign_q;
+  assign failing_signs_o = failing_signs_q;
+  assign void_count_o = void_count_q;
 
   // Checks
   `CTM_ASSERT_INIT(chans_fit_channel_field, (CHANS >= 1) && (CHANS <= (1 << CHAN_W)))
@@ -245,6 +291,9 @@ module ctm_ep_compare #(
   `CTM_ASSERT(clear_after_drain, clk_i, rst_ni, clear_i |-> !busy_o)
   `CTM_ASSERT(pending_count_matches_fail, clk_i, rst_ni, pending_q.fail == (pending_q.count != 0))
   `CTM_ASSERT(committed_count_matches_fail, clk_i, rst_ni,
-              committed_q.fail == (committed_q.count != 0))
+              committed_q.fail == ((committed_q.count != 0) || (failing_signs_q != 0)))
+  `CTM_ASSERT(sign_apart_from_results, clk_i, rst_ni, sign_check_i |-> !busy_o && !clear_i)
+  `CTM_ASSERT(sign_verdict_single, clk_i, rst_ni, sign_check_i |-> !(sign_fail_i && sign_void_i))
+  `CTM_ASSERT(first_sign_has_fail, clk_i, rst_ni, first_is_sign_q |-> committed_q.fail)
 
 endmodule

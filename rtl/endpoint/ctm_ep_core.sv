@@ -89,6 +89,7 @@ module ctm_ep_core
   logic                             head_valid;
   logic                             push;
   logic                             consume;
+  logic                             consume_pair;
   logic          [     LEVEL_W-1:0] queue_level_q;
 
   // Dispatch
@@ -111,6 +112,8 @@ module ctm_ep_core
   logic                             wrck_enable;
   cmd_cfg_t                         cfg_arg;
   cmd_unload_t                      unload_arg;
+  cmd_sign_t                        sign_arg;
+  cmd_sexpect_t                     sexpect_arg;
 
   // Common registers
   logic                             cfg_write_q;
@@ -128,6 +131,8 @@ module ctm_ep_core
   logic                             start;
   logic          [            15:0] start_pattern;
   logic                             start_check;
+  logic                             start_compact;
+  logic                             void_set;
   logic          [             4:0] start_chains;
   logic                             commit;
   logic                             discard;
@@ -149,6 +154,38 @@ module ctm_ep_core
   logic          [            15:0] stalls;
   logic          [            15:0] unchecked_count;
   logic          [            15:0] aborts;
+  logic                             first_is_sign;
+  logic          [             7:0] failing_signs;
+  logic          [             7:0] void_count;
+
+  // Signature and SIGN execution
+  logic                             compact_q;
+  logic          [             4:0] misr_chains_q;
+  logic          [             4:0] misr_chains_d;
+  logic                             misr_step;
+  word_t                            misr;
+  logic                             misr_void;
+  logic                             sign_take;
+  logic                             sign_busy;
+  logic                             sign_valid_q;
+  logic                             sign_answer_q;
+  logic                             sign_check_q;
+  logic          [            15:0] sign_id_q;
+  word_t                            sign_expected_q;
+  word_t                            sign_misr_q;
+  logic                             sign_void_q;
+  logic                             verdict_valid_q;
+  logic                             verdict_check_q;
+  logic                             verdict_fail_q;
+  logic                             verdict_void_q;
+  logic          [            15:0] verdict_id_q;
+  sign_code_e                       verdict_code_q;
+  word_t                            verdict_misr_q;
+  logic                             sign_rsp_active_q;
+  logic                             sign_rsp_data_q;
+  core_rsp_hdr_t                    sign_header;
+  rsp_t                             sign_rsp;
+  logic                             sign_rsp_sent;
 
   // Status answer
   logic                             status_active_q;
@@ -285,7 +322,7 @@ module ctm_ep_core
     end else if (flush) begin
       buffer_count_q <= '0;
     end else begin
-      buffer_count_q <= buffer_count_q + 2'(push) - 2'(consume);
+      buffer_count_q <= buffer_count_q + 2'(push) - 2'(consume) - 2'(consume_pair);
     end
   end
 
@@ -295,7 +332,8 @@ module ctm_ep_core
     if (!core_rst_ni) begin
       queue_level_q <= '0;
     end else begin
-      queue_level_q <= LEVEL_W'(cmd_fill_i) + LEVEL_W'(buffer_count_q) - LEVEL_W'(consume);
+      queue_level_q <= LEVEL_W'(cmd_fill_i) + LEVEL_W'(buffer_count_q) - LEVEL_W'(consume) -
+                       LEVEL_W'(consume_pair);
     end
   end
 
@@ -311,13 +349,13 @@ module ctm_ep_core
   // Dispatch in queue order
   assign pipe_busy = shift_pipe_busy || compare_busy;
   assign blocked   = flush || shift_busy || status_active_q || unload_active_q || cfg_write_q ||
-                     wrap_busy;
+                     wrap_busy || sign_busy;
 
   always_comb begin
     to_shift = 1'b0;
     case (head.cmd)
       CMD_SHIFT, CMD_PACK, CMD_START, CMD_END, CMD_ABORT, CMD_LAUNCH, CMD_UNLOAD: to_shift = 1'b1;
-      CMD_CFG, CMD_STATUS, CMD_WRAP, CMD_WDATA: to_shift = 1'b0;
+      CMD_CFG, CMD_STATUS, CMD_WRAP, CMD_WDATA, CMD_SIGN, CMD_SEXPECT: to_shift = 1'b0;
       default: to_shift = 1'b0;
     endcase
   end
@@ -326,19 +364,27 @@ module ctm_ep_core
   assign cfg_take = head_valid && !blocked && !pipe_busy && (head.cmd == CMD_CFG);
   assign status_begin = head_valid && !blocked && !pipe_busy && (head.cmd == CMD_STATUS);
   assign drop         = head_valid && !blocked && !to_shift && (head.cmd != CMD_CFG) &&
-                        (head.cmd != CMD_STATUS) && !wrap_head;
+                        (head.cmd != CMD_STATUS) && (head.cmd != CMD_SIGN) && !wrap_head;
   assign unload_take = shift_valid && shift_ready && (head.cmd == CMD_UNLOAD);
   assign consume = (shift_valid && shift_ready) || cfg_take || drop || status_done ||
-                   (wrap_valid && wrap_ready);
+                   (wrap_valid && wrap_ready) || sign_take;
+
+  // A SIGN takes its CMD_SEXPECT from the second buffer entry in the same cycle. The buffer is then
+  // full, so no entry arrives while both leave.
+  assign sign_take = head_valid && !blocked && !pipe_busy && (head.cmd == CMD_SIGN) &&
+                     (buffer_count_q == 2'(BUFFER_DEPTH)) && (buffer_q[1].cmd == CMD_SEXPECT);
+  assign consume_pair = sign_take;
 
   // The wrapper controller takes its own data words while an operation runs. Like CFG and STATUS,
   // a WRAP waits for the shift pipeline to drain, so its first WRCK pulse follows the last scan
   // pulse of the commands ahead of it.
   assign wrap_head = (head.cmd == CMD_WRAP) || (head.cmd == CMD_WDATA);
   assign wrap_valid = head_valid && wrap_head && !flush && !shift_busy && !pipe_busy &&
-                      !status_active_q && !unload_active_q && !cfg_write_q;
+                      !status_active_q && !unload_active_q && !cfg_write_q && !sign_busy;
   assign cfg_arg = cmd_cfg_t'(head.arg);
   assign unload_arg = cmd_unload_t'(head.arg);
+  assign sign_arg = cmd_sign_t'(head.arg);
+  assign sexpect_arg = cmd_sexpect_t'(buffer_q[1].arg);
 
   // Register the write one cycle ahead of the common registers
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
@@ -398,9 +444,11 @@ module ctm_ep_core
       .stall_o        (stall),
       .abort_o        (abort),
       .unchecked_o    (unchecked),
+      .void_o         (void_set),
       .start_o        (start),
       .start_pattern_o(start_pattern),
       .start_check_o  (start_check),
+      .start_compact_o(start_compact),
       .start_chains_o (start_chains),
       .commit_o       (commit),
       .discard_o      (discard),
@@ -434,6 +482,10 @@ module ctm_ep_core
       .expect_i       (expect_bits),
       .mask_i         (mask_bits),
       .busy_o         (compare_busy),
+      .sign_check_i   (verdict_valid_q && verdict_check_q),
+      .sign_fail_i    (verdict_fail_q),
+      .sign_void_i    (verdict_void_q),
+      .sign_id_i      (verdict_id_q),
       .fail_o         (fail),
       .fail_count_o   (fail_count),
       .first_pattern_o(first_pattern),
@@ -441,8 +493,132 @@ module ctm_ep_core
       .first_chan_o   (first_chan),
       .stalls_o       (stalls),
       .unchecked_o    (unchecked_count),
-      .aborts_o       (aborts)
+      .aborts_o       (aborts),
+      .first_is_sign_o(first_is_sign),
+      .failing_signs_o(failing_signs),
+      .void_count_o   (void_count)
   );
+
+  // Follow the response mode of the load on the sample stream
+  always_comb begin
+    misr_chains_d = start_chains;
+    if (start_chains == '0) begin
+      misr_chains_d = 5'd1;
+    end else if (start_chains > 5'(CHANS)) begin
+      misr_chains_d = 5'(CHANS);
+    end
+  end
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      compact_q     <= 1'b0;
+      misr_chains_q <= 5'd1;
+    end else if (start) begin
+      compact_q     <= start_compact;
+      misr_chains_q <= misr_chains_d;
+    end
+  end
+
+  assign misr_step = sample && compact_q;
+
+  ctm_ep_misr #(
+      .CHANS(CHANS)
+  ) u_misr (
+      .clk_i        (core_clk_i),
+      .rst_ni       (core_rst_ni),
+      .step_i       (misr_step),
+      .sample_bits_i(sample_bits),
+      .mask_i       (mask_bits),
+      .chains_i     (misr_chains_q),
+      .void_set_i   (void_set),
+      .take_i       (sign_take),
+      .misr_o       (misr),
+      .void_o       (misr_void)
+  );
+
+  // Take the signature and the expected value
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      sign_valid_q  <= 1'b0;
+      sign_answer_q <= 1'b0;
+    end else begin
+      sign_valid_q  <= sign_take;
+      sign_answer_q <= sign_take && (sign_arg.check || sign_arg.report);
+    end
+  end
+
+  always_ff @(posedge core_clk_i) begin
+    if (sign_take) begin
+      sign_check_q    <= sign_arg.check;
+      sign_id_q       <= sign_arg.sig_id;
+      sign_expected_q <= sexpect_arg.expected;
+      sign_misr_q     <= misr;
+      sign_void_q     <= misr_void;
+    end
+  end
+
+  // Decide the verdict
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      verdict_valid_q <= 1'b0;
+      verdict_check_q <= 1'b0;
+      verdict_fail_q  <= 1'b0;
+      verdict_void_q  <= 1'b0;
+    end else begin
+      verdict_valid_q <= sign_valid_q;
+      verdict_check_q <= sign_valid_q && sign_check_q;
+      verdict_fail_q  <= sign_check_q && !sign_void_q && (sign_misr_q != sign_expected_q);
+      verdict_void_q  <= sign_check_q && sign_void_q;
+    end
+  end
+
+  always_ff @(posedge core_clk_i) begin
+    if (sign_valid_q) begin
+      verdict_id_q   <= sign_id_q;
+      verdict_misr_q <= sign_misr_q;
+      if (sign_void_q) begin
+        verdict_code_q <= SIGN_VOID;
+      end else if (!sign_check_q) begin
+        verdict_code_q <= SIGN_UNCHECKED;
+      end else if (sign_misr_q == sign_expected_q) begin
+        verdict_code_q <= SIGN_PASS;
+      end else begin
+        verdict_code_q <= SIGN_FAIL;
+      end
+    end
+  end
+
+  // Write the completion, header then signature. A flush drops it, because the network side
+  // forgets its SIGNs in the same reset.
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      sign_rsp_active_q <= 1'b0;
+      sign_rsp_data_q   <= 1'b0;
+    end else if (flush) begin
+      sign_rsp_active_q <= 1'b0;
+      sign_rsp_data_q   <= 1'b0;
+    end else if (sign_valid_q) begin
+      sign_rsp_active_q <= sign_answer_q;
+      sign_rsp_data_q   <= 1'b0;
+    end else if (sign_rsp_active_q && rsp_ready_i) begin
+      sign_rsp_data_q <= !sign_rsp_data_q;
+      if (sign_rsp_data_q) begin
+        sign_rsp_active_q <= 1'b0;
+      end
+    end
+  end
+
+  assign sign_busy = sign_valid_q || verdict_valid_q || sign_rsp_active_q;
+  assign sign_rsp_sent = sign_rsp_active_q && rsp_ready_i && sign_rsp_data_q && !flush;
+
+  always_comb begin
+    sign_header       = '0;
+    sign_header.ptype = PKT_SIGN_RSP;
+    sign_header.code  = verdict_code_q;
+    sign_header.tag   = verdict_id_q[7:0];
+    sign_rsp          = rsp_t'{last: sign_rsp_data_q, data: sign_rsp_data_q ? verdict_misr_q :
+                                                                   word_t'(sign_header)};
+  end
 
   // Answer a status query from the committed results
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
@@ -476,6 +652,9 @@ module ctm_ep_core
     status_word0.open          = open;
     status_word0.chain_valid   = chain_valid;
     status_word0.fail          = fail;
+    status_word0.void_count    = void_count;
+    status_word0.void_flag     = misr_void;
+    status_word0.first_is_sign = first_is_sign;
 
     status_word1               = '0;
     status_word1.first_cycle   = first_cycle;
@@ -483,6 +662,7 @@ module ctm_ep_core
 
     status_word2               = '0;
     status_word2.stalls        = stalls;
+    status_word2.failing_signs = failing_signs;
     status_word2.first_chan    = first_chan;
 
     status_word3               = '0;
@@ -758,19 +938,32 @@ module ctm_ep_core
   );
 
   // Drive the response queue
-  assign rsp_valid_o = status_active_q || chunk_valid || wrap_rsp_valid;
+  assign rsp_valid_o = status_active_q || chunk_valid || wrap_rsp_valid || sign_rsp_active_q;
   assign status_rsp = rsp_t'{last: status_word_q == 3'(STATUS_WORDS), data: status_data};
-  assign rsp_o = status_active_q ? status_rsp : (chunk_valid ? chunk_rsp : wrap_rsp);
+
+  always_comb begin
+    if (status_active_q) begin
+      rsp_o = status_rsp;
+    end else if (chunk_valid) begin
+      rsp_o = chunk_rsp;
+    end else if (sign_rsp_active_q) begin
+      rsp_o = sign_rsp;
+    end else begin
+      rsp_o = wrap_rsp;
+    end
+  end
 
   assign unused_inputs = ^{cfg_arg.reserved, cfg_arg.tag, unload_arg.reserved, unload_arg.divider,
-                           unload_arg.reserved_mode, final_bits[4:0]};
+                           unload_arg.reserved_mode, final_bits[4:0], sign_arg.reserved,
+                           sexpect_arg.reserved};
 
   // Checks
   `CTM_ASSERT_INIT(queue_depth_fits_fill, (QUEUE_DEPTH >= 2) && (QUEUE_DEPTH <= 64))
   `CTM_ASSERT(buffer_in_range, core_clk_i, core_rst_ni, buffer_count_q <= 2'(BUFFER_DEPTH))
   `CTM_ASSERT(consume_needs_head, core_clk_i, core_rst_ni, consume |-> head_valid)
   `CTM_ASSERT(one_response_source, core_clk_i, core_rst_ni, $onehot0({status_active_q, chunk_valid,
-                                                                      wrap_rsp_valid}))
+                                                                      wrap_rsp_valid,
+                                                                      sign_rsp_active_q}))
   `CTM_ASSERT(wrap_alone, core_clk_i, core_rst_ni,
               wrap_busy |-> !status_active_q && !unload_active_q && !cfg_write_q)
   `CTM_ASSERT(no_wrck_with_scan_pulse, core_clk_i, core_rst_ni, wrck_enable |-> !shift_pipe_busy)
@@ -799,6 +992,26 @@ module ctm_ep_core
               !queue_up_q |=> buffer_count_q == '0 && !cfg_write_q)
   `CTM_ASSERT(answers_clear_after_queue_down, core_clk_i, core_rst_ni,
               !queue_up_q |=> !status_active_q && !unload_active_q && chunk_state_q == CHUNK_IDLE)
+  `CTM_ASSERT(sign_takes_its_expected, core_clk_i, core_rst_ni,
+              head_valid && (head.cmd == CMD_SIGN) && (buffer_count_q == 2'(BUFFER_DEPTH))
+              |-> buffer_q[1].cmd == CMD_SEXPECT)
+  `CTM_ASSERT(expected_only_behind_sign, core_clk_i, core_rst_ni,
+              head_valid |-> head.cmd != CMD_SEXPECT)
+  `CTM_ASSERT(sign_after_drain, core_clk_i, core_rst_ni,
+              sign_take |-> !pipe_busy && !shift_pipe_busy && !misr_step)
+  `CTM_ASSERT(misr_moves_on_sample_or_sign, core_clk_i, core_rst_ni,
+              $changed(misr) |-> $past(sample && compact_q) || $past(sign_take))
+  `CTM_ASSERT(no_step_during_sign, core_clk_i, core_rst_ni, sign_busy |-> !misr_step)
+  `CTM_ASSERT(owned_sign_answers, core_clk_i, core_rst_ni,
+              sign_valid_q && sign_answer_q && !flush |=> sign_rsp_active_q)
+  `CTM_ASSERT(sign_answer_held, core_clk_i, core_rst_ni,
+              sign_rsp_active_q && !sign_rsp_sent && !flush |=> sign_rsp_active_q)
+  `CTM_ASSERT(sign_answer_once, core_clk_i, core_rst_ni,
+              sign_rsp_sent |=> !sign_rsp_active_q)
+  `CTM_ASSERT(sign_answer_after_take, core_clk_i, core_rst_ni,
+              $rose(sign_rsp_active_q) |-> $past(sign_valid_q && sign_answer_q))
+  `CTM_ASSERT(sign_answer_alone, core_clk_i, core_rst_ni,
+              sign_rsp_active_q |-> !status_active_q && !unload_active_q && !wrap_busy)
   `CTM_ASSERT(heartbeat_period, core_clk_i, core_rst_ni, heartbeat_q != $past(heartbeat_q)
                                                          |-> $past(heartbeat_count_q) == 2'd3)
 

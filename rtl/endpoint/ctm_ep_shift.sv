@@ -41,11 +41,13 @@ module ctm_ep_shift
     output logic stall_o,
     output logic abort_o,
     output logic unchecked_o,
+    output logic void_o,
 
     // Ordered events, aligned with the sample
     output logic             start_o,
     output logic [     15:0] start_pattern_o,
     output logic             start_check_o,
+    output logic             start_compact_o,
     output logic [      4:0] start_chains_o,
     output logic             commit_o,
     output logic             discard_o,
@@ -73,6 +75,7 @@ module ctm_ep_shift
     logic         start;
     logic [15:0]  pattern;
     logic         check;
+    logic         compact;
     logic [4:0]   chains;
     logic         commit;
     logic         discard;
@@ -151,6 +154,7 @@ module ctm_ep_shift
   logic                            do_unload;
   logic                            abort_now;
   logic                            chain_valid_at_start;
+  logic                            start_sign;
   logic                            gate_enable;
   logic                            unused_fields;
   logic                            data_head;
@@ -244,7 +248,7 @@ module ctm_ep_shift
         end
         CMD_LAUNCH: cmd_ready_o = !pulse_en_q;
         CMD_START, CMD_END, CMD_ABORT, CMD_UNLOAD: cmd_ready_o = 1'b1;
-        CMD_CFG, CMD_STATUS, CMD_WRAP, CMD_WDATA: cmd_ready_o = 1'b0;
+        CMD_CFG, CMD_STATUS, CMD_WRAP, CMD_WDATA, CMD_SIGN, CMD_SEXPECT: cmd_ready_o = 1'b0;
         default: cmd_ready_o = 1'b0;
       endcase
     end
@@ -267,7 +271,11 @@ module ctm_ep_shift
   assign abort_now = flush_i || do_abort || (do_end && !cmd_i.arg[0]);
   assign abort_o = abort_now && open_q;
   assign chain_valid_at_start = chain_valid_q && !open_q;
-  assign unchecked_o = do_start && (start_arg.mode == MODE_COMPARE) && !chain_valid_at_start;
+  assign unchecked_o = do_start && (start_arg.mode != MODE_OFF) && !chain_valid_at_start;
+
+  // Void the signature on every abort event and on a signature load that is not compacted
+  assign start_sign = mode_is_sign(start_arg.mode);
+  assign void_o = abort_now || (do_start && start_sign && !chain_valid_at_start);
 
   // Pattern state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -450,6 +458,7 @@ module ctm_ep_shift
     issue_d.start   = do_start;
     issue_d.pattern = start_arg.pattern_id;
     issue_d.check   = (start_arg.mode == MODE_COMPARE) && chain_valid_at_start;
+    issue_d.compact = start_sign && chain_valid_at_start;
     issue_d.chains  = start_arg.chains;
     issue_d.commit  = do_end && cmd_i.arg[0];
     issue_d.discard = do_abort || (do_end && !cmd_i.arg[0]);
@@ -492,6 +501,7 @@ module ctm_ep_shift
   assign start_o = sampled_q.start;
   assign start_pattern_o = sampled_q.pattern;
   assign start_check_o = sampled_q.check;
+  assign start_compact_o = sampled_q.compact;
   assign start_chains_o = sampled_q.chains;
   assign commit_o = sampled_q.commit;
   assign discard_o = sampled_q.discard;
@@ -524,6 +534,7 @@ module ctm_ep_shift
   `CTM_ASSERT(shifted_within_length, clk_i, rst_ni, open_q |-> shifted_q <= length_q)
   `CTM_ASSERT(pack_ends_with_pattern, clk_i, rst_ni,
               pattern_issue && (shifted_q + 16'd1 == length_q) |-> cmd_ready_o)
+  `CTM_ASSERT(compact_or_check, clk_i, rst_ni, !(issue_d.compact && issue_d.check))
   `CTM_ASSERT(pack_matches_pattern, clk_i, rst_ni,
               pattern_issue && (cmd_i.cmd == CMD_PACK) |-> lanes_q != 3'd1)
 

@@ -40,6 +40,8 @@ module fv_ep_shift
   logic             stall;
   logic             abort;
   logic             unchecked;
+  logic             void_set;
+  logic             start_compact;
   logic             start;
   logic [     15:0] start_pattern;
   logic             start_check;
@@ -126,9 +128,11 @@ module fv_ep_shift
       .stall_o        (stall),
       .abort_o        (abort),
       .unchecked_o    (unchecked),
+      .void_o         (void_set),
       .start_o        (start),
       .start_pattern_o(start_pattern),
       .start_check_o  (start_check),
+      .start_compact_o(start_compact),
       .start_chains_o (start_chains),
       .commit_o       (commit),
       .discard_o      (discard),
@@ -333,6 +337,23 @@ module fv_ep_shift
   first_pulse_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(pattern_issue && first_pulse_q) || level_q >= hold_q || (&u_dut.hold_wait_q))
+    `FV_FAIL
+
+  // Check that every abort event voids the signature, with or without a pattern open
+  void_on_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(flush_i || (pop && (head.cmd == CMD_ABORT || (head.cmd == CMD_END && !head.arg[0])))) ||
+    void_set)
+    `FV_FAIL
+
+  // Check that a load is compacted or compared only when it starts with chain-valid set
+  compact_needs_chain_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(pop && head.cmd == CMD_START && mode_is_sign(head_start.mode)) ||
+    (u_dut.issue_d.compact == (chain_valid && !open)) && (void_set == !(chain_valid && !open)))
+    `FV_FAIL
+  start_flags_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(start && start_check && start_compact))
     `FV_FAIL
 
   // Cover a packed pattern to its end, a pulse after a full queue, a stall and an unload to its end

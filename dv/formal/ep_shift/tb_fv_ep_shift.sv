@@ -92,7 +92,7 @@ module tb_fv_ep_shift
     start_arg.length = 16'($urandom_range((size == WIDE) ? LENGTH_MAX : SMALL_LENGTH_MAX, 1));
     start_arg.divider = 8'($urandom_range(divider_max));
     start_arg.chains = 5'($urandom_range(16, 1));
-    start_arg.mode = 1'($urandom) ? MODE_COMPARE : MODE_OFF;
+    start_arg.mode = resp_mode_e'($urandom_range(3));
     start_arg.pattern_id = 16'($urandom);
     lanes = shift_lanes(start_arg.chains);
     entries = start_arg.length / lanes;
