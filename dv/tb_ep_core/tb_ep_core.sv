@@ -57,6 +57,8 @@ module tb_ep_core;
   string                                    test_name = "setup";
   int                                       pattern_id = 1;
   int                                       tag = 1;
+  int                                       sig_id = 1;
+  int                                       signs_taken = 0;
 
   // Command queue model
   cmd_t                                     queue                   [    $];
@@ -541,6 +543,11 @@ module tb_ep_core;
   endtask
 
   task automatic end_test();
+    if (model.unpredictable != 0) begin
+      error($sformatf("%0d checks met a signature that the model could not predict",
+                      model.unpredictable));
+      model.unpredictable = 0;
+    end
     if (errors == 0) begin
       tests_passed++;
       $display("[%0d] %s: pass", now(), test_name);
@@ -922,7 +929,9 @@ module tb_ep_core;
     model.forget_chains();
     model.pulses.delete();
     model.rsps.delete();
+    model.launches.delete();
     model.wrap_lost();
+    model.misr_known = 0;
     resync_counts();
     last_pulse_load = -1;
     check_wrapper_idle();
@@ -1044,6 +1053,11 @@ module tb_ep_core;
     model.launch(1);
     build_load(10, 1, 1, 16);
     model.launch(1);
+    build_status();
+    run_until_drained();
+
+    // The reset voids the signature and clears it
+    check_sign(1, 1, "first SIGN after the reset");
     build_status();
     run_until_drained();
     end_test();
@@ -1310,6 +1324,349 @@ module tb_ep_core;
     end
   endtask
 
+  // Signature compaction
+
+  always @(posedge clk) begin
+    if (rst_n && dut.sign_take) signs_taken++;
+  end
+
+  function automatic void check_sign(bit check_flag, bit report, string what, bit match = 1,
+                                     int expect_delay = 0);
+    sign_code_e code;
+    code = model.sign(check_flag, report, sig_id, match, expect_delay);
+    $display("[%0d] %s: SIGN %0d (%s) expects %s", now(), test_name, sig_id, what, code.name());
+    sig_id = (sig_id + 1) % 65536;
+  endfunction
+
+  function automatic void build_sign_load(int length, int divider, resp_mode_e mode,
+                                          int chain_count, int packet_cycles = 0,
+                                          int sign_at = -1);
+    model.start_mode(length, pattern_id, divider, mode, chain_count);
+    pattern_id++;
+    for (int i = 0; i < length; i++) begin
+      if (i == sign_at) check_sign(1, 1, "in mid-pattern");
+      model.shift();
+      if ((packet_cycles != 0) && ((i + 1) % packet_cycles == 0) && (i + 1 < length)) begin
+        model.end_packet(1);
+      end
+    end
+    model.end_packet(1);
+  endfunction
+
+  // Load and launch one pattern in compare mode, so that the next load starts with chain-valid
+  function automatic void build_warm_up();
+    build_load(chain_len + 2, 1, 1, 16);
+    model.launch(1);
+  endfunction
+
+  // Packed narrow groups take the same MISR steps one lane at a time
+  function automatic void build_packed_sign_load(int chain_count, resp_mode_e mode);
+    int lanes;
+    int length;
+    lanes = (chain_count <= 4) ? 4 : 2;
+    length = 3 * lanes + 1;
+    model.start_mode(length, pattern_id++, 1, mode, chain_count);
+    for (int i = 0; i + lanes <= length; i += lanes) model.shift_pack();
+    model.shift();
+    model.end_packet(1);
+  endfunction
+
+  task automatic test_misr_example();
+    int wrong;
+    begin_test("misr_worked_example");
+    wrong = misr_example_errors();
+    if (wrong != 0) error($sformatf("model MISR misses %0d steps of the worked example", wrong));
+    $display("[%0d] %s: model steps the worked example to 32'h8100_001A and 32'hA140_0011", now(),
+             test_name);
+    end_test();
+  endtask
+
+  task automatic test_sign_modes();
+    begin_test("sign_modes");
+    set_chain_length(3);
+    build_warm_up();
+    check_sign(0, 0, "opening interval");
+
+    // Masked, unmasked and mixed chain counts in one interval
+    build_sign_load(12, 1, MODE_SIGN, 3);
+    model.launch(1);
+    build_sign_load(9, 2, MODE_SIGN_UNMASKED, 16, 4);
+    model.launch(2);
+    build_sign_load(20, 1, MODE_SIGN, 11, 7);
+    model.launch(1);
+    check_sign(1, 1, "passing");
+    build_status();
+
+    // A failing check, then a report without a check
+    build_sign_load(10, 3, MODE_SIGN, 16);
+    model.launch(1);
+    check_sign(1, 0, "failing", 0);
+    build_sign_load(10, 1, MODE_SIGN_UNMASKED, 5);
+    model.launch(1);
+    check_sign(0, 1, "reported only");
+    build_status();
+
+    // Packed lanes in both modes
+    build_packed_sign_load(3, MODE_SIGN);
+    model.launch(1);
+    build_packed_sign_load(7, MODE_SIGN_UNMASKED);
+    model.launch(1);
+    build_packed_sign_load(4, MODE_SIGN_UNMASKED);
+    model.launch(1);
+    check_sign(1, 1, "packed lanes");
+
+    // A SIGN in mid-pattern, and a SIGN whose expected entry arrives late
+    build_sign_load(14, 2, MODE_SIGN, 16, 0, 6);
+    model.launch(1);
+    check_sign(1, 1, "late expected entry", 1, 9);
+    build_sign_load(6, 1, MODE_SIGN, 8);
+    model.launch(1);
+    check_sign(1, 1, "closing", 0);
+
+    // Compare and off loads leave the signature alone, and an empty interval ends at 0
+    build_load(8, 1, 1, 16);
+    model.launch(1);
+    build_load(8, 1, 0, 16);
+    model.launch(1);
+    check_sign(1, 1, "empty interval");
+    build_status();
+    run_until_drained();
+    end_test();
+  endtask
+
+  task automatic test_void_events();
+    int takes_before;
+    begin_test("void_abort_open_pattern");
+    set_chain_length(4);
+    build_warm_up();
+    check_sign(0, 0, "opening interval");
+    build_sign_load(10, 1, MODE_SIGN, 16);
+    model.launch(1);
+    model.start_mode(12, pattern_id++, 1, MODE_SIGN, 16);
+    for (int i = 0; i < 5; i++) model.shift();
+    model.abort_command();
+    for (int i = 0; i < 7; i++) model.shift();
+    model.end_packet(1);
+    model.launch(1);
+    check_sign(1, 1, "after an abort of an open pattern");
+    build_status();
+    run_until_drained();
+    end_test();
+
+    begin_test("void_abort_no_pattern");
+    build_warm_up();
+    check_sign(0, 0, "opening interval");
+    build_sign_load(10, 1, MODE_SIGN, 16);
+    model.launch(1);
+    model.abort_command();
+    check_sign(1, 1, "after an abort with no pattern open");
+    build_sign_load(10, 1, MODE_SIGN, 16);
+    model.launch(1);
+    check_sign(1, 1, "after a load that started with chain-valid clear");
+    build_sign_load(10, 1, MODE_SIGN, 16);
+    model.launch(1);
+    check_sign(1, 1, "recovered");
+    build_status();
+    run_until_drained();
+    end_test();
+
+    begin_test("void_bad_end");
+    build_warm_up();
+    check_sign(0, 0, "opening interval");
+    model.start_mode(12, pattern_id++, 2, MODE_SIGN_UNMASKED, 9);
+    for (int i = 0; i < 6; i++) model.shift();
+    model.end_packet(0);
+    for (int i = 0; i < 6; i++) model.shift();
+    model.end_packet(1);
+    model.launch(1);
+    check_sign(1, 1, "after a bad END in mid-pattern");
+    build_warm_up();
+    check_sign(0, 1, "interval with a compare load");
+    build_sign_load(10, 1, MODE_SIGN, 16);
+    model.launch(1);
+    model.end_packet(0);
+    check_sign(1, 0, "after a bad END with no pattern open");
+    build_status();
+    run_until_drained();
+    end_test();
+
+    begin_test("void_load_without_chain_valid");
+    build_warm_up();
+    check_sign(0, 0, "opening interval");
+    model.unload(5, 16, 1);
+    build_sign_load(10, 1, MODE_SIGN, 16);
+    model.launch(1);
+    check_sign(1, 1, "after an unload and a load with chain-valid clear");
+    build_sign_load(10, 1, MODE_SIGN_UNMASKED, 16);
+    model.launch(1);
+    build_sign_load(10, 1, MODE_SIGN, 6);
+    model.start_mode(10, pattern_id++, 1, MODE_SIGN, 16);
+    for (int i = 0; i < 10; i++) model.shift();
+    model.end_packet(1);
+    model.launch(1);
+    check_sign(1, 1, "after a load that was never launched");
+    build_status();
+    run_until_drained();
+    end_test();
+
+    // The flush meets the SIGN as it executes, and later with the SIGN still queued
+    begin_test("void_flush_meets_sign");
+    takes_before = signs_taken;
+    build_warm_up();
+    check_sign(0, 0, "opening interval");
+    build_sign_load(10, 1, MODE_SIGN, 16);
+    model.launch(1);
+    check_sign(0, 1, "met by the flush");
+    producing = 1;
+    wait (signs_taken == takes_before + 2);
+    flush_now(4);
+    repeat (4) @(posedge clk);
+    build_status();
+    check_sign(1, 1, "first SIGN after the flush");
+    build_warm_up();
+    check_sign(1, 1, "interval after the flush");
+    run_until_drained();
+
+    // The model runs ahead of the design, so the pattern stays open in it until the flush
+    model.start_mode(200, pattern_id++, 2, MODE_SIGN, 16);
+    for (int i = 0; i < 200; i++) model.shift();
+    check_sign(1, 1, "queued behind the flushed load");
+    producing = 1;
+    wait (pulses_seen >= model.built_pulses - 200 + 30);
+    flush_now(6);
+    repeat (4) @(posedge clk);
+    build_status();
+    check_sign(0, 1, "first SIGN after the second flush");
+    run_until_drained();
+    end_test();
+  endtask
+
+  // CLEAR clears the counts but leaves the signature and the void flag
+  task automatic test_sign_and_clear();
+    begin_test("sign_and_clear");
+    set_chain_length(3);
+    build_warm_up();
+    check_sign(0, 0, "opening interval");
+    build_sign_load(10, 1, MODE_SIGN, 16);
+    model.launch(1);
+    check_sign(1, 1, "failing before the CLEAR", 0);
+    model.abort_command();
+    check_sign(1, 1, "void before the CLEAR");
+    build_status();
+    model.cfg(REG_CLEAR, 0);
+    build_status();
+    build_warm_up();
+    check_sign(0, 0, "reopening");
+    build_sign_load(10, 1, MODE_SIGN, 16);
+    model.launch(1);
+    model.cfg(REG_CLEAR, 0);
+    build_sign_load(10, 2, MODE_SIGN_UNMASKED, 16);
+    model.launch(1);
+    check_sign(1, 1, "across a CLEAR");
+    model.abort_command();
+    model.cfg(REG_CLEAR, 0);
+    check_sign(1, 1, "void across a CLEAR");
+
+    // A compare failure first keeps the first failure a pattern
+    model.fail_rate = 1;
+    build_load(8, 1, 1, 16);
+    model.fail_rate = 8;
+    model.launch(1);
+    build_load(8, 1, 1, 16);
+    model.launch(1);
+    check_sign(1, 1, "failing after a compare failure", 0);
+    build_status();
+    run_until_drained();
+    end_test();
+  endtask
+
+  task automatic test_sign_counts_saturate();
+    begin_test("sign_counts_saturate");
+    set_chain_length(2);
+    check_sign(0, 0, "opening interval");
+    model.cfg(REG_CLEAR, 0);
+    for (int i = 0; i < 260; i++) begin
+      void'(model.sign(1, i % 3 == 0, sig_id, 0));
+      sig_id = (sig_id + 1) % 65536;
+      model.abort_command();
+      void'(model.sign(1, i % 5 == 0, sig_id));
+      sig_id = (sig_id + 1) % 65536;
+    end
+    build_status();
+    run_until_drained();
+    $display("[%0d] %s: %0d failing and %0d void checks, counted as %0d and %0d", now(), test_name,
+             260, 260, model.failing_signs, model.void_count);
+    end_test();
+  endtask
+
+  // Random loads in every mode with SIGNs between and inside patterns
+  task automatic test_random_signs();
+    for (int round = 0; round < 6; round++) begin
+      begin_test($sformatf("random_signs_%0d", round));
+      set_chain_length(1 + $urandom_range(MAX_LEN - 1));
+      build_warm_up();
+      check_sign(0, $urandom_range(1), "opening interval");
+      for (int p = 0; p < 12; p++) begin
+        int length;
+        int divider;
+        int chain_count;
+        int packet;
+        int bad_at;
+        int sign_at;
+        resp_mode_e mode;
+        length = chain_len + $urandom_range(24);
+        divider = 1 + $urandom_range(4);
+        chain_count = $urandom_range(17);
+        packet = $urandom_range(9);
+        mode = resp_mode_e'(($urandom_range(4) == 0) ? $urandom_range(1) : 2 + $urandom_range(1));
+        bad_at = ($urandom_range(9) == 0) ? $urandom_range(length) : -1;
+        sign_at = ($urandom_range(5) == 0) ? $urandom_range(length - 1) : -1;
+        model.start_mode(length, pattern_id++, divider, mode, chain_count);
+        for (int i = 0; i < length; i++) begin
+          if (i == bad_at) begin
+            if ($urandom_range(1) == 0) model.end_packet(0);
+            else model.abort_command();
+          end
+          if (i == sign_at) begin
+            void'(model.sign($urandom_range(1), $urandom_range(1), sig_id, $urandom_range(3) != 0));
+            sig_id = (sig_id + 1) % 65536;
+          end
+          model.shift(($urandom_range(15) == 0) ? $urandom_range(20) : 0);
+          if ((packet != 0) && ((i + 1) % packet == 0) && (i + 1 < length)) model.end_packet(1);
+        end
+        model.end_packet($urandom_range(15) != 0);
+        model.launch(1 + $urandom_range(2));
+        case ($urandom_range(9))
+          0: build_status();
+          1: model.cfg(REG_CLEAR, 0);
+          2: model.unload($urandom_range(6), $urandom_range(17), 1 + $urandom_range(3));
+          3: model.abort_command();
+          4, 5, 6: begin
+            void'(model.sign($urandom_range(3) != 0, $urandom_range(3) != 0, sig_id,
+                             $urandom_range(2) != 0, $urandom_range(1) ? 0 : $urandom_range(6)));
+            sig_id = (sig_id + 1) % 65536;
+          end
+          default: ;
+        endcase
+      end
+      check_sign(1, 1, "closing");
+      build_status();
+      consumer_pause = $urandom_range(1);
+      producing = 1;
+      repeat (200) @(posedge clk);
+      consumer_pause = 0;
+      run_until_drained();
+      $display("[%0d] %s: %0d SIGNs so far: %0d pass, %0d fail, %0d void, %0d unchecked", now(),
+               test_name, model.signs, outcome(SIGN_PASS), outcome(SIGN_FAIL), outcome(SIGN_VOID),
+               outcome(SIGN_UNCHECKED));
+      end_test();
+    end
+  endtask
+
+  function automatic int outcome(sign_code_e code);
+    return model.sign_outcomes.exists(code) ? model.sign_outcomes[code] : 0;
+  endfunction
+
   // Sequence
   initial begin
     for (int c = 0; c < CHANS; c++) chains[c] = chain_t'($urandom);
@@ -1348,6 +1705,12 @@ module tb_ep_core;
     test_wrap_behind_shift();
     test_wrapper_resets();
     test_random_mix();
+    test_misr_example();
+    test_sign_modes();
+    test_void_events();
+    test_sign_and_clear();
+    test_sign_counts_saturate();
+    test_random_signs();
 
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     $finish;

@@ -118,6 +118,52 @@ package tb_ep_core_pkg;
     return (base + addend > 16'hFFFF) ? 16'hFFFF : base + addend;
   endfunction
 
+  function automatic int add_saturate8(int base, int addend);
+    return (base + addend > 8'hFF) ? 8'hFF : base + addend;
+  endfunction
+
+  // Input word of a signature step: chain k enters at bits k and 31 - k
+  function automatic word_t misr_input(logic [CHANS-1:0] entered);
+    word_t input_word;
+    input_word = '0;
+    for (int k = 0; k < CHANS; k++) begin
+      if (entered[k]) begin
+        input_word[k] = 1'b1;
+        input_word[31-k] = 1'b1;
+      end
+    end
+    return input_word;
+  endfunction
+
+  // One signature step: shift left, add the polynomial when bit 31 leaves, add the input
+  function automatic word_t misr_next(word_t misr, word_t input_word);
+    word_t shifted;
+    shifted = misr << 1;
+    if (misr[31]) shifted ^= 32'h0040_0007;
+    return shifted ^ input_word;
+  endfunction
+
+  // Step the worked example of the specification, three chains from zero, masked and unmasked
+  function automatic int misr_example_errors();
+    logic [2:0] scan_out_bits[4] = '{3'b011, 3'b111, 3'b100, 3'b110};
+    logic [2:0] mask_bits[4] = '{3'b111, 3'b101, 3'b111, 3'b011};
+    word_t masked_steps[4] = '{32'hC000_0003, 32'h2040_0004, 32'h6080_000C, 32'h8100_001A};
+    word_t unmasked_steps[4] = '{32'hC000_0003, 32'h6040_0006, 32'hE080_0008, 32'hA140_0011};
+    word_t masked;
+    word_t unmasked;
+    int wrong;
+    masked = '0;
+    unmasked = '0;
+    wrong = 0;
+    for (int i = 0; i < 4; i++) begin
+      masked = misr_next(masked, misr_input(CHANS'(scan_out_bits[i] & mask_bits[i])));
+      unmasked = misr_next(unmasked, misr_input(CHANS'(scan_out_bits[i])));
+      if (masked != masked_steps[i]) wrong++;
+      if (unmasked != unmasked_steps[i]) wrong++;
+    end
+    return wrong;
+  endfunction
+
   // Value that the data register of the testbench's wrapper captures the n-th time
   function automatic logic [DR_LEN-1:0] dr_capture(int count);
     return DR_LEN'((count * 683 + 301) ^ (count << 5));
@@ -137,6 +183,8 @@ package tb_ep_core_pkg;
     bit          complete;
     bit          chain_valid;
     bit          check;
+    bit          compact;
+    resp_mode_e  mode;
     int          length;
     int          shifted;
     int          divider;
@@ -158,6 +206,17 @@ package tb_ep_core_pkg;
     int          unchecked;
     int          aborts;
     common_t     common;
+
+    // Signature, void flag and signature results
+    word_t       misr;
+    bit          misr_known;
+    bit          void_flag;
+    bit          first_is_sign;
+    int          failing_signs;
+    int          void_count;
+    int          signs;
+    int          sign_outcomes   [sign_code_e];
+    int          unpredictable;
 
     // Stream and expectations
     item_t       stream          [    $];
@@ -202,12 +261,17 @@ package tb_ep_core_pkg;
       complete = 0;
       chain_valid = 0;
       check = 0;
+      compact = 0;
+      mode = MODE_OFF;
       length = 0;
       shifted = 0;
       divider = 1;
       chains = 1;
       cycle = 0;
       pattern_id = 0;
+      misr = '0;
+      misr_known = 1;
+      void_flag = 1;
       clear_pending();
       clear_committed();
       common = '0;
@@ -245,6 +309,9 @@ package tb_ep_core_pkg;
       first_chan = 0;
       unchecked = 0;
       aborts = 0;
+      first_is_sign = 0;
+      failing_signs = 0;
+      void_count = 0;
     endfunction
 
     function void set_length(int new_len);
@@ -296,7 +363,9 @@ package tb_ep_core_pkg;
       if ((kind != CMD_SHIFT) && (kind != CMD_PACK)) plain_gap = 0;
     endfunction
 
+    // Every abort event voids the interval, also with no pattern open
     function void abort_pattern();
+      void_flag = 1;
       if (open) aborts = add_saturate(aborts, 1);
       open = 0;
       aborted = 1;
@@ -308,19 +377,29 @@ package tb_ep_core_pkg;
     // Commands
 
     function void start(int new_length, int pid, int new_divider, bit compare, int new_chains);
+      start_mode(new_length, pid, new_divider, compare ? MODE_COMPARE : MODE_OFF, new_chains);
+    endfunction
+
+    function void start_mode(int new_length, int pid, int new_divider, resp_mode_e new_mode,
+                             int new_chains);
       cmd_start_t arg;
       bit valid_at_start;
+      bit sign_mode;
       arg = '0;
       arg.length = 16'(new_length);
       arg.pattern_id = 16'(pid);
       arg.divider = 8'(new_divider);
-      arg.mode = compare ? MODE_COMPARE : MODE_OFF;
+      arg.mode = new_mode;
       arg.chains = 5'(new_chains);
       push(CMD_START, CMD_ARG_W'(arg));
       valid_at_start = chain_valid && !open;
-      if (compare && !valid_at_start) unchecked = add_saturate(unchecked, 1);
+      sign_mode = (new_mode == MODE_SIGN) || (new_mode == MODE_SIGN_UNMASKED);
+      if ((new_mode != MODE_OFF) && !valid_at_start) unchecked = add_saturate(unchecked, 1);
+      if (sign_mode && !valid_at_start) void_flag = 1;
       chain_valid = valid_at_start;
-      check = compare && valid_at_start;
+      mode = new_mode;
+      check = (new_mode == MODE_COMPARE) && valid_at_start;
+      compact = sign_mode && valid_at_start;
       open = 1;
       aborted = 0;
       complete = 0;
@@ -371,6 +450,14 @@ package tb_ep_core_pkg;
       arg.stim = CHANS'($urandom) & lane_bits;
       arg.mask = CHANS'($urandom) & lane_bits;
       arg.expect_bits = CHANS'($urandom) & lane_bits;
+
+      // Signature loads carry no expected bits, and the unmasked mode sets every mask bit
+      if (open && ((mode == MODE_SIGN) || (mode == MODE_SIGN_UNMASKED))) begin
+        arg.expect_bits = '0;
+        if (mode == MODE_SIGN_UNMASKED) arg.mask = lane_bits;
+        else if (compact && (shifted < length)) arg.mask &= scan_out_known();
+        return arg;
+      end
       if (open && !aborted && (shifted < length)) begin
         predicted = scan_out();
         sure = scan_out_known();
@@ -390,6 +477,12 @@ package tb_ep_core_pkg;
       pulse_t pulse;
       if (!(open && !aborted && (shifted < length))) return;
       fails = (scan_out() ^ arg.expect_bits) & arg.mask & chain_mask(chains);
+      if (compact) begin
+        logic [CHANS-1:0] entering;
+        entering = arg.mask & chain_mask(chains);
+        if ((entering & ~scan_out_known()) != '0) misr_known = 0;
+        misr = misr_next(misr, misr_input(scan_out() & entering));
+      end
       if (check && (fails != '0)) begin
         if (!pending_fail) begin
           pending_pattern = pattern_id;
@@ -504,10 +597,14 @@ package tb_ep_core_pkg;
       word0.open = open;
       word0.chain_valid = chain_valid;
       word0.fail = fail;
+      word0.void_count = 8'(void_count);
+      word0.void_flag = void_flag;
+      word0.first_is_sign = first_is_sign;
       word1.first_cycle = 16'(first_cycle);
       word1.first_pattern = 16'(first_pattern);
       word2 = '0;
       word2.first_chan = 4'(first_chan);
+      word2.failing_signs = 8'(failing_signs);
       word3.unchecked = 16'(unchecked);
       word3.aborts = 16'(aborts);
       expect_word(word_t'(header), 0);
@@ -515,6 +612,60 @@ package tb_ep_core_pkg;
       expect_word(word_t'(word1), 0);
       expect_word(word_t'(word2), 0, 32'h0000_FFFF, 1);
       expect_word(word_t'(word3), 1);
+    endfunction
+
+    // A SIGN: its two entries, the verdict, the results and the completion. A match of 1 sends the
+    // signature that the model predicts, 0 a value that differs from it in one random bit.
+    function sign_code_e sign(bit check_flag, bit report, int sig_id, bit match = 1,
+                              int expect_delay = 0, int delay = 0);
+      cmd_sign_t arg;
+      cmd_sexpect_t expected_arg;
+      sign_code_e code;
+      arg = '0;
+      arg.check = check_flag;
+      arg.report = report;
+      arg.sig_id = 16'(sig_id);
+      expected_arg = '0;
+      expected_arg.expected = match ? misr : misr ^ (32'd1 << $urandom_range(31));
+      push(CMD_SIGN, CMD_ARG_W'(arg), delay);
+      push(CMD_SEXPECT, CMD_ARG_W'(expected_arg), expect_delay);
+
+      if (void_flag) code = SIGN_VOID;
+      else if (!check_flag) code = SIGN_UNCHECKED;
+      else if (!misr_known) begin
+        code = SIGN_PASS;
+        unpredictable++;
+      end else if (match) code = SIGN_PASS;
+      else code = SIGN_FAIL;
+
+      if (check_flag && (code == SIGN_VOID)) void_count = add_saturate8(void_count, 1);
+      if (check_flag && (code == SIGN_FAIL)) begin
+        if (!fail) begin
+          first_pattern = sig_id & 16'hFFFF;
+          first_cycle = 0;
+          first_chan = 0;
+          first_is_sign = 1;
+        end
+        fail = 1;
+        failing_signs = add_saturate8(failing_signs, 1);
+      end
+
+      if (check_flag || report) begin
+        core_rsp_hdr_t header;
+        header = '0;
+        header.ptype = PKT_SIGN_RSP;
+        header.code = code;
+        header.tag = 8'(sig_id);
+        expect_word(word_t'(header), 0);
+        expect_word(misr, 1, misr_known ? '1 : '0);
+      end
+      if (sign_outcomes.exists(code)) sign_outcomes[code]++;
+      else sign_outcomes[code] = 1;
+      signs++;
+      misr = '0;
+      misr_known = 1;
+      void_flag = 0;
+      return code;
     endfunction
 
     function void unload(int cycles, int unload_chains, int unload_divider);
