@@ -216,22 +216,26 @@ module ctm_ep_compare #(
         end
       end
 
+      // A signature check never meets a commit, so its merge stays off the count's adder
       if (clear_i) begin
         committed_q <= '0;
-      end else if (sign_check_i && sign_fail_i) begin
-        committed_q.fail <= 1'b1;
-        if (!committed_q.fail) begin
-          committed_q.first_pattern <= sign_id_i;
-          committed_q.first_cycle   <= '0;
-          committed_q.first_chan    <= '0;
+      end else begin
+        if (b_commit_q && !flush_i) begin
+          committed_q.fail  <= committed_q.fail || pending_q.fail;
+          committed_q.count <= add_saturate(committed_q.count, pending_q.count);
+          if (!committed_q.fail && pending_q.fail) begin
+            committed_q.first_pattern <= pending_q.first_pattern;
+            committed_q.first_cycle   <= pending_q.first_cycle;
+            committed_q.first_chan    <= pending_q.first_chan;
+          end
         end
-      end else if (b_commit_q && !flush_i) begin
-        committed_q.fail  <= committed_q.fail || pending_q.fail;
-        committed_q.count <= add_saturate(committed_q.count, pending_q.count);
-        if (!committed_q.fail && pending_q.fail) begin
-          committed_q.first_pattern <= pending_q.first_pattern;
-          committed_q.first_cycle   <= pending_q.first_cycle;
-          committed_q.first_chan    <= pending_q.first_chan;
+        if (sign_check_i && sign_fail_i) begin
+          committed_q.fail <= 1'b1;
+          if (!committed_q.fail) begin
+            committed_q.first_pattern <= sign_id_i;
+            committed_q.first_cycle   <= '0;
+            committed_q.first_chan    <= '0;
+          end
         end
       end
     end
