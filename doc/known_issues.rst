@@ -52,11 +52,14 @@ Features not built or not passing
 ---------------------------------
 
 Signature compaction is specified in the interface specification (Signature compaction, SIGN and
-the SIGN rows of Where requests meet) but not built. The design discards a SIGN packet as a packet
-of an unknown type, with an ERROR response and an abort of every open pattern, answers no SIGN with
-a SIGN_RSP, and reads bit 6 of EP_SHAPE as reserved, so response modes 2 and 3 behave as modes 0 and
-1. The status bits of the signature counts and the void flag read 0. Every other feature of the
-interface specification is built.
+the SIGN rows of Where requests meet) and built on the core side of the endpoint only. The core side
+compacts signature-mode loads into ``ctm_ep_misr``, keeps the void flag, executes ``CMD_SIGN`` and
+``CMD_SEXPECT`` entries with their completions and reports the new fields of status words 0 and 2.
+``tb_ep_core`` tests it. The network side is not built: the design discards a SIGN packet as a
+packet of an unknown type, with an ERROR response and an abort of every open pattern, and answers no
+SIGN with a SIGN_RSP. The slicer packs loads in modes 2 and 3 as stimulus only, with zero mask bits,
+so such a load is compacted with every chain entering as 0. The missed check count reads 0. Every
+other feature of the interface specification is built.
 
 Weaknesses
 ----------
@@ -66,6 +69,20 @@ Weaknesses
 
    * - weakness
      - reason and effect
+   * - SIGN in mid-pattern
+     - a SIGN waits for the shift and compare pipelines to drain, and no command is dispatched from
+       its take until its completion has been written. A SIGN between the shift cycles of a pattern
+       therefore leaves at least six core cycles without a pulse, more while the response queue is
+       full, and counts no stall. The stall target of the interface specification is measured
+       without SIGNs inside patterns.
+   * - signature logic timing
+     - the MISR step and the SIGN stages have been through no ``make synth`` or ``make pnr`` run.
+       The one-stage claims of Microarchitecture (Signature register) rest on the logic as written.
+   * - signature tests
+     - only ``tb_ep_core`` sends SIGN entries. ``tb_endpoint`` and the top-level tests run the
+       network side of this design, which pushes none. The ``ep_shift`` proof covers the void flag
+       on abort events and the compacted flag, and no proof covers the MISR or SIGN execution. The
+       mutant table has no row on the signature logic.
    * - hold slack on ports before layout
      - ``make timing`` and ``make synth`` report negative hold slack on ports, because the
        constraints give the ports a hold window of 83 ps against the ideal clock, which the flops

@@ -400,6 +400,51 @@ unload pulse is issued only while that buffer has room for the words of every pu
 a final partial word. Four queue entries cover the pointer round trip while the network side sends
 the previous chunk.
 
+Signature register
+------------------
+
+``ctm_ep_misr`` sits in the core domain beside ``ctm_ep_compare`` and takes the same aligned sample
+stream from ``ctm_ep_shift``: the sample of the edge that carries each pulse and the mask bits of
+the same shift cycle. At ``CMD_START`` the shift control marks the load compacted when its mode is a
+signature mode and chain-valid is set, and the core side keeps that flag and the chain count (0 read
+as 1, above 16 as 16) from the start event until the next one. The register steps on every sample
+of a compacted load. A step is one AND of sample, mask and chain decode and one XOR of up to three
+inputs per bit, all from flops, so the input word is not registered.
+
+The shift control raises ``void_o`` when it dispatches a ``CMD_ABORT`` or a ``CMD_END`` with verdict
+0, during a flush, and when a signature load starts with chain-valid clear. This is the dispatch
+cycle of the command, so the void flag follows command order against a SIGN.
+
+A SIGN executes in four steps, and the dispatcher takes no other command from the first step until
+the completion has been written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - action
+   * - take
+     - ``CMD_SIGN`` is at the head of the two-entry buffer with its ``CMD_SEXPECT`` in the second
+       entry, and the shift and compare pipelines are empty, as for STATUS and CFG. Both entries
+       leave the buffer. The signature, the void flag, the flags, the id and the expected value
+       are registered, the register clears to 0 and the void flag clears unless it is set in the
+       same cycle.
+   * - verdict
+     - the 32-bit equality of signature and expected value gives the ``sign_code_e`` verdict
+   * - merge
+     - a CHECK's outcome enters the committed results of ``ctm_ep_compare`` (fail, failing and void
+       signatures, first failure), and the completion starts
+   * - completion
+     - a ``core_rsp_hdr_t`` word and the signature word, with ``last``, for a SIGN with CHECK or
+       REPORT set
+
+Because no command is dispatched during these steps, a commit of compare results never meets a
+merge, and a STATUS or CLEAR behind the SIGN sees its outcome. A SIGN in the middle of a pattern
+therefore delays the next pulse by the pipeline drain and the SIGN steps, without counting a stall.
+A flush after the take drops the completion, because the network side forgets its SIGNs in the same
+reset, but the check still counts in the committed results. SIGN entries still in the buffer are
+dropped with it.
+
 Wrapper controller
 ------------------
 

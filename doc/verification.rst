@@ -439,7 +439,14 @@ Testbenches
        response path, WRAP inside an open pattern without a stall, flush and core reset in
        mid-operation followed by an operation in the first cycle after, a WRAP right behind the last
        shift entry, its END and an unload at divider 1 with 16 chains, and the order of scan and
-       WRCK pulses on the pins in each case
+       WRCK pulses on the pins in each case. Signature compaction: the model's MISR against the
+       worked example of the interface specification, loads in both signature modes with single
+       and packed entries, passing, failing, unchecked and reported-only SIGNs, a SIGN in
+       mid-pattern and one whose expected entry arrives late, the void flag set by an abort with and
+       without a pattern open, a bad END with and without a pattern open, a signature load that
+       starts with chain-valid clear, a flush that meets an executing SIGN or one still queued and
+       a core reset, SIGN against CLEAR, the 8-bit counts saturating after 260 failing and 260 void
+       checks, and six rounds of random loads in every mode with SIGNs between and inside patterns
    * - ``tb_wrapper``
      - 8/8/2 and 10/10/1 cells
      - two ``ctm_wrapper`` instances against the testbench's own wrapper model at each WRCK edge:
