@@ -15,8 +15,6 @@ form ``:tb_name: reason`` are read by ``make test``.
    the first read beat 500 cycles after its request (Targets not met).
 :tb_axi_rate: the same measurement on the reader alone misses one word per cycle in the same way
    (Targets not met).
-:tb_endpoint: the phases "signature intervals" and "random patterns with owned SIGNs" need the
-   core side to execute ``CMD_SIGN``, which it does not yet (Features not built or not passing).
 
 Targets not met
 ---------------
@@ -54,16 +52,15 @@ Features not built or not passing
 ---------------------------------
 
 Signature compaction is specified in the interface specification (Signature compaction, SIGN and
-the SIGN rows of Where requests meet) and built only in part. The network side of the endpoint
-slices the two signature modes, takes a SIGN message as a ``CMD_SIGN`` and a ``CMD_SEXPECT`` entry,
-owns every SIGN with CHECK or REPORT set, answers it with the domain-down code and counts its missed
-check when the domain is down, and sends the SIGN_RSP of a core completion. The sequencer still
-discards a SIGN packet as a packet of an unknown type, with an ERROR response and an abort of every
-open pattern. The core side skips ``CMD_SIGN`` and ``CMD_SEXPECT`` and treats modes 2 and 3 as mode
-off, so an owned SIGN at a running domain gets no completion and keeps its entry in the outstanding
-list until the domain goes down, and four of them hold the forward lane. The status bits of the
-signature counts and the void flag read 0. Every other feature of the interface specification is
-built.
+the SIGN rows of Where requests meet) and built in the endpoint only. The core side compacts
+signature-mode loads into ``ctm_ep_misr``, keeps the void flag, executes ``CMD_SIGN`` and
+``CMD_SEXPECT`` entries with their completions and reports the new fields of status words 0 and 2.
+The network side slices the two signature modes, takes a SIGN message as a ``CMD_SIGN`` and a
+``CMD_SEXPECT`` entry, owns every SIGN with CHECK or REPORT set, answers it with the domain-down code
+and counts its missed check when the domain is down, and sends the SIGN_RSP of a core completion.
+``tb_ep_core`` and ``tb_endpoint`` test them. The sequencer still discards a SIGN packet as a packet
+of an unknown type, with an ERROR response and an abort of every open pattern, so no SIGN reaches an
+endpoint from the block's ports. Every other feature of the interface specification is built.
 
 Weaknesses
 ----------
@@ -73,6 +70,22 @@ Weaknesses
 
    * - weakness
      - reason and effect
+   * - SIGN in mid-pattern
+     - a SIGN waits for the shift and compare pipelines to drain, and no command is dispatched from
+       its take until its completion has been written. A SIGN between the shift cycles of a pattern
+       therefore leaves at least six core cycles without a pulse, more while the response queue is
+       full, and counts no stall. The stall target of the interface specification is measured
+       without SIGNs inside patterns.
+   * - signature logic timing
+     - the MISR step, the SIGN stages and the SIGN logic of the network side (the slicer's second
+       entry and its split by response mode, the SIGN entries of ``ctm_ep_rsp``) have been through no
+       ``make synth`` or ``make pnr`` run. The one-stage claims of Microarchitecture (Signature
+       register) rest on the logic as written.
+   * - signature tests
+     - ``tb_ep_core`` and ``tb_endpoint`` send SIGNs. The top-level tests send none, because the
+       sequencer discards a SIGN packet. The ``ep_shift`` proof covers the void flag
+       on abort events and the compacted flag, and no proof covers the MISR or SIGN execution. The
+       mutant table has no row on the signature logic.
    * - hold slack on ports before layout
      - ``make timing`` and ``make synth`` report negative hold slack on ports, because the
        constraints give the ports a hold window of 83 ps against the ideal clock, which the flops
