@@ -284,9 +284,10 @@ Weaknesses
        it are answered. If the domain comes back up and a CLEAR reaches the endpoint before that,
        the count is taken after the clear, as for a SIGN retired by a loss of domain.
    * - domain loss inside a SIGN completion
-     - no test takes the domain down between the header and the data word of a SIGN completion,
-       so the branch of ``ctm_ep_rsp`` that leaves such a completion for the local answer is not
-       reached in ``tb_endpoint``. The same holds for status answers and chunks.
+     - ``tb_endpoint`` never takes the domain down between the header and the data word of a SIGN
+       completion, so it does not reach the branch of ``ctm_ep_rsp`` that leaves such a completion
+       for the local answer (line coverage of its seed 1 run). The same holds there for status
+       answers and unload chunks. The coverage of the other tests was not read for this branch.
    * - owed SIGNs without REPORT in the endpoint testbench
      - the core side answers such a SIGN with nothing that leaves the endpoint, so the unit model of
        ``tb_endpoint`` takes it as executed once a later response arrives or the test waits for its
