@@ -28,7 +28,7 @@ UNIT_TBS := $(sort $(notdir $(patsubst %/files.f,%,$(shell grep -L 'rtl/ctm_top_
 TB_LINT := verilator --lint-only -Wall --timing $(LINT_WAIVERS) $(TB_WAIVERS)
 
 .PHONY: all lint lint-pin lint-mem lint-wrapper lint-tb lint-tb-small lint-tb-targets test elab \
-  model mutants targets-full hunt coverage clean $(addprefix test-,$(TESTS))
+  model mutants targets-full hunt coverage clean misr-distance $(addprefix test-,$(TESTS))
 
 all: lint test elab
 
@@ -98,6 +98,10 @@ test:
 
 $(addprefix test-,$(TESTS)): test-%:
 	scripts/run_test.sh $*
+
+# Shortest cancelling distance of two single-bit errors for every chain pair of the MISR
+misr-distance:
+	python3 scripts/misr_distance.py
 
 # RTL lines, branches and the test plan's cover points, from the data of the last make test
 coverage:
