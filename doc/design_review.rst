@@ -6,7 +6,11 @@ plan. They worked concrete cases through it, recomputed its budgets and reported
 case that shows it. Rows 1 to 14 come from that review and rows 15 to 20 from a second review of the
 corrected plan. The plan was then fixed as the table states, and the interface specification carries
 the result. Rows 21 to 28 were found later, in the design, by unit tests, the protocol models, a
-reading of the RTL against the specification, the full-size target run and the memory-fed tests. Rows from 29 on were found in the sign-off work on known weaknesses, in the design and its tests. The last column names the test or run that was written to cover the case.
+reading of the RTL against the specification, the full-size target run and the memory-fed tests.
+Rows 29 to 53 were found in the sign-off work on known weaknesses, in the design and its tests.
+Rows from 54 on come from the review of signature compaction, held before its design work by a
+reviewer who had only the requirements, the plan and the interface specification of the block as
+built. The last column names the test or run that was written to cover the case.
 
 .. list-table::
    :header-rows: 1
@@ -515,3 +519,17 @@ reading of the RTL against the specification, the full-size target run and the m
        packets cut ahead of the group's first word, with the open flag, chain-valid, aborts and
        unchecked loads checked against the unit model), ``tb_top_targets`` (CI-sized run of
        ``make test-tb_top_targets``, 97.27 % payload efficiency and no stall, as before the change)
+   * - 54
+     - With chain k feeding bit k of the MISR alone, an error in chain 3 at compacted cycle 100 and
+       one in chain 4 at cycle 101 (two flops on one net at adjacent depths) cancel, because the
+       first difference shifts into bit 4 just as the second arrives. Every pair of errors at
+       (k, t) and (k + j, t + j) cancels in the same way, so a defect of that shape passes in every
+       pattern.
+     - serious
+     - Chain k enters the MISR at bits k and 31 - k, and the interface specification gives the map
+       with a worked example. Two single-bit errors in different chains then cancel only at least
+       3,281,448 compacted cycles apart (chain 7, then chain 13), and two in one chain only
+       2^32 - 1 cycles apart. Verification reports the shortest cancelling distance of every chain
+       pair.
+     - ``tb_misr`` (two errors in every chain pair at the diagonal offset and eight others, both
+       orders), ``make misr-distance``

@@ -440,6 +440,16 @@ Testbenches
        mid-operation followed by an operation in the first cycle after, a WRAP right behind the last
        shift entry, its END and an unload at divider 1 with 16 chains, and the order of scan and
        WRCK pulses on the pins in each case
+   * - ``tb_misr``
+     - unit
+     - ``ctm_ep_misr`` against the testbench's own model of the MISR step, from random initial
+       state: the worked example of the interface specification (Signature compaction) in both
+       signature modes, alone and with set bits on chains 3 to 15 and stalls, every chain count from
+       1 to 16 in both modes with random masks (all ones when unmasked) and set bits at and above
+       the count, takes, void sets meeting a take or a step, 4,000 random cycles, a reset in
+       traffic followed by a step, a take and a take with void set in the first cycle after it, and
+       two single-bit errors in every pair of chains a < b, at offsets b - a, 0, 1, 2, 3, 5, 8, 16
+       and 31 in both orders, none of which may cancel
    * - ``tb_wrapper``
      - 8/8/2 and 10/10/1 cells
      - two ``ctm_wrapper`` instances against the testbench's own wrapper model at each WRCK edge:
@@ -859,6 +869,78 @@ has no target.
 Payload efficiency counts all words that the driver presents in the measured window, SYNC and idle
 words included, against the stimulus, expected and mask bits it carries. Stalls are read from the
 final status of each endpoint and must all be zero.
+
+MISR cancelling distance
+------------------------
+
+The MISR is linear over GF(2), so an error changes the signature by a term that does not depend on
+the data around it. A single-bit error in chain k that enters at one step and is followed by n
+more steps adds x^n v_k to the signature, where v_k = x^k + x^(31 - k) is its input word as a
+polynomial, reduced modulo x^32 + x^22 + x^2 + x + 1. An error in chain a at step t and one in
+chain b at step t + d therefore cancel exactly when x^d v_a = v_b. Because the polynomial is
+primitive, d is the difference of the discrete logarithms of v_b and v_a modulo 2^32 - 1, and the
+shortest cancelling distance of a pair is the smaller of the distances for its two orders.
+
+``make misr-distance`` runs ``scripts/misr_distance.py``, which computes these distances from the
+step equation of the interface specification alone, in about a second. It checks that the
+polynomial is irreducible and that x has order 2^32 - 1, takes each logarithm by Pohlig-Hellman
+with baby-step giant-step over the factors 3, 5, 17, 257 and 65537, and confirms every distance by
+multiplying the two errors out. As a check of the method it finds d = b - a for every pair with
+chain k at bit k only, the case of the design review of signature compaction. It also steps the
+closest pair cycle by cycle. CI runs it beside ``make elab``.
+
+Distances count compacted cycles, that is MISR steps, so stalled slots and other cycles that leave
+the MISR unchanged do not count. The table gives every pair of chains a < b. A star marks a pair
+whose error in chain b must come first.
+
+.. table:: Shortest cancelling distance in millions of compacted cycles, rounded down
+
+   ===== ======= ======= ======= ======= ======= ======= ======= ======= ======= ======= ======= ======= ======= ======= =======
+   a, b        1       2       3       4       5       6       7       8       9      10      11      12      13      14      15
+   ===== ======= ======= ======= ======= ======= ======= ======= ======= ======= ======= ======= ======= ======= ======= =======
+   0     1781.4* 1044.5* 2063.2* 1853.9* 2036.3*  552.4* 1345.4*  408.7   624.4* 1532.1*   46.1   185.1  1342.1* 2102.5   118.2*
+   1              736.8   281.8*   72.5*  254.8* 1229.0   436.0  2104.7* 1156.9   249.3  1827.6  1966.6   439.2   410.9* 1663.2
+   2                     1018.6*  809.3*  991.7*  492.1   300.8* 1453.3   420.0   487.5* 1090.7  1229.7   297.5* 1147.8*  926.3
+   3                              209.2    26.9  1510.8   717.8  1822.9* 1438.7   531.1  2109.4  2046.5*  721.1   129.1* 1945.0
+   4                                      182.3* 1301.5   508.5  2032.2* 1229.4   321.8  1900.1  2039.1   511.8   338.4* 1735.7
+   5                                             1483.8   690.8  1849.9* 1411.8   504.1  2082.4  2073.4*  694.1   156.0* 1918.0
+   6                                                      792.9*  961.1    72.0*  979.6*  598.6   737.6   789.7* 1639.9*  434.2
+   7                                                             1754.1   720.9   186.6* 1391.6  1530.6     3.2   846.9* 1227.2
+   8                                                                     1033.2* 1940.8*  362.5*  223.5* 1750.8* 1693.8   526.9*
+   9                                                                              907.6*  670.6   809.6   717.6* 1567.8*  506.2
+   10                                                                                    1578.3  1717.3   189.9   660.2* 1413.9
+   11                                                                                             138.9  1388.3* 2056.3   164.4*
+   12                                                                                                    1527.3* 1917.3   303.4*
+   13                                                                                                             850.2* 1223.9
+   14                                                                                                                    2074.1
+   ===== ======= ======= ======= ======= ======= ======= ======= ======= ======= ======= ======= ======= ======= ======= =======
+
+.. list-table:: Closest pairs
+   :header-rows: 1
+
+   * - first error
+     - second error
+     - distance in compacted cycles
+   * - chain 7
+     - chain 13
+     - 3,281,448
+   * - chain 3
+     - chain 5
+     - 26,947,450
+   * - chain 0
+     - chain 11
+     - 46,186,297
+   * - chain 9
+     - chain 6
+     - 72,037,178
+   * - chain 4
+     - chain 1
+     - 72,513,877
+
+Two single-bit errors in different chains cancel only when they lie at least 3,281,448 compacted
+cycles apart in one interval (chain 7 first, then chain 13), which is about 7,960 patterns of 412
+cycles. Two errors in one chain cancel only 2^32 - 1 cycles apart. ``tb_misr`` injects two errors
+at short offsets in every pair on the design and checks that none cancels.
 
 Cover points
 ------------
@@ -2004,3 +2086,7 @@ model's own count instead, seed 1 closed with ``2999 passed, 0 failed`` in the d
 ``726 passed, 0 failed`` and ``tb_mem_errors`` with ``2530 passed, 0 failed``. On the release
 slicer the same two closed with ``706 passed, 20 failed`` and ``2497 passed, 33 failed``, every
 failure in the abort and unchecked counts or the open flag of a status answer.
+
+``tb_misr`` and ``make misr-distance`` are not part of the ``.ci/run`` above. ``tb_misr`` was run
+alone on ``ctm_ep_misr`` with ``SEED`` 1, 2 and 3 and closed with ``70 passed, 0 failed`` each time.
+``make misr-distance`` closed with ``242 passed, 0 failed`` in 1.2 s.
