@@ -252,6 +252,7 @@ module tb_sequencer;
       4'h3, 4'h4: return length == 1;
       4'h5: return (length == 1 && payload[0][31]) || (length == 6 && !payload[0][31]);
       4'h6: return length >= 1 && length <= 63;
+      4'h7: return length == 3;
       default: return 0;
     endcase
   endfunction
@@ -316,7 +317,7 @@ module tb_sequencer;
 
     header = tb_hdr(ptype, aux, 16'(payload.size()));
     cut = cut_at >= 0;
-    known = ptype inside {[4'h1 : 4'h6]};
+    known = ptype inside {[4'h1 : 4'h7]};
 
     // SHIFT streams through even when it ends badly
     if (ptype == 4'h2 && format_ok(ptype, aux, payload)) begin
@@ -374,6 +375,12 @@ module tb_sequencer;
               },
               "root STATUS_RSP");
         end
+      end
+      4'h7: begin
+        words.push_back(fw(1, 0, 0, {MSG_SIGN, 4'd0, payload[0][31:30], 6'd0, payload[0][15:0]}));
+        words.push_back(fw(0, 0, 0, {16'd0, payload[1][15:0]}));
+        words.push_back(fw(0, 1, 0, payload[2]));
+        expect_fwd(words, '0, what);
       end
       default: begin
         words.push_back(fw(1, 0, 0, {MSG_WRAP, 4'd0, 8'd0, 16'(payload.size() - 1)}));
@@ -455,6 +462,13 @@ module tb_sequencer;
     for (int i = 0; i < 2 * groups + frames; i++) payload.push_back($urandom());
   endfunction
 
+  function automatic void payload_sign(ref word_t payload[$], input bit check_flag,
+                                       input bit report);
+    payload.push_back({check_flag, report, 14'($urandom()), 16'($urandom())});
+    payload.push_back($urandom());
+    payload.push_back($urandom());
+  endfunction
+
   function automatic int random_endpoint();
     return ($urandom_range(9, 0) == 0) ? $urandom_range(255, NE) : $urandom_range(NE - 1, 0);
   endfunction
@@ -484,6 +498,10 @@ module tb_sequencer;
         ptype = 4'h5;
         payload_status(payload, $urandom_range(1, 0), $urandom_range(1, 0));
       end
+      6: begin
+        ptype = 4'h7;
+        payload_sign(payload, $urandom_range(1, 0), $urandom_range(1, 0));
+      end
       default: begin
         int words;
         ptype = 4'h6;
@@ -499,7 +517,7 @@ module tb_sequencer;
                                            ref word_t payload[$]);
     aux = 4'd0;
     case ($urandom_range(
-        9, 0
+        10, 0
     ))
       0: begin
         ptype = 4'h1;
@@ -546,6 +564,12 @@ module tb_sequencer;
         ptype = 4'h6;
         for (int i = 0; i < $urandom_range(70, 64); i++) payload.push_back($urandom());
       end
+      9: begin
+        int words;
+        ptype = 4'h7;
+        words = ($urandom_range(1, 0) == 0) ? $urandom_range(2, 0) : $urandom_range(63, 4);
+        for (int i = 0; i < words; i++) payload.push_back($urandom());
+      end
       default: begin
         ptype = 4'h6;
       end
@@ -560,7 +584,7 @@ module tb_sequencer;
 
     choice = $urandom_range(99, 0);
     if (choice >= error_pct) begin
-      build_good($urandom_range(5, 0), ptype, aux, payload);
+      build_good($urandom_range(6, 0), ptype, aux, payload);
       send(ptype, aux, payload, 1, -1, "random");
       return;
     end
@@ -569,11 +593,11 @@ module tb_sequencer;
         5, 0
     ))
       0: begin
-        build_good($urandom_range(5, 0), ptype, aux, payload);
+        build_good($urandom_range(6, 0), ptype, aux, payload);
         send(ptype, aux, payload, 0, -1, "bad CRC");
       end
       1: begin
-        build_good($urandom_range(5, 0), ptype, aux, payload);
+        build_good($urandom_range(6, 0), ptype, aux, payload);
         send(ptype, aux, payload, 1, $urandom_range(payload.size() - 1, 0), "cut");
       end
       2: begin
@@ -581,7 +605,7 @@ module tb_sequencer;
         send(ptype, aux, payload, 1, -1, "bad length");
       end
       3: begin
-        ptype = ($urandom_range(1, 0) == 0) ? 4'h7 : 4'($urandom_range(14, 8));
+        ptype = 4'($urandom_range(14, 8));
         for (int i = 0; i < $urandom_range(80, 0); i++) payload.push_back($urandom());
         send(ptype, 4'($urandom()), payload, 1, -1, "unknown type");
       end
@@ -640,6 +664,7 @@ module tb_sequencer;
   fwd_t current_words[$];
   longint current_cycles[$];
   longint last_shift_cycles[$];
+  longint last_sign_cycles[$];
   logic [NE-1:0] current_mask;
   bit cfg_hold = 0;
   logic [7:0] header_tag;
@@ -678,6 +703,7 @@ module tb_sequencer;
             "%s branch mask: got %h expected %h", expected.what, current_mask, expected.ep_mask));
     end
     if (current_words[0].data[31:28] == MSG_SHIFT) last_shift_cycles = current_cycles;
+    if (current_words[0].data[31:28] == MSG_SIGN) last_sign_cycles = current_cycles;
   endfunction
 
   always @(posedge clk) begin
@@ -1017,7 +1043,7 @@ module tb_sequencer;
     $display("[%0d] phase: bad packets", cycle);
     set_traffic(10, 10, 10, 0);
 
-    for (int kind = 0; kind < 6; kind++) begin
+    for (int kind = 0; kind < 7; kind++) begin
       payload.delete();
       build_good(kind, ptype, aux, payload);
       send(ptype, aux, payload, 0, -1, "bad CRC");
@@ -1036,7 +1062,7 @@ module tb_sequencer;
       build_bad_length(ptype, aux, payload);
       send(ptype, aux, payload, 1, -1, "bad length");
     end
-    for (int code = 7; code < 15; code++) begin
+    for (int code = 8; code < 15; code++) begin
       payload = '{$urandom(), $urandom()};
       send(4'(code), 0, payload, 1, -1, "unknown type");
     end
@@ -1046,6 +1072,78 @@ module tb_sequencer;
     send(4'h1, 0, payload, 1, -1, "CFG after errors");
     drain("errors");
     check_status("errors");
+  endtask
+
+  // SIGN alone, failed, cut, of every wrong length and packed between LAUNCH and SHIFT
+  task automatic phase_sign();
+    word_t payload[$];
+    logic [3:0] groups;
+    logic [3:0] ptype;
+    logic [3:0] aux;
+    $display("[%0d] phase: SIGN packets", cycle);
+    set_traffic(0, 0, 0, 0);
+
+    // Send each flag pair, with the reserved bits of the id word set
+    for (int flags = 0; flags < 4; flags++) begin
+      payload = '{{flags[1], flags[0], 14'h2A5A, 16'h00C3 << flags}, 32'hDEAD_1234 + flags,
+                  32'h8100_001A ^ flags};
+      send(4'h7, 4'(flags), payload, 1, -1, $sformatf("SIGN flags %0d", flags));
+    end
+    drain("SIGN flags");
+
+    // Hold the message until the CRC has checked
+    payload.delete();
+    payload_sign(payload, 1, 1);
+    send(4'h7, 0, payload, 1, -1, "SIGN held for its CRC");
+    drain("SIGN hold");
+    check(last_sign_cycles.size() == 3 && last_sign_cycles[0] > crc_accept_cycle, $sformatf(
+          "SIGN header left at %0d, CRC taken at %0d", last_sign_cycles[0], crc_accept_cycle));
+
+    // Discard bad ones
+    payload.delete();
+    payload_sign(payload, 1, 1);
+    send(4'h7, 0, payload, 0, -1, "SIGN with bad CRC");
+    for (int cut_at = 0; cut_at < 3; cut_at++) begin
+      payload.delete();
+      payload_sign(payload, 1, 0);
+      send(4'h7, 0, payload, 1, cut_at, "SIGN cut");
+    end
+    for (int length = 0; length < 64; length += (length < 5) ? 1 : 29) begin
+      if (length == 3) continue;
+      payload.delete();
+      for (int i = 0; i < length; i++) payload.push_back($urandom());
+      send(4'h7, 0, payload, 1, -1, $sformatf("SIGN of length %0d", length));
+      payload.delete();
+      for (int i = 0; i < length; i++) payload.push_back($urandom());
+      send(4'h7, 0, payload, 0, -1, $sformatf("SIGN of length %0d with bad CRC", length));
+    end
+    drain("SIGN errors");
+    check_status("SIGN errors");
+
+    // Pack SIGNs between LAUNCH and SHIFT, first at full rate and then under backpressure
+    for (int round = 0; round < 2; round++) begin
+      if (round == 1) set_traffic(30, 40, 30, 20);
+      for (int i = 0; i < 40; i++) begin
+        payload = '{{14'd0, 2'($urandom_range(3, 1)), 16'($urandom())}};
+        send(4'h3, 0, payload, 1, -1, "LAUNCH before SIGN");
+        payload.delete();
+        payload_sign(payload, $urandom_range(1, 0), $urandom_range(1, 0));
+        send(4'h7, 0, payload, $urandom_range(9, 0) != 0, -1, "SIGN after LAUNCH");
+        payload.delete();
+        payload_shift(payload, groups, $urandom_range(12, 0));
+        send(4'h2, groups, payload, 1, -1, "SHIFT after SIGN");
+        payload.delete();
+        payload_sign(payload, $urandom_range(1, 0), $urandom_range(1, 0));
+        send(4'h7, 0, payload, 1, -1, "SIGN after SHIFT");
+        payload.delete();
+        build_good($urandom_range(6, 0), ptype, aux, payload);
+        send(ptype, aux, payload, 1, -1, "packet after SIGN");
+        while (drive_queue.size() > 200) @(posedge clk);
+      end
+      inject_pct = 0;
+      drain($sformatf("SIGN back to back, round %0d", round));
+      check_status("SIGN back to back");
+    end
   endtask
 
   // Random mix with backpressure everywhere and endpoint responses alongside
@@ -1165,6 +1263,7 @@ module tb_sequencer;
     phase_directed();
     phase_shift_rate();
     phase_errors();
+    phase_sign();
     phase_random(300, 0, 0, 0, 0);
     phase_random(300, 30, 30, 30, 20);
     link_errors = $urandom();

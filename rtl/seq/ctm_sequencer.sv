@@ -51,6 +51,7 @@ module ctm_sequencer
   localparam logic [15:0] STATUS_LEN_ALL = 16'd1;
   localparam logic [15:0] STATUS_LEN_MASK = 16'(1 + MASK_WORDS);
   localparam logic [15:0] WRAP_LEN_MAX = 16'(CTL_PKT_MAX - 1);
+  localparam logic [15:0] SIGN_LEN = 16'd3;
   localparam logic [15:0] ERROR_COUNT_MAX = 16'hFFFF;
   localparam ep_id_t NO_ENDPOINT = 8'hFF;
 
@@ -74,7 +75,8 @@ module ctm_sequencer
     CTL_LAUNCH,
     CTL_UNLOAD,
     CTL_STATUS,
-    CTL_WRAP
+    CTL_WRAP,
+    CTL_SIGN
   } ctl_kind_e;
 
   typedef enum logic [1:0] {
@@ -141,6 +143,8 @@ module ctm_sequencer
   status_ctl_t status_ctl;
   launch_t launch;
   unload_t unload;
+  sign_ctl_t sign_ctl;
+  sign_id_t sign_id;
   msg_hdr_t out_header;
   logic unused_fields;
   logic [ENDPOINTS-1:0] ep_select;
@@ -181,7 +185,12 @@ module ctm_sequencer
         in_length_ok = (in_hdr.length == STATUS_LEN_ALL) || (in_hdr.length == STATUS_LEN_MASK);
       end
       PKT_WRAP: in_length_ok = (in_hdr.length != 16'd0) && (in_hdr.length <= WRAP_LEN_MAX);
-      PKT_IDLE, PKT_CFG_DONE, PKT_STATUS_RSP, PKT_UNLOAD_DATA, PKT_WRAP_DATA, PKT_ERROR, PKT_SYNC:
+      PKT_SIGN: begin
+        in_kind = CTL_SIGN;
+        in_length_ok = in_hdr.length == SIGN_LEN;
+      end
+      PKT_IDLE, PKT_CFG_DONE, PKT_STATUS_RSP, PKT_UNLOAD_DATA, PKT_WRAP_DATA, PKT_ERROR,
+          PKT_SIGN_RSP, PKT_SYNC:
       in_known = 1'b0;
       default: in_known = 1'b0;
     endcase
@@ -195,6 +204,8 @@ module ctm_sequencer
   assign status_ctl = status_ctl_t'(buffer_q[0]);
   assign launch = launch_t'(buffer_q[0]);
   assign unload = unload_t'(buffer_q[0]);
+  assign sign_ctl = sign_ctl_t'(buffer_q[0]);
+  assign sign_id = sign_id_t'(buffer_q[1]);
   assign out_header = msg_hdr_t'(out_q.data);
 
   // Collect the fields that are checked by the endpoints or reserved
@@ -208,6 +219,8 @@ module ctm_sequencer
     status_ctl.reserved,
     launch.reserved,
     unload.reserved,
+    sign_ctl.reserved,
+    sign_id.reserved,
     out_header.reserved,
     out_header.tag,
     out_header.arg
@@ -221,7 +234,7 @@ module ctm_sequencer
         CTL_STATUS: ep_select[ep] = status_ctl.all_domains || buffer_q[1+ep/32][ep%32];
         CTL_UNLOAD: ep_select[ep] = unload.ep == ep_id_t'(ep);
         CTL_WRAP: ep_select[ep] = buffer_q[0][EP_ID_W-1:0] == ep_id_t'(ep);
-        CTL_LAUNCH: ep_select[ep] = 1'b0;
+        CTL_LAUNCH, CTL_SIGN: ep_select[ep] = 1'b0;
         default: ep_select[ep] = 1'b0;
       endcase
     end
@@ -406,6 +419,15 @@ module ctm_sequencer
                   push_word.data = {MSG_LAUNCH, 4'd0, 6'd0, launch.pulses, launch.groups};
                   state_d = ST_IDLE;
                 end
+
+                // SIGN has no mask word, so its two body words follow the header
+                CTL_SIGN: begin
+                  push_word.data = {
+                    MSG_SIGN, 4'd0, sign_ctl.check, sign_ctl.report, 6'd0, sign_ctl.groups
+                  };
+                  step_d = STEP_BODY;
+                  body_left_d = COUNT_W'(2);
+                end
                 CTL_UNLOAD: push_word.data = {MSG_UNLOAD, 4'd0, 8'd0, unload.cycles};
                 CTL_STATUS: push_word.data = {MSG_STATUS, 4'd0, status_ctl.tag, 16'd0};
                 CTL_WRAP: push_word.data = {MSG_WRAP, 4'd0, 8'd0, hdr_q.length - 16'd1};
@@ -431,13 +453,17 @@ module ctm_sequencer
                   push_word.eop = 1'b1;
                   state_d = ST_IDLE;
                 end
+                CTL_SIGN: ;
                 default: ;
               endcase
             end
 
-            // Send the CFG value, or the WRAP words one by one
+            // Send the CFG value, or the WRAP or SIGN words one by one
             STEP_BODY: begin
               push_word.data = buffer_q[1];
+              if (kind_q == CTL_SIGN && body_left_q == COUNT_W'(2)) begin
+                push_word.data = {16'd0, sign_id.sig_id};
+              end
               if (kind_q == CTL_CFG) begin
                 push_word.eop = 1'b1;
                 state_d = ST_CFG_WAIT;
@@ -672,8 +698,15 @@ module ctm_sequencer
   `CTM_ASSERT(write_tag_steps_by_one, clk_i, rst_ni,
               $changed(cfg_tag_q) |-> cfg_tag_q == $past(cfg_tag_q) + 16'd1)
   `CTM_ASSERT(response_fits, clk_i, rst_ni, rsp_load |-> rsp_load_last != '0)
+  `CTM_ASSERT(sign_without_mask, clk_i, rst_ni,
+              push_valid && state_q == ST_ISSUE && kind_q == CTL_SIGN |-> !push_word.mask)
+  `CTM_ASSERT(sign_two_body_words, clk_i, rst_ni,
+              state_q == ST_ISSUE && step_q == STEP_BODY && kind_q == CTL_SIGN |->
+                  body_left_q == COUNT_W'(1) || body_left_q == COUNT_W'(2))
 
   `CTM_COVER(shift_streams, clk_i, rst_ni, state_q == ST_SHIFT && frm_fire && out_take)
   `CTM_COVER(skid_used, clk_i, rst_ni, skid_valid_q)
+  `CTM_COVER(sign_issued, clk_i, rst_ni,
+             push_valid && push_word.eop && state_q == ST_ISSUE && kind_q == CTL_SIGN)
 
 endmodule
