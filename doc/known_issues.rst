@@ -52,11 +52,11 @@ Features not built or not passing
 ---------------------------------
 
 Signature compaction is specified in the interface specification (Signature compaction, SIGN and
-the SIGN rows of Where requests meet) but not built. The design discards a SIGN packet as a packet
-of an unknown type, with an ERROR response and an abort of every open pattern, answers no SIGN with
-a SIGN_RSP, and reads bit 6 of EP_SHAPE as reserved, so response modes 2 and 3 behave as modes 0 and
-1. The status bits of the signature counts and the void flag read 0. Every other feature of the
-interface specification is built.
+the SIGN rows of Where requests meet) but not built. The sequencer passes a SIGN packet on as
+MSG_SIGN, but the core side of the endpoint drops its two queue entries, so no SIGN is checked or
+answered with a verdict. The design reads bit 6 of EP_SHAPE as reserved, so response modes 2 and 3
+behave as modes 0 and 1. The status bits of the signature counts and the void flag read 0. Every
+other feature of the interface specification is built.
 
 Weaknesses
 ----------
@@ -66,6 +66,25 @@ Weaknesses
 
    * - weakness
      - reason and effect
+   * - environment of the SIGN ownership proof
+     - the proof has no WRAP queries and offers no core word while the domain is down. After a
+       heartbeat time-out the core side's response queue can still hold words until the flush
+       clears it, and those cycles are not covered. The harness reads the unit's missed check
+       pulse, query queue, assembly state and send flags by name, and the assembly states by their
+       encoding, so a renamed signal or a reordered state makes the proof fail until the harness is
+       updated.
+   * - completion taken at a core reset
+     - ``ctm_ep_rsp`` retires a SIGN without REPORT as soon as it takes the header word of its
+       completion, with no check one edge later as for the answers that it sends. If a core reset
+       tears the word taken at its edge into such a header, the SIGN counts neither a verdict nor a
+       missed check. The SIGN ownership proof counts such a word as a completion.
+   * - response assembly checks and torn words
+     - the assertions of ``ctm_ep_rsp`` on the header words that it takes (``status_tag_matches``,
+       ``wrap_chunk_owned``, ``status_answer_owned``, ``sign_answer_owned`` and ``wrap_final_pops``)
+       expect every header to be framed and tagged as the answer of the queue head. A torn word of
+       another form fires them, although the unit then drops what it took, as ``wrap_final_pops``
+       did in a run of ``tb_fv_ep_sign`` with random torn words. ``tb_fv_ep_sign`` keeps the type and
+       tag of its torn words for this reason.
    * - hold slack on ports before layout
      - ``make timing`` and ``make synth`` report negative hold slack on ports, because the
        constraints give the ports a hold window of 83 ps against the ideal clock, which the flops

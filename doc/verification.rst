@@ -405,7 +405,10 @@ Testbenches
      - unit
      - every packet type with the broadcast root and the egress, random masks, CFG holding later
        packets, CFG_DONE, ERROR and abort after each bad packet, SHIFT cut-through rate, root
-       status, egress CRC against zlib, resets, and the CFG_DONE sequence over 300 writes
+       status, egress CRC against zlib, resets, and the CFG_DONE sequence over 300 writes. SIGN
+       with each flag pair, held until its CRC word has been taken, with a failed CRC, cut after
+       each word, at lengths 0 to 63 other than 3, and between LAUNCH and SHIFT packets at full
+       rate and under backpressure
    * - ``tb_fabric``
      - unit
      - 8 x 17, 2 x 3 and 1 x 8, every word at every endpoint in order, mask substitution, endpoint
@@ -1588,7 +1591,8 @@ Formal
 ------
 
 SymbiYosys proves ordering, exactly-once delivery, queue limits, bounded waits, the merge of
-acknowledgments, the gating of shift pulses and the held outputs of the core wrapper in the units
+acknowledgments, the gating of shift pulses, the held outputs of the core wrapper and the ownership
+of SIGNs in the units
 listed below, at small sizes. Each unit has a harness in ``dv/formal/<unit>`` that instantiates the
 unit with free inputs and holds the properties, and a ``.sby`` file with one task per proof.
 ``make formal`` runs the tasks four at a time (``FORMAL_JOBS``) and then builds each harness in Verilator with a short
@@ -1636,6 +1640,26 @@ must come with scan enable high. A data entry of a live pattern leaves the queue
 of its last lane or of the pattern's last cycle. The first pulse of a pattern waits until the queue
 holds the pattern's entries or the hold level (QUEUE_DEPTH - 1 entries, or QUEUE_DEPTH / 2 for a
 packed group), unless the hold has timed out.
+
+The SIGN ownership proof places ``ctm_ep_rsp`` alone, with its queries, core answers, domain state
+and response backpressure as free inputs. The harness numbers each query by its slot in a ring of
+eight, which is also the query's tag and signature id, and follows the answers that the core side
+owes. These are the queries taken while the domain was up and not lost since, answered in the order
+they were taken. A core word must be the next word of such an answer or of a chunk of unload data,
+except in the last cycle before the domain is lost, where it can be any word because a core reset
+can tear it. The harness counts the owned SIGNs taken, the SIGN_RSP responses that leave, the
+completions of SIGNs without REPORT that the unit takes, and the missed checks that the unit counts.
+The SIGNs taken must equal those answered, dropped on completion or missed without REPORT, plus those
+still in the unit's query queue or on its output. The SIGNs taken with REPORT must equal those
+answered plus those still held. Every ending must belong to the oldest query that the harness holds.
+A SIGN_RSP has three words and the SIGN's own id, and with CHECK set it has the domain-down code
+exactly when the SIGN counted a missed check. A domain-down answer carries 0. A dropped completion
+must belong to a SIGN taken while the domain was up and not lost since, and a missed check to a SIGN
+with CHECK whose domain has been lost since it was taken. The missed check count rises by one for
+each missed check, stops at ``16'hFFFF`` and restarts from the checks of the same cycle after a
+CLEAR. Further assertions tie each entry of the unit's query queue, its assembly state and the
+response on its output to the harness. With them the properties are inductive, and smtbmc closes
+the proof by k-induction at depth 6.
 
 The wrapper proof places one ``ctm_wrapper`` with one input cell, one output cell and two two-bit
 cells, one of them on a clock pin, with test mode tied low. The harness follows the WIR as the
@@ -1718,10 +1742,20 @@ level.
      - one input, one output and two two-bit cells, one on a clock pin, STOP_PULSES 4 and 16
      - abc pdr
      - proved unbounded
+   * - every owned SIGN ends as one SIGN_RSP, one dropped completion or one missed check, or is still
+       held by the unit, a SIGN with REPORT gets exactly one SIGN_RSP with its own id, the
+       domain-down code comes exactly with a missed check, each ending belongs to the oldest query,
+       and the missed check count rises by one per missed check
+     - ``ctm_ep_rsp``
+     - its own queue of 4 queries, slot numbers as tags and ids
+     - smtbmc yices
+     - proved unbounded, k-induction of depth 6
 
 Each ``.sby`` file also has a cover task, which shows that the marked word reaches each observer,
-that the queues fill, that the bounds of the waiting properties are reached, and that the wrapper
-shifts and transfers with its clock pin settled, so none of the proofs holds vacuously.
+that the queues fill, that the bounds of the waiting properties are reached, that the wrapper
+shifts and transfers with its clock pin settled, and that an owned SIGN is answered by the core,
+answered with the domain-down code, dropped on completion and missed without an answer, so none of
+the proofs holds vacuously.
 
 ``make formal`` passed all 25 tasks and the eight testbenches (``33 passed, 0 failed``) in the
 ``.ci/run`` of the current design, beside the other CI jobs on 8 cores. Earlier runs beside the CI
@@ -1734,7 +1768,11 @@ too high and a flush on the write reset alone in the async FIFO, and in the hop 
 before its endpoint takes it and a buffer that ignores the word passed straight through. The same
 was done for the later proofs, which failed on a root that forks when any one branch has a credit,
 a root that gives every branch the mask of branch 0, a chain end whose neutral value counts one
-missed endpoint, and a shift control that also fires a pulse at every stall.
+missed endpoint, and a shift control that also fires a pulse at every stall. The SIGN ownership proof
+failed on a missed check counted for a SIGN without CHECK, a completion dropped with REPORT set, a
+domain-down SIGN_RSP left out and a SIGN_RSP that leaves its query in the queue.
+``scripts/run_formal.sh ep_sign`` passed (``3 passed, 0 failed``), with the proof in 7 s and the cover
+task in 3 s. It has not been part of a ``.ci/run``.
 
 The proofs rest on these assumptions about the inputs. Each harness starts in reset. The broadcast
 root sees one write at a time, at most 17 missed endpoints per branch, and a branch that has reported
@@ -1744,7 +1782,9 @@ returns a credit only for a word that it holds. Each endpoint answers the acknow
 a missed count of 0 or 1, and with its own id when it missed. The shift control gets only the
 commands that the dispatcher passes it (shift data, START, END, ABORT, LAUNCH and UNLOAD), in any
 order, with the pattern and unload sizes of the table, and the queue can be flushed in any cycle.
-Other inputs are free.
+The response assembly gets STATUS and SIGN queries only, every SIGN with CHECK or REPORT set, and
+core words as described above, with none while its domain is down. A lost domain stays down for at
+least two cycles. Other inputs are free.
 
 Some sizes are reduced so that the proofs end in minutes. The broadcast root's tag, missed count
 and endpoint id fields are masked to 3 bits in the proof. The hop proof compares bit 0 of each word
@@ -1755,7 +1795,11 @@ words elsewhere, with DEPTH 4 and 16 for the async FIFO, 3 and 8 inputs for the 
 branches for the broadcast root, and DEPTH 4 for the hop. They run the root fork at 8 branches of
 17 hops and at the proof size, the acknowledgment chain on 2 branches of 17 hops and 1 branch of 3,
 and the shift control at 16 chains with QUEUE_DEPTH 16 and patterns of up to 40 cycles, and at the
-proof size.
+proof size. The SIGN ownership testbench runs the proof harness for three rounds of 20,000 cycles,
+with the domain up, with losses, and with torn words, stalls on both sides and resets. After each
+round it keeps the domain up and fails unless every query has ended within 400 cycles. Its torn
+words keep the type and tag of the answer that is due, because the unit's own assertions expect
+that of every header it takes.
 
 A clock is a free input under the multiclock model, so one clock cycle takes at least two solver
 steps. The hop inside a branch is proved only to the stated depth, because abc pdr did not close it
