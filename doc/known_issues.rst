@@ -52,11 +52,15 @@ Features not built or not passing
 ---------------------------------
 
 Signature compaction is specified in the interface specification (Signature compaction, SIGN and
-the SIGN rows of Where requests meet) but not built. The sequencer passes a SIGN packet on as
-MSG_SIGN, but the core side of the endpoint drops its two queue entries, so no SIGN is checked or
-answered with a verdict. The design reads bit 6 of EP_SHAPE as reserved, so response modes 2 and 3
-behave as modes 0 and 1. The status bits of the signature counts and the void flag read 0. Every
-other feature of the interface specification is built.
+the SIGN rows of Where requests meet) and built in the sequencer and the endpoint. The core side
+compacts signature-mode loads into ``ctm_ep_misr``, keeps the void flag, executes ``CMD_SIGN`` and
+``CMD_SEXPECT`` entries with their completions and reports the new fields of status words 0 and 2.
+The network side slices the two signature modes, takes a SIGN message as a ``CMD_SIGN`` and a
+``CMD_SEXPECT`` entry, owns every SIGN with CHECK or REPORT set, answers it with the domain-down code
+and counts its missed check when the domain is down, and sends the SIGN_RSP of a core completion.
+``tb_ep_core`` and ``tb_endpoint`` test them. The sequencer holds a SIGN packet until its CRC word
+has checked and passes it on as MSG_SIGN, which ``tb_sequencer`` tests. No top-level test sends a
+SIGN yet. Every other feature of the interface specification is built.
 
 Weaknesses
 ----------
@@ -66,6 +70,22 @@ Weaknesses
 
    * - weakness
      - reason and effect
+   * - SIGN in mid-pattern
+     - a SIGN waits for the shift and compare pipelines to drain, and no command is dispatched from
+       its take until its completion has been written. A SIGN between the shift cycles of a pattern
+       therefore leaves at least six core cycles without a pulse, more while the response queue is
+       full, and counts no stall. The stall target of the interface specification is measured
+       without SIGNs inside patterns.
+   * - signature logic timing
+     - the MISR step, the SIGN stages and the SIGN logic of the network side (the slicer's second
+       entry and its split by response mode, the SIGN entries of ``ctm_ep_rsp``) and the SIGN issue
+       of the sequencer have been through no ``make synth`` or ``make pnr`` run. The one-stage claims
+       of Microarchitecture (Signature register) rest on the logic as written.
+   * - signature tests
+     - ``tb_ep_core``, ``tb_endpoint`` and ``tb_sequencer`` send SIGNs. The top-level tests send
+       none. The ``ep_shift`` proof covers the void flag on abort events and the compacted flag, the
+       ``ep_sign`` proof covers the ownership of SIGNs in ``ctm_ep_rsp``, and no proof covers the MISR
+       or SIGN execution. The mutant table has no row on the signature logic.
    * - environment of the SIGN ownership proof
      - the proof has no WRAP queries and offers no core word while the domain is down. After a
        heartbeat time-out the core side's response queue can still hold words until the flush
@@ -277,6 +297,21 @@ Weaknesses
      - the scoreboard ignores the stall count outside the target run, the dropped count of a domain
        that has been down, and, after a cut or a network reset, the root's count of words accepted
        by the framer.
+   * - missed checks of SIGNs dropped at a down domain
+     - a SIGN with CHECK set that arrives while the domain is down is counted as missed when its
+       entry reaches the head of the outstanding list of ``ctm_ep_rsp``, after the queries ahead of
+       it are answered. If the domain comes back up and a CLEAR reaches the endpoint before that,
+       the count is taken after the clear, as for a SIGN retired by a loss of domain.
+   * - domain loss inside a SIGN completion
+     - ``tb_endpoint`` never takes the domain down between the header and the data word of a SIGN
+       completion, so it does not reach the branch of ``ctm_ep_rsp`` that leaves such a completion
+       for the local answer (line coverage of its seed 1 run). The same holds there for status
+       answers and unload chunks. The coverage of the other tests was not read for this branch.
+   * - owed SIGNs without REPORT in the endpoint testbench
+     - the core side answers such a SIGN with nothing that leaves the endpoint, so the unit model of
+       ``tb_endpoint`` takes it as executed once a later response arrives or the test waits for its
+       responses. The directed cases that take a domain down with such a SIGN keep it behind slow
+       shift data, so that it cannot have executed.
    * - runs outside the make targets
      - the reader rate on the macro models and the ``targets_tiles.tam`` and ``targets_cores.tam``
        programs are run by hand only.

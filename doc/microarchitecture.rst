@@ -264,7 +264,11 @@ The forward lane carries ``fwd_t`` beats: a 32-bit word, ``sop`` on the first wo
      - signature id word (bits 15:0), expected signature word
 
 An END word with ``good`` clear, and every ``MSG_ABORT``, aborts the open pattern of every endpoint
-and clears its chain-valid flag. The sequencer sends ``MSG_ABORT`` after every packet that it
+and clears its chain-valid flag. The slicer pushes a ``CMD_END`` for every SHIFT packet at every
+endpoint whose domain is up, whether or not its group was in the packet, so the END of a packet whose
+CRC fails reaches every core side with verdict 0 and sets its void flag. ``MSG_ABORT`` becomes a
+``CMD_ABORT`` at every endpoint, and a write to EP_GROUP, EP_SHAPE or EP_LENGTH pushes one while the
+domain is up. No abort event needs a command of its own. The sequencer sends ``MSG_ABORT`` after every packet that it
 discards and after every framing error.
 
 Return path
@@ -332,7 +336,19 @@ The two entries of a SIGN are pushed in consecutive cycles and only when the que
 both, so the core side never holds a ``CMD_SIGN`` at the head without its ``CMD_SEXPECT`` close
 behind. In signature mode the slicer puts the mask bits of each cycle in the mask field and zeros in
 the expected field. In signature unmasked mode it sets every mask bit, and the core side keeps the
-chains at and above the chain count out of the MISR.
+chains at and above the chain count out of the MISR. The response mode is registered at the pattern
+start beside the chain count and selects the split in the pipeline stage that already separates
+stimulus, expected and mask, so the window and issue paths are unchanged.
+
+``ctm_ep_net`` selects a SIGN by the EP_GROUP value that it holds when the header arrives, keeps the
+signature id from the second word and hands the slicer one ``CMD_SIGN`` request with the expected
+signature beside it. The slicer grants the request only while the queue has an entry free for every
+command in flight plus two. It holds the expected signature and issues ``CMD_SEXPECT`` in the next
+cycle. Nothing else can issue in that cycle, because no SHIFT word reaches the slicer in the cycle
+after a message ends, the accumulator had no complete cycle at the grant, and requests are refused.
+Both entries carry the drop flag taken at the grant, and a ``CMD_SEXPECT`` is pushed only right
+behind a pushed ``CMD_SIGN``. A SIGN with both flags clear that is dropped at a down domain counts
+one dropped command. Its ``CMD_SEXPECT`` and every owned SIGN are never counted.
 
 A group of up to eight chains packs its shift cycles so that the queue holds more of them. Each of
 the three 16-bit fields of ``cmd_shift_t`` is split into lanes of 4 bits (up to four chains) or 8
@@ -385,6 +401,21 @@ side sends it as SIGN_RSP with the signature id that it kept when REPORT is set,
 otherwise. Unload and wrapper data
 come in chunks of at most five words, and the network side numbers the chunks.
 
+``ctm_ep_rsp`` keeps each SIGN with CHECK or REPORT set in its four-entry list of status queries and
+WRAP packets (see `Wrapper controller`_), with the signature id and both flags. The entry is pushed
+as the SIGN is handed to the slicer and is bound when the domain is up then. The core's completion
+retires a bound entry. With REPORT set its data word becomes a SIGN_RSP of length 2, and without
+REPORT the entry leaves as the completion's header is taken and the data word is skipped. An unbound
+entry at the head of the list is retired locally once the slicer is idle. It counts one missed check
+when CHECK is set and is answered with code 3 and data word 0 when REPORT is set. The lane waits at
+a SIGN only while the list is full, which the local answers drain while the domain is down.
+
+The missed check count is held in ``ctm_ep_rsp`` and goes into bits 31:16 of status word 4, in
+local and core answers alike. ``ctm_ep_net`` flags a CLEAR that selects the endpoint while the
+domain is up as the write passes, and a check missed in the same network cycle counts after the
+clear. Core answers keep every core-held bit of word 0 and get only the down and missed flags
+patched in.
+
 ``ctm_ep_rsp`` copies every answer into its assembly buffer before it offers the response. The
 queue's read side is reset with its write side when the core domain goes down, and a response that
 had only partly left would block the merges of the return path. The buffer holds the five data
@@ -399,6 +430,51 @@ and the network side sends the chunk once it is whole. The packer feeds an 8-wor
 unload pulse is issued only while that buffer has room for the words of every pulse in flight plus
 a final partial word. Four queue entries cover the pointer round trip while the network side sends
 the previous chunk.
+
+Signature register
+------------------
+
+``ctm_ep_misr`` sits in the core domain beside ``ctm_ep_compare`` and takes the same aligned sample
+stream from ``ctm_ep_shift``: the sample of the edge that carries each pulse and the mask bits of
+the same shift cycle. At ``CMD_START`` the shift control marks the load compacted when its mode is a
+signature mode and chain-valid is set, and the core side keeps that flag and the chain count (0 read
+as 1, above 16 as 16) from the start event until the next one. The register steps on every sample
+of a compacted load. A step is one AND of sample, mask and chain decode and one XOR of up to three
+inputs per bit, all from flops, so the input word is not registered.
+
+The shift control raises ``void_o`` when it dispatches a ``CMD_ABORT`` or a ``CMD_END`` with verdict
+0, during a flush, and when a signature load starts with chain-valid clear. This is the dispatch
+cycle of the command, so the void flag follows command order against a SIGN.
+
+A SIGN executes in four steps, and the dispatcher takes no other command from the first step until
+the completion has been written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - action
+   * - take
+     - ``CMD_SIGN`` is at the head of the two-entry buffer with its ``CMD_SEXPECT`` in the second
+       entry, and the shift and compare pipelines are empty, as for STATUS and CFG. Both entries
+       leave the buffer. The signature, the void flag, the flags, the id and the expected value
+       are registered, the register clears to 0 and the void flag clears unless it is set in the
+       same cycle.
+   * - verdict
+     - the 32-bit equality of signature and expected value gives the ``sign_code_e`` verdict
+   * - merge
+     - a CHECK's outcome enters the committed results of ``ctm_ep_compare`` (fail, failing and void
+       signatures, first failure), and the completion starts
+   * - completion
+     - a ``core_rsp_hdr_t`` word and the signature word, with ``last``, for a SIGN with CHECK or
+       REPORT set
+
+Because no command is dispatched during these steps, a commit of compare results never meets a
+merge, and a STATUS or CLEAR behind the SIGN sees its outcome. A SIGN in the middle of a pattern
+therefore delays the next pulse by the pipeline drain and the SIGN steps, without counting a stall.
+A flush after the take drops the completion, because the network side forgets its SIGNs in the same
+reset, but the check still counts in the committed results. SIGN entries still in the buffer are
+dropped with it.
 
 Wrapper controller
 ------------------
