@@ -52,15 +52,15 @@ Features not built or not passing
 ---------------------------------
 
 Signature compaction is specified in the interface specification (Signature compaction, SIGN and
-the SIGN rows of Where requests meet) and built in the endpoint only. The core side compacts
-signature-mode loads into ``ctm_ep_misr``, keeps the void flag, executes ``CMD_SIGN`` and
+the SIGN rows of Where requests meet) and built in the sequencer and the endpoint. The core side
+compacts signature-mode loads into ``ctm_ep_misr``, keeps the void flag, executes ``CMD_SIGN`` and
 ``CMD_SEXPECT`` entries with their completions and reports the new fields of status words 0 and 2.
 The network side slices the two signature modes, takes a SIGN message as a ``CMD_SIGN`` and a
 ``CMD_SEXPECT`` entry, owns every SIGN with CHECK or REPORT set, answers it with the domain-down code
 and counts its missed check when the domain is down, and sends the SIGN_RSP of a core completion.
-``tb_ep_core`` and ``tb_endpoint`` test them. The sequencer still discards a SIGN packet as a packet
-of an unknown type, with an ERROR response and an abort of every open pattern, so no SIGN reaches an
-endpoint from the block's ports. Every other feature of the interface specification is built.
+``tb_ep_core`` and ``tb_endpoint`` test them. The sequencer holds a SIGN packet until its CRC word
+has checked and passes it on as MSG_SIGN, which ``tb_sequencer`` tests. No top-level test sends a
+SIGN yet. Every other feature of the interface specification is built.
 
 Weaknesses
 ----------
@@ -78,14 +78,33 @@ Weaknesses
        without SIGNs inside patterns.
    * - signature logic timing
      - the MISR step, the SIGN stages and the SIGN logic of the network side (the slicer's second
-       entry and its split by response mode, the SIGN entries of ``ctm_ep_rsp``) have been through no
-       ``make synth`` or ``make pnr`` run. The one-stage claims of Microarchitecture (Signature
-       register) rest on the logic as written.
+       entry and its split by response mode, the SIGN entries of ``ctm_ep_rsp``) and the SIGN issue
+       of the sequencer have been through no ``make synth`` or ``make pnr`` run. The one-stage claims
+       of Microarchitecture (Signature register) rest on the logic as written.
    * - signature tests
-     - ``tb_ep_core`` and ``tb_endpoint`` send SIGNs. The top-level tests send none, because the
-       sequencer discards a SIGN packet. The ``ep_shift`` proof covers the void flag
-       on abort events and the compacted flag, and no proof covers the MISR or SIGN execution. The
-       mutant table has no row on the signature logic.
+     - ``tb_ep_core``, ``tb_endpoint`` and ``tb_sequencer`` send SIGNs. The top-level tests send
+       none. The ``ep_shift`` proof covers the void flag on abort events and the compacted flag, the
+       ``ep_sign`` proof covers the ownership of SIGNs in ``ctm_ep_rsp``, and no proof covers the MISR
+       or SIGN execution. The mutant table has no row on the signature logic.
+   * - environment of the SIGN ownership proof
+     - the proof has no WRAP queries and offers no core word while the domain is down. After a
+       heartbeat time-out the core side's response queue can still hold words until the flush
+       clears it, and those cycles are not covered. The harness reads the unit's missed check
+       pulse, query queue, assembly state and send flags by name, and the assembly states by their
+       encoding, so a renamed signal or a reordered state makes the proof fail until the harness is
+       updated.
+   * - completion taken at a core reset
+     - ``ctm_ep_rsp`` retires a SIGN without REPORT as soon as it takes the header word of its
+       completion, with no check one edge later as for the answers that it sends. If a core reset
+       tears the word taken at its edge into such a header, the SIGN counts neither a verdict nor a
+       missed check. The SIGN ownership proof counts such a word as a completion.
+   * - response assembly checks and torn words
+     - the assertions of ``ctm_ep_rsp`` on the header words that it takes (``status_tag_matches``,
+       ``wrap_chunk_owned``, ``status_answer_owned``, ``sign_answer_owned`` and ``wrap_final_pops``)
+       expect every header to be framed and tagged as the answer of the queue head. A torn word of
+       another form fires them, although the unit then drops what it took, as ``wrap_final_pops``
+       did in a run of ``tb_fv_ep_sign`` with random torn words. ``tb_fv_ep_sign`` keeps the type and
+       tag of its torn words for this reason.
    * - hold slack on ports before layout
      - ``make timing`` and ``make synth`` report negative hold slack on ports, because the
        constraints give the ports a hold window of 83 ps against the ideal clock, which the flops
