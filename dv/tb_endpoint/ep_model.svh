@@ -161,6 +161,7 @@ class ep_model;
   // Open a pattern with the group's first word of a packet whose descriptor has pattern start set
   function void start_pattern(logic [15:0] pattern_id);
     cmd_start_t start;
+    bit valid_at_start;
     int shape_chains = clamp_chains(shape.chains);
     start = '0;
     start.length = length;
@@ -180,25 +181,29 @@ class ep_model;
     endcase
     acc.delete();
 
-    // A signature load compacts only when it starts with chain-valid set, and voids otherwise
-    compacting = mode_is_sign(mode) && chain_valid;
+    // Take a start while the last pattern is still open as a start with chain-valid clear. The
+    // chains then hold that pattern's stimulus rather than a captured response, so the load is
+    // neither compared nor compacted and voids the interval.
+    valid_at_start = chain_valid && !open;
+
+    // Compact a signature load only when it starts with chain-valid set, and void otherwise
+    compacting = mode_is_sign(mode) && valid_at_start;
     compacting_known = state_known || !mode_is_sign(mode);
     if (mode_is_sign(mode)) begin
       if (!state_known) begin
         misr_known = 0;
         if (!void_flag) void_known = 0;
-      end else if (!chain_valid) begin
+      end else if (!valid_at_start) begin
         set_void();
       end
     end
 
-    // A start while a pattern is open, or of a pattern of no cycles, is left open by the
-    // specification
-    if (open || length == 0) begin
-      state_known  = 0;
-      counts_known = 0;
-    end
-    if (mode != MODE_OFF && !chain_valid && unchecked != 16'hFFFF) unchecked++;
+    // Leave the counts open after a start that replaces an open pattern, whose abort count the
+    // specification does not give, and the state after a pattern of no cycles
+    if (open || length == 0) counts_known = 0;
+    if (length == 0) state_known = 0;
+    if (mode != MODE_OFF && !valid_at_start && unchecked != 16'hFFFF) unchecked++;
+    chain_valid = valid_at_start;
     open = 1;
     loaded = 0;
     complete = 0;

@@ -1527,6 +1527,35 @@ module tb_endpoint;
     wait_responses("intervals: unmasked");
   endtask
 
+  // A pattern start while the group's last pattern is still open, inside an interval
+  task automatic phase_sign_open_start();
+    logic [15:0] own_mask = 16'h0200;
+    word_t stream[$];
+    $display("[%0d] pattern start with the last pattern open", cycle);
+    set_group_mode(1'b1, 4'd9, 5, MODE_SIGN, 2, 6, "open start");
+    sign_pattern(4'd9, 2, 16'h5201);
+    send_sign(own_mask, 1'b0, 1'b0, 16'h5301, $urandom());
+
+    // Load a compacted pattern and check it before its launch
+    for (int i = 0; i < 2; i++) stream.push_back($urandom());
+    send_shift(1, 0, 4'd9, 1, 16'h5202, stream, 1);
+    send_sign(own_mask, 1'b1, 1'b1, 16'h5302, model.misr);
+    expect_sign_code(SIGN_PASS, "open start: loaded pattern before its launch");
+
+    // Start the next pattern with no launch between
+    send_shift(1, 0, 4'd9, 1, 16'h5203, stream, 1);
+    send_sign(own_mask, 1'b1, 1'b1, 16'h5303, model.misr);
+    expect_sign_code(SIGN_VOID, "open start: pattern start with the last pattern open");
+
+    // Launch it and compact the load behind it
+    send_launch(own_mask, 2'd1);
+    sign_pattern(4'd9, 2, 16'h5204);
+    send_sign(own_mask, 1'b1, 1'b1, 16'h5304, model.misr);
+    expect_sign_code(SIGN_PASS, "open start: load after the launch of the later pattern");
+    wait_quiet("open start");
+    wait_responses("open start");
+  endtask
+
   initial begin
     fwd_valid = 1'b0;
     rsp_ready = 1'b0;
@@ -1561,6 +1590,7 @@ module tb_endpoint;
     phase_sign_intervals();
     $display("[%0d] random patterns with owned SIGNs", cycle);
     random_patterns(60, "random signatures", 1);
+    phase_sign_open_start();
     $display("[%0d] %0d SIGN_RSP answers, %0d with the code and %0d with the MISR value checked",
              cycle, sign_answers, sign_codes_checked, sign_values_checked);
     $display("[%0d] %0d commands and %0d responses checked", cycle, commands_seen, responses_seen);
