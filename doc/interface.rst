@@ -1309,6 +1309,13 @@ Where requests meet
    * - a network reset during a response
      - the tester receives whole words of it up to the cut and none after it, and output restarts
        with a whole response (see `Output`_)
+   * - a pattern start while the group's last pattern is still open (loaded or not, but not
+       launched)
+     - the new pattern replaces the open one, which is neither captured nor counted as an abort.
+       The chains hold stimulus rather than a captured response, so the new load is taken as one
+       that starts with chain-valid clear: it counts as unchecked in compare and signature modes,
+       is neither compared nor compacted, and in a signature mode it voids the interval in which
+       it starts.
    * - a SIGN behind queued shift data
      - executes after them, in command order, also in the middle of a pattern
    * - a SIGN and a CLEAR

@@ -313,14 +313,10 @@ Weaknesses
        responses. The directed cases that take a domain down with such a SIGN keep it behind slow
        shift data, so that it cannot have executed.
    * - pattern start with the last pattern open
-     - the interface specification separates the patterns of a group by a LAUNCH and does not say
-       what a pattern start does while the group's last pattern is still open. The endpoint then
-       takes the new load as one that starts with chain-valid clear, because the chains hold the
-       stimulus of the pattern that was not launched rather than a captured response. The load
-       counts as unchecked, is neither compared nor compacted, and voids the signature interval in
-       which it starts. The unit models of ``tb_ep_core`` and ``tb_endpoint`` and the ``ep_shift``
-       proof follow this rule. Whether the replaced pattern counts an abort is not given, so the
-       unit model of ``tb_endpoint`` stops checking the counts after such a start.
+     - the interface specification (Where requests meet) now gives the outcome, and the unit
+       models of ``tb_ep_core`` and ``tb_endpoint`` and the ``ep_shift`` proof follow it. The unit
+       model of ``tb_endpoint`` still stops checking the counts after such a start, because it was
+       written before the specification said that the replaced pattern counts no abort.
    * - runs outside the make targets
      - the reader rate on the macro models and the ``targets_tiles.tam`` and ``targets_cores.tam``
        programs are run by hand only.
