@@ -251,6 +251,7 @@ module ctm_ep_rsp
       last_idx_q    <= '0;
       chunk_type_q  <= PKT_UNLOAD_DATA;
       chunk_final_q <= 1'b0;
+      sign_code_q   <= '0;
       chunk_seq_q   <= '0;
       wrap_seq_q    <= '0;
     end else begin
