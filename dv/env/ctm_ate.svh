@@ -13,7 +13,7 @@ class ctm_group;
   int chains;
   int length;
   int divider;
-  bit compare;
+  bit [1:0] mode;
   real period_ns;
 
   // Words of the current pattern
@@ -26,6 +26,13 @@ class ctm_group;
   int last_pulses;
   real deficit;
 
+  // Signature of the open interval, with the MISR input of each cycle of the current load. Cycles
+  // are folded in once all of their words have been sent.
+  bit [31:0] misr;
+  bit [15:0] inputs[$];
+  bit compacted;
+  int folded;
+
   function new(int id);
     this.id = id;
     last_pattern = -1;
@@ -33,7 +40,23 @@ class ctm_group;
   endfunction
 
   function int bits_per_cycle();
-    return compare ? 3 * chains : chains;
+    return cycle_bits(mode, chains);
+  endfunction
+
+  function bit sign_mode();
+    return mode == ModeSign || mode == ModeSignUnmasked;
+  endfunction
+
+  // Step the signature over the cycles of the current load whose bits have all been sent
+  function void fold();
+    int done;
+    if (!compacted) return;
+    done = sent * 32 / bits_per_cycle();
+    if (done > inputs.size()) done = inputs.size();
+    while (folded < done) begin
+      misr = misr_step(misr, inputs[folded]);
+      folded++;
+    end
   endfunction
 
   // Payload bits in bits per nanosecond at the slowest member's shift rate
@@ -162,7 +185,7 @@ class ctm_ate;
 
   // Configure a group with three endpoint-register writes
   function void group(int id, const ref int eps[$], input int chains, input int length,
-                      input int divider, input bit compare, ref ctm_packet out[$]);
+                      input int divider, input bit [1:0] mode, ref ctm_packet out[$]);
     ctm_group g;
     bit all;
     if (groups[id] != null && groups[id].remaining() > 0)
@@ -172,13 +195,13 @@ class ctm_ate;
     g.chains = chains;
     g.length = length;
     g.divider = divider;
-    g.compare = compare;
+    g.mode = mode;
     g.period_ns = 0.0;
     foreach (eps[i]) if (core_period_ns[eps[i]] > g.period_ns) g.period_ns = core_period_ns[eps[i]];
     groups[id] = g;
     all = eps.size() == num_ep;
     out.push_back(cfg(all, eps, RegEpGroup, 16'h10 | 16'(id)));
-    out.push_back(cfg(all, eps, RegEpShape, {8'(divider), 2'b0, compare, 5'(chains)}));
+    out.push_back(cfg(all, eps, RegEpShape, {8'(divider), 1'b0, mode, 5'(chains)}));
     out.push_back(cfg(all, eps, RegEpLength, 16'(length)));
   endfunction
 
@@ -199,6 +222,10 @@ class ctm_ate;
     if (!patterns.has(g.chains, g.length, pattern, 0)) begin
       error($sformatf("no pattern %0d for shape %0dx%0d", pattern, g.chains, g.length));
     end
+    g.fold();
+    g.inputs.delete();
+    g.folded = 0;
+    g.compacted = g.sign_mode() && g.last_pattern >= 0;
     g.stream.delete();
     g.sent = 0;
     g.pattern = pattern;
@@ -217,10 +244,32 @@ class ctm_ate;
       int flop;
       flop = g.length - 1 - t;
       for (int c = 0; c < g.chains; c++) cycle.push_back(stimulus[c][flop]);
-      if (g.compare) begin
-        for (int c = 0; c < g.chains; c++) cycle.push_back(response[c][flop]);
-        for (int c = 0; c < g.chains; c++) cycle.push_back((random_word() & 7) != 0);
-      end
+      case (g.mode)
+        ModeCompare: begin
+          for (int c = 0; c < g.chains; c++) cycle.push_back(response[c][flop]);
+          for (int c = 0; c < g.chains; c++) cycle.push_back((random_word() & 7) != 0);
+        end
+
+        // Masked positions enter the signature as 0
+        ModeSign: begin
+          bit [15:0] entered;
+          entered = 0;
+          for (int c = 0; c < g.chains; c++) begin
+            bit mask;
+            mask = (random_word() & 7) != 0;
+            cycle.push_back(mask);
+            entered[c] = response[c][flop] & mask;
+          end
+          g.inputs.push_back(entered);
+        end
+        ModeSignUnmasked: begin
+          bit [15:0] entered;
+          entered = 0;
+          for (int c = 0; c < g.chains; c++) entered[c] = response[c][flop];
+          g.inputs.push_back(entered);
+        end
+        default: ;
+      endcase
       foreach (cycle[i]) begin
         word[filled] = cycle[i];
         filled++;
@@ -494,6 +543,9 @@ class ctm_ate;
       ctm_group g;
       g = groups[ids[i]];
       if (g == null) continue;
+      g.fold();
+      g.inputs.delete();
+      g.folded = 0;
       g.last_pattern = g.pattern;
       g.last_pulses  = pulses;
       g.stream.delete();
@@ -501,6 +553,45 @@ class ctm_ate;
     end
     payload.push_back({14'h0, 2'(pulses), mask});
     out.push_back(make_packet(PktLaunch, 0, payload, $sformatf("LAUNCH mask 'h%04h", mask)));
+  endfunction
+
+  // Close the interval of each group. By default the expected signature is the one that the
+  // group's loads since its last SIGN give, and groups that expect different values get a packet
+  // each.
+  function void sign(const ref int ids[$], input bit check, input bit report, input int id,
+                     input bit given, input bit [31:0] value, ref ctm_packet out[$]);
+    bit [31:0] expected[$];
+    bit [15:0] masks[$];
+    foreach (ids[i]) begin
+      ctm_group g;
+      bit [31:0] wanted;
+      int slot;
+      g = groups[ids[i]];
+      if (g == null) begin
+        error($sformatf("sign for unknown group g%0d", ids[i]));
+        continue;
+      end
+      g.fold();
+      wanted = given ? value : g.misr;
+      g.misr = 0;
+      slot = -1;
+      foreach (expected[k]) if (expected[k] == wanted) slot = k;
+      if (slot < 0) begin
+        expected.push_back(wanted);
+        masks.push_back(0);
+        slot = expected.size() - 1;
+      end
+      masks[slot][ids[i]] = 1'b1;
+    end
+    foreach (expected[k]) begin
+      bit [31:0] payload[$];
+      payload.push_back({check, report, 14'h0, masks[k]});
+      payload.push_back({16'h0, 16'(id)});
+      payload.push_back(expected[k]);
+      out.push_back(make_packet(PktSign, 0, payload, $sformatf(
+                    "SIGN %0d mask 'h%04h expected %08h%s%s", id, masks[k], expected[k],
+                    check ? " check" : "", report ? " report" : "")));
+    end
   endfunction
 
   function void flush(ref ctm_packet out[$]);
@@ -525,11 +616,11 @@ class ctm_ate;
       "desc":  p.words[1] ^= 32'h0000_0008;
       "len":   p.words[0] ^= 32'h0000_0010;
       "type": begin
-        p.words[0] = make_header(4'd7, p.words[0][19:16], p.words[0][15:0]);
+        p.words[0] = make_header(PktUnused, p.words[0][19:16], p.words[0][15:0]);
         p.words[length+1] = packet_crc(p.words, length + 1);
       end
       "typecrc": begin
-        p.words[0] = make_header(4'd7, p.words[0][19:16], p.words[0][15:0]);
+        p.words[0] = make_header(PktUnused, p.words[0][19:16], p.words[0][15:0]);
         p.words[length+1] = ~packet_crc(p.words, length + 1);
       end
       "fit": begin

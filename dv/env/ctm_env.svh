@@ -128,6 +128,21 @@ class ctm_env;
     for (int e = 0; e < cfg.num_ep; e++) begin
       model.ep[e].chain_known = 0;
     end
+    model.noise_seed ^= seed;
+
+    // Stop at once when the MISR steps differ from the specification's example, because every
+    // signature prediction would be wrong
+    begin
+      string error;
+      error = misr_example_error();
+      if (error != "") begin
+        $error("MISR does not match the worked example: %s", error);
+        check(0, {"MISR matches the worked example: ", error});
+        finish();
+      end
+      check(1, "MISR matches the worked example");
+      $display("[env] MISR steps match the worked example of the specification");
+    end
   endfunction
 
   function void check(bit ok, string what);
@@ -308,7 +323,7 @@ class ctm_env;
       if (vif.tp_out_valid === 1'b1) begin
         if (cut_header_due) begin
           check(header_ok(vif.tp_out_data[31:0]) && vif.tp_out_data[31:28] >= RspCfgDone &&
-                  vif.tp_out_data[31:28] <= RspError, $sformatf(
+                  vif.tp_out_data[31:28] <= RspSign, $sformatf(
                 "first word after the network reset heads a response (%016h)", vif.tp_out_data));
           cut_header_due = 0;
         end
@@ -462,7 +477,7 @@ class ctm_env;
       length = header[15:0];
       if (!header_ok(
               header
-          ) || header[31:28] < RspCfgDone || header[31:28] > RspError || length < 1 ||
+          ) || header[31:28] < RspCfgDone || header[31:28] > RspSign || length < 1 ||
               length > 6) begin
         check(0, $sformatf("bad response header %08h", header));
         void'(rx_q.pop_front());
@@ -1242,7 +1257,18 @@ class ctm_env;
         parse_ep_list(option(tokens, "ep", "all"), cfg.num_ep, eps);
         ate.group(tokens[1].substr(1, tokens[1].len() - 1).atoi(), eps, option(tokens, "chans", "1"
                   ).atoi(), option(tokens, "len", "1").atoi(), option(tokens, "div", "1").atoi(),
-                  option(tokens, "cmp", "on") == "on", packets);
+                  response_mode(option(tokens, "cmp", "on")), packets);
+      end
+      "sign": begin
+        string value;
+        group_list(tokens[1], ids);
+        value = option(tokens, "exp", "");
+        ate.sign(ids, flag(tokens, "check"), flag(tokens, "report"), option(tokens, "id", "0").atoi(
+                 ), value != "", parse_number(value), packets);
+      end
+      "noise": begin
+        parse_ep_list(option(tokens, "ep", "all"), cfg.num_ep, eps);
+        foreach (eps[i]) model.set_noise(eps[i], tokens[1] == "on");
       end
       "shift": begin
         string name;
@@ -1370,6 +1396,7 @@ class ctm_env;
           "stopped": check_stopped(option(tokens, "ns", "2000").atoi());
           "ctl_pulses": check_ctl_pulses(tokens);
           "cfg_time": check_cfg_time();
+          "failing": check_failing(tokens);
           default: check(0, {"unknown check ", tokens[1]});
         endcase
       end
@@ -1379,6 +1406,38 @@ class ctm_env;
     endcase
     if (packets.size() != 0) send_packets(packets, tokens);
   endtask
+
+  function bit [1:0] response_mode(string name);
+    case (name)
+      "on": return ModeCompare;
+      "off": return ModeOff;
+      "sig": return ModeSign;
+      "sig_nomask": return ModeSignUnmasked;
+      default: begin
+        check(0, {"unknown response mode cmp=", name});
+        return ModeOff;
+      end
+    endcase
+  endfunction
+
+  // The model predicts a fail for exactly the listed endpoints among those that are up
+  function void check_failing(const ref string tokens[$]);
+    int eps[$];
+    bit listed[MaxEp];
+    parse_ep_list(option(tokens, "ep", ""), cfg.num_ep, eps);
+    foreach (listed[e]) listed[e] = 0;
+    foreach (eps[i]) listed[eps[i]] = 1;
+    for (int e = 0; e < cfg.num_ep; e++) begin
+      ctm_ep_model s;
+      s = model.ep[e];
+      if (s.down) continue;
+      check(s.results_known && s.first_known && s.fail == listed[e], $sformatf(
+            "endpoint %0d: model predicts %s, the program %s", e,
+            !(s.results_known && s.first_known) ? "an unknown result" : (s.fail ? "a fail" : "no fail"),
+            listed[e] ? "a fail" : "no fail"));
+    end
+    say($sformatf("model predicts a fail at endpoints %s only", option(tokens, "ep", "none")));
+  endfunction
 
   // -----------------------------------------------------------------------------------------------
   // Tester output paused under an unload

@@ -325,7 +325,7 @@ class ctm_env_mem extends ctm_env;
       length = header[15:0];
       if (!header_ok(
               header
-          ) || header[31:28] < RspCfgDone || header[31:28] > RspError || length < 1 ||
+          ) || header[31:28] < RspCfgDone || header[31:28] > RspSign || length < 1 ||
               length > 6) begin
         check(0, $sformatf("bad response header %08h at ring offset 'h%0h", header, ring_rptr));
         ring_rptr = (ring_rptr + 16) % ring_size;

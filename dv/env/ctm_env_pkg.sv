@@ -24,6 +24,10 @@ package ctm_env_pkg;
   int unsigned fault_flop[MaxEp];
   bit fault_value[MaxEp];
 
+  // Scan-out noise by scan pulse number, on bits that the pattern masks, written by the reference
+  // model and read by the tile models
+  bit [15:0] noise_bits[MaxEp][int unsigned];
+
   // Network resets so far, and a NET_SRST on its way through the TAP, for the clock controller
   // models, which accept a capture request cut off by a network reset
   int unsigned net_resets;

@@ -15,11 +15,16 @@ localparam bit [3:0] PktLaunch = 4'd3;
 localparam bit [3:0] PktUnload = 4'd4;
 localparam bit [3:0] PktStatus = 4'd5;
 localparam bit [3:0] PktWrap = 4'd6;
+localparam bit [3:0] PktSign = 4'd7;
 localparam bit [3:0] RspCfgDone = 4'd8;
 localparam bit [3:0] RspStatus = 4'd9;
 localparam bit [3:0] RspUnload = 4'd10;
 localparam bit [3:0] RspWrap = 4'd11;
 localparam bit [3:0] RspError = 4'd12;
+localparam bit [3:0] RspSign = 4'd13;
+
+// A type that no packet uses, for the unknown-type injections
+localparam bit [3:0] PktUnused = 4'd14;
 
 localparam bit [31:0] SyncWord0 = 32'hF5A5_C33C;
 localparam bit [31:0] SyncWord1 = 32'hFA5A_3CC3;
@@ -64,6 +69,19 @@ localparam bit [3:0] WopUpdate = 4'h3;
 localparam bit [3:0] WopCapture = 4'h4;
 localparam bit [3:0] WopTransfer = 4'h5;
 
+// Response modes of EP_SHAPE
+localparam bit [1:0] ModeOff = 2'd0;
+localparam bit [1:0] ModeCompare = 2'd1;
+localparam bit [1:0] ModeSign = 2'd2;
+localparam bit [1:0] ModeSignUnmasked = 2'd3;
+
+// SIGN_RSP codes
+localparam bit [7:0] SignPass = 8'd0;
+localparam bit [7:0] SignFail = 8'd1;
+localparam bit [7:0] SignVoid = 8'd2;
+localparam bit [7:0] SignDown = 8'd3;
+localparam bit [7:0] SignUnchecked = 8'd4;
+
 // ERROR codes
 localparam bit [7:0] ErrHeader = 8'd1;
 localparam bit [7:0] ErrCrc = 8'd2;
@@ -92,6 +110,59 @@ endfunction
 
 function automatic bit header_ok(bit [31:0] word);
   return word[27:20] == header_check(word[31:28], word[19:16], word[15:0]);
+endfunction
+
+// Bits per shift cycle of a response mode
+function automatic int cycle_bits(bit [1:0] mode, int chains);
+  case (mode)
+    ModeCompare: return 3 * chains;
+    ModeSign: return 2 * chains;
+    default: return chains;
+  endcase
+endfunction
+
+// MISR input word: chain k at bits k and 31 - k
+function automatic bit [31:0] misr_input(bit [15:0] entered);
+  bit [31:0] value;
+  for (int k = 0; k < 16; k++) begin
+    value[k] = entered[k];
+    value[31-k] = entered[k];
+  end
+  return value;
+endfunction
+
+// One MISR step in Galois form with x^32 + x^22 + x^2 + x + 1
+function automatic bit [31:0] misr_step(bit [31:0] value, bit [15:0] entered);
+  bit leaving;
+  leaving = value[31];
+  value = value << 1;
+  if (leaving) value ^= 32'h0040_0007;
+  return value ^ misr_input(entered);
+endfunction
+
+// Steps of the worked example from zero: three chains, scan-out and mask as chains 2, 1 and 0
+function automatic string misr_example_error();
+  bit [2:0] scan_out[4] = '{3'b011, 3'b111, 3'b100, 3'b110};
+  bit [2:0] mask[4] = '{3'b111, 3'b101, 3'b111, 3'b011};
+  bit [31:0] masked[4] = '{32'hC000_0003, 32'h2040_0004, 32'h6080_000C, 32'h8100_001A};
+  bit [31:0] unmasked[4] = '{32'hC000_0003, 32'h6040_0006, 32'hE080_0008, 32'hA140_0011};
+  bit [31:0] with_mask;
+  bit [31:0] without_mask;
+  with_mask = 0;
+  without_mask = 0;
+  for (int t = 0; t < 4; t++) begin
+    with_mask = misr_step(with_mask, 16'(scan_out[t] & mask[t]));
+    without_mask = misr_step(without_mask, 16'(scan_out[t]));
+    if (with_mask != masked[t]) begin
+      return $sformatf("signature mode cycle %0d gives %08h, the example %08h", t, with_mask,
+                       masked[t]);
+    end
+    if (without_mask != unmasked[t]) begin
+      return $sformatf("unmasked mode cycle %0d gives %08h, the example %08h", t, without_mask,
+                       unmasked[t]);
+    end
+  end
+  return "";
 endfunction
 
 // zlib CRC over the header and payload words
@@ -209,6 +280,20 @@ class ctm_exp;
   int launches_ahead;
   int captures_ahead;
 
+  // SIGNs sent to the endpoint up to this answer
+  int signs_ahead;
+
+  // Further codes that are accepted, and for SIGN_RSP no data check on a void answer
+  bit [7:0] codes[$];
+  bit sign_answer;
+
+  // Fields checked against a range, kept as word, low bit, width, low and high
+  int field_word[$];
+  int field_lsb[$];
+  int field_width[$];
+  longint field_low[$];
+  longint field_high[$];
+
   function new(bit [3:0] kind, bit [7:0] source, string what);
     this.kind   = kind;
     this.source = source;
@@ -220,11 +305,56 @@ class ctm_exp;
     care.push_back(mask);
   endfunction
 
+  // Check a field against LOW to HIGH in place of its data bits
+  function void add_field(int word, int lsb, int width, longint low, longint high);
+    bit [31:0] bits;
+    bits = ((33'd1 << width) - 1) << lsb;
+    care[word] &= ~bits;
+    data[word] &= ~bits;
+    field_word.push_back(word);
+    field_lsb.push_back(lsb);
+    field_width.push_back(width);
+    field_low.push_back(low);
+    field_high.push_back(high);
+  endfunction
+
+  // Raise the upper end of a field by AMOUNT, turning an exact field into a range first
+  function void widen(int word, int lsb, int width, int amount);
+    longint limit;
+    limit = (longint'(1) << width) - 1;
+    if (word >= data.size()) return;
+    foreach (field_word[i]) begin
+      if (field_word[i] == word && field_lsb[i] == lsb) begin
+        field_high[i] = field_high[i] + amount > limit ? limit : field_high[i] + amount;
+        return;
+      end
+    end
+    if (((care[word] >> lsb) & limit) == 0) return;
+    begin
+      longint value;
+      value = (data[word] >> lsb) & limit;
+      add_field(word, lsb, width, value, value + amount > limit ? limit : value + amount);
+    end
+  endfunction
+
+  function bit code_ok(bit [7:0] value);
+    if (value == code) return 1;
+    foreach (codes[i]) if (value == codes[i]) return 1;
+    return 0;
+  endfunction
+
   function bit agrees(ctm_rsp rsp);
-    if (rsp.kind != kind || rsp.source != source || rsp.code != code) return 0;
+    if (rsp.kind != kind || rsp.source != source || !code_ok(rsp.code)) return 0;
     if (rsp.sequence_number != sequence_number) return 0;
     if (rsp.data.size() != data.size()) return 0;
-    foreach (data[i]) if (((rsp.data[i] ^ data[i]) & care[i]) != 0) return 0;
+    if (!(sign_answer && rsp.code == SignVoid)) begin
+      foreach (data[i]) if (((rsp.data[i] ^ data[i]) & care[i]) != 0) return 0;
+    end
+    foreach (field_word[i]) begin
+      longint value;
+      value = (rsp.data[field_word[i]] >> field_lsb[i]) & ((longint'(1) << field_width[i]) - 1);
+      if (value < field_low[i] || value > field_high[i]) return 0;
+    end
     if (range_word >= 0 && (rsp.data[range_word] < range_low || rsp.data[range_word] > range_high))
       return 0;
     return 1;
@@ -232,9 +362,17 @@ class ctm_exp;
 
   function string image();
     string text;
-    text = $sformatf("type %0d source 'h%02h seq %0d code %0d data", kind, source, sequence_number,
-                     code);
+    string code_text;
+    code_text = $sformatf("%0d", code);
+    foreach (codes[i]) code_text = {code_text, $sformatf(" or %0d", codes[i])};
+    text = $sformatf("type %0d source 'h%02h seq %0d code %s data", kind, source, sequence_number,
+                     code_text);
     foreach (data[i]) text = {text, $sformatf(" %08h/%08h", data[i], care[i])};
+    foreach (field_word[i]) begin
+      text = {text, $sformatf(" (word %0d bits %0d:%0d from %0d to %0d)", field_word[i],
+                              field_lsb[i] + field_width[i] - 1, field_lsb[i], field_low[i],
+                              field_high[i])};
+    end
     if (range_word >= 0)
       text = {text, $sformatf(" (word %0d from %0d to %0d)", range_word, range_low, range_high)};
     return text;

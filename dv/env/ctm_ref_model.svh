@@ -9,6 +9,18 @@ typedef enum int {
   PatSkip
 } pat_state_e;
 
+// A SIGN with CHECK or REPORT that no later answer has confirmed yet, and the outcomes that its
+// check could have
+class ctm_sign_record;
+  int serial;
+  bit check;
+  bit counted;
+  bit could_pass;
+  bit could_fail;
+  bit could_void;
+  bit fail_before;
+endclass
+
 // One endpoint, network side and core side
 class ctm_ep_model;
   int id;
@@ -19,6 +31,7 @@ class ctm_ep_model;
   bit member;
   bit [3:0] group_id;
   int divider;
+  bit [1:0] mode;
   bit compare;
   int chains;
   int length;
@@ -47,6 +60,25 @@ class ctm_ep_model;
   bit unchecked_known;
   bit chain_valid;
   bit chain_valid_known;
+
+  // Signature register and its counts. The counts are ranges, because a domain loss can retire a
+  // SIGN that the core side may or may not have executed.
+  bit [31:0] misr;
+  bit misr_known;
+  bit void_flag;
+  bit void_known;
+  bit compact;
+  bit first_is_sign;
+  bit first_known;
+  int void_low;
+  int void_high;
+  int failing_low;
+  int failing_high;
+  int missed_low;
+  int missed_high;
+  int signs_sent;
+  ctm_sign_record signs_open[$];
+  bit noise;
 
   // Last causes of a cleared chain-valid and of a down domain, for the cover points
   string invalid_cause;
@@ -123,6 +155,7 @@ class ctm_ep_model;
     member = 0;
     group_id = 0;
     divider = 1;
+    mode = ModeOff;
     compare = 0;
     chains = 1;
     length = 1;
@@ -131,10 +164,17 @@ class ctm_ep_model;
     dropped_known = 1;
     missed = 0;
     missed_known = 1;
+    missed_low = 0;
+    missed_high = 0;
   endfunction
 
   function void reset_core();
     foreach (common[r]) common[r] = '0;
+    misr = 0;
+    misr_known = 1;
+    void_flag = 1;
+    void_known = 1;
+    compact = 0;
     clear_results();
     chain_valid = 0;
     chain_valid_known = 1;
@@ -153,6 +193,15 @@ class ctm_ep_model;
     results_known = 1;
     aborts_known = 1;
     unchecked_known = 1;
+    first_is_sign = 0;
+    first_known = 1;
+    void_low = 0;
+    void_high = 0;
+    failing_low = 0;
+    failing_high = 0;
+
+    // What the open SIGNs counted is cleared with the rest
+    foreach (signs_open[i]) signs_open[i].counted = 0;
   endfunction
 
   function void clear_pending();
@@ -169,7 +218,11 @@ class ctm_ep_model;
   endfunction
 
   function int bits_per_cycle();
-    return compare ? 3 * chains : chains;
+    return cycle_bits(mode, chains);
+  endfunction
+
+  function bit sign_mode();
+    return mode == ModeSign || mode == ModeSignUnmasked;
   endfunction
 endclass
 
@@ -216,6 +269,10 @@ class ctm_ref_model;
   string notes[$];
   int coverage[string];
 
+  // Set by the first SIGN or signature-mode shape, from which the void flag of status is checked
+  bit sign_used;
+  int unsigned noise_seed;
+
   function new(int num_branches, int hops, ctm_patterns patterns, const ref int chains[MaxEp],
                const ref int lengths[MaxEp]);
     this.num_branches = num_branches;
@@ -225,6 +282,7 @@ class ctm_ref_model;
     for (int e = 0; e < num_ep; e++) ep[e] = new(e, chains[e], lengths[e]);
     reset_root();
     accepted_known = 1;
+    noise_seed = 32'h6A09_E667;
   endfunction
 
   // Wrapped cores on the last hop: the LIFO on branch 0, registered logic on the others
@@ -343,6 +401,7 @@ class ctm_ref_model;
       PktLaunch, PktUnload: return length == 1;
       PktStatus: return length == 1 || length == 6;
       PktWrap: return length >= 1 && length <= 63;
+      PktSign: return length == 3;
       default: return 1;
     endcase
   endfunction
@@ -361,7 +420,7 @@ class ctm_ref_model;
       if (!crc_good) discard(ErrCrc, header);
     end else if (!crc_good) begin
       discard(ErrCrc, header);
-    end else if (kind < PktCfg || kind > PktWrap) begin
+    end else if (kind < PktCfg || kind > PktSign) begin
       discard(ErrType, header);
     end else if (!length_fits(header)) begin
       discard(ErrLength, header);
@@ -372,6 +431,7 @@ class ctm_ref_model;
         PktUnload: unload_packet();
         PktStatus: status_packet();
         PktWrap: wrap_packet();
+        PktSign: sign_packet();
         default: ;
       endcase
     end
@@ -409,8 +469,17 @@ class ctm_ref_model;
     ep[e].dropped_known = 0;
     foreach (ep_q[e][i]) begin
       if (ep_q[e][i].kind != RspStatus || ep_q[e][i].care.size() != 5) continue;
-      ep_q[e][i].care[4] = '0;
-      if (ep_q[e][i].alternative != null) ep_q[e][i].alternative.care[4] = '0;
+      ep_q[e][i].care[4][15:0] = '0;
+      if (ep_q[e][i].alternative != null) ep_q[e][i].alternative.care[4][15:0] = '0;
+    end
+  endfunction
+
+  // Status answers still owed may count missed checks that come after their query
+  function void widen_missed(int e, int amount);
+    foreach (ep_q[e][i]) begin
+      if (ep_q[e][i].kind != RspStatus || ep_q[e][i].care.size() != 5) continue;
+      ep_q[e][i].widen(4, 16, 16, amount);
+      if (ep_q[e][i].alternative != null) ep_q[e][i].alternative.widen(4, 16, 16, amount);
     end
   endfunction
 
@@ -420,6 +489,8 @@ class ctm_ref_model;
     if (s.down) return;
     s.chain_valid = 0;
     s.invalid_cause = "an abort";
+    s.void_flag = 1;
+    s.void_known = 1;
     if (s.is_open()) begin
       hit("pattern aborted");
       s.aborts = saturate16(s.aborts + 1);
@@ -473,6 +544,8 @@ class ctm_ref_model;
         end
         if (address == RegClear) begin
           s.clear_results();
+          s.missed_low  = 0;
+          s.missed_high = 0;
         end else begin
           if (address == RegTileCtl && value != s.common[address]) begin
             s.pulses_at_ctl = s.pulses;
@@ -497,7 +570,9 @@ class ctm_ref_model;
           end
           RegEpShape: begin
             s.divider = value[15:8] == 0 ? 1 : value[15:8];
-            s.compare = value[5];
+            s.mode = value[6:5];
+            s.compare = s.mode == ModeCompare;
+            if (s.sign_mode()) sign_used = 1;
             s.chains  = value[4:0] == 0 ? 1 : (value[4:0] > 16 ? 16 : value[4:0]);
           end
           RegEpLength: s.length = value == 0 ? 1 : value;
@@ -669,6 +744,7 @@ class ctm_ref_model;
   function void expect_answer(int e, ctm_exp rsp);
     rsp.launches_ahead = ep[e].launches;
     rsp.captures_ahead = ep[e].captures;
+    rsp.signs_ahead = ep[e].signs_sent;
     ep_q[e].push_back(rsp);
   endfunction
 
@@ -681,6 +757,11 @@ class ctm_ref_model;
       s.launches_confirmed = rsp.launches_ahead;
       s.captures_confirmed = rsp.captures_ahead;
     end
+
+    // The SIGNs ahead of an answer have completed, so no domain loss can retire them now
+    while (s.signs_open.size() != 0 && s.signs_open[0].serial <= rsp.signs_ahead) begin
+      void'(s.signs_open.pop_front());
+    end
   endfunction
 
   function ctm_exp ep_status(int e, bit [7:0] tag);
@@ -688,6 +769,7 @@ class ctm_ref_model;
     ctm_exp rsp;
     bit [31:0] word0;
     bit [31:0] care0;
+    bit first_ok;
     s = ep[e];
     if (s.maybe_down && !s.down) begin
       s.maybe_down = 0;
@@ -706,29 +788,62 @@ class ctm_ref_model;
       rsp.add(0);
       rsp.add(0);
       rsp.add(0);
-      rsp.add(s.dropped, s.dropped_known ? '1 : '0);
+      rsp.add({16'h0, 16'(s.dropped)}, {16'hFFFF, s.dropped_known ? 16'hFFFF : 16'h0});
+      add_count(rsp, 4, 16, 16, s.missed_low, s.missed_high);
       return rsp;
     end
     rsp.code = 0;
-    word0 = {16'(s.fail_count), 11'b0, s.is_open(), s.chain_valid, s.missed, 1'b0, s.fail};
+    first_ok = s.results_known && s.first_known;
+    word0 = {
+      16'(s.fail_count),
+      8'h0,
+      1'b0,
+      s.void_flag,
+      s.first_is_sign,
+      s.is_open(),
+      s.chain_valid,
+      s.missed,
+      1'b0,
+      s.fail
+    };
     care0 = {
       {16{s.results_known}},
-      11'h7FF,
+      8'hFF,
+      1'b1,
+      s.void_known && sign_used,
+      first_ok,
       1'b1,
       s.chain_valid_known,
       s.missed_known,
       1'b1,
-      s.results_known
+      first_ok
     };
     rsp.add(word0, care0);
-    if (s.fail) rsp.add({16'(s.first_cycle), s.first_pattern}, s.results_known ? '1 : '0);
-    else rsp.add(0, s.results_known ? '1 : '0);
+    add_count(rsp, 0, 8, 8, s.void_low, s.void_high);
+    if (s.fail) rsp.add({16'(s.first_cycle), s.first_pattern}, first_ok ? '1 : '0);
+    else rsp.add(0, first_ok ? '1 : '0);
     rsp.add({16'h0, 12'h0, s.fail ? 4'(s.first_channel) : 4'h0}, {
-            stalls_zero ? 16'hFFFF : 16'h0, 12'hFFF, s.results_known ? 4'hF : 4'h0});
+            stalls_zero ? 16'hFFFF : 16'h0, 12'hFFF, first_ok ? 4'hF : 4'h0});
+    add_count(rsp, 2, 8, 8, s.failing_low, s.failing_high);
     rsp.add({16'(s.unchecked), 16'(s.aborts)}, {
             s.unchecked_known ? 16'hFFFF : 16'h0, s.aborts_known ? 16'hFFFF : 16'h0});
     rsp.add({16'h0, 16'(s.dropped)}, {16'hFFFF, s.dropped_known ? 16'hFFFF : 16'h0});
+    add_count(rsp, 4, 16, 16, s.missed_low, s.missed_high);
     return rsp;
+  endfunction
+
+  // A count field, exact when its range holds one value
+  function void add_count(ctm_exp rsp, int word, int lsb, int width, int low, int high);
+    int limit;
+    limit = (1 << width) - 1;
+    if (low < 0) low = 0;
+    if (low > limit) low = limit;
+    if (high > limit) high = limit;
+    if (low == high) begin
+      rsp.data[word] |= 32'(low) << lsb;
+    end else begin
+      rsp.add_field(word, lsb, width, low, high);
+    end
   endfunction
 
   function ctm_exp root_status(bit [7:0] tag);
@@ -882,6 +997,196 @@ class ctm_ref_model;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
+  // Signatures
+
+  function void sign_packet();
+    bit check;
+    bit report;
+    bit [15:0] groups;
+    bit [15:0] id;
+    bit [31:0] expected;
+    check = packet[1][31];
+    report = packet[1][30];
+    groups = packet[1][15:0];
+    id = packet[2][15:0];
+    expected = packet[3];
+    sign_used = 1;
+    hit($sformatf("SIGN with CHECK %0d and REPORT %0d", check, report));
+    for (int e = 0; e < num_ep; e++) begin
+      ctm_ep_model s;
+      ctm_sign_record record;
+      s = ep[e];
+      if (!s.member || !groups[s.group_id]) continue;
+
+      // A down domain drops the SIGN. The network side counts the miss and answers it.
+      if (s.down) begin
+        if (!check && !report) begin
+          drop_unknown(e);
+          continue;
+        end
+        hit("SIGN at a down domain");
+        if (check) begin
+          s.missed_low  = saturate16(s.missed_low + 1);
+          s.missed_high = saturate16(s.missed_high + 1);
+          widen_missed(e, 1);
+        end
+        if (report) expect_answer(e, sign_down_answer(e, id));
+        continue;
+      end
+      record = execute_sign(e, check, report, id, expected);
+
+      // A domain that may still be coming back up may drop the SIGN instead
+      if (s.maybe_down) begin
+        hit("SIGN while the domain may be coming up");
+        if (!check && !report) drop_unknown(e);
+        if (record != null) retire(e, record);
+        s.misr_known = 0;
+        s.void_known = 0;
+      end
+    end
+  endfunction
+
+  function ctm_exp sign_down_answer(int e, bit [15:0] id);
+    ctm_exp rsp;
+    rsp = new(RspSign, e, $sformatf("SIGN_RSP %0d of endpoint %0d, domain down", id, e));
+    rsp.sequence_number = id;
+    rsp.code = SignDown;
+    rsp.add(0);
+    return rsp;
+  endfunction
+
+  // Close the interval at an up endpoint, count the check and predict the answer
+  function ctm_sign_record execute_sign(int e, bit check, bit report, bit [15:0] id,
+                                        bit [31:0] expected);
+    ctm_ep_model s;
+    ctm_sign_record record;
+    ctm_exp rsp;
+    bit [31:0] value;
+    bit value_known;
+    bit void_now;
+    bit void_unknown;
+    bit sure;
+    s = ep[e];
+    value = s.misr;
+    value_known = s.misr_known;
+    void_now = s.void_flag;
+    void_unknown = !s.void_known;
+    s.misr = 0;
+    s.misr_known = 1;
+    s.void_flag = 0;
+    s.void_known = 1;
+    if (!check && !report) return null;
+
+    record = new();
+    s.signs_sent++;
+    record.serial = s.signs_sent;
+    record.check = check;
+    record.counted = check;
+    record.fail_before = s.fail;
+    if (check) begin
+      record.could_void = void_now || void_unknown;
+      if (!(void_now && !void_unknown)) begin
+        record.could_pass = !value_known || value == expected;
+        record.could_fail = !value_known || value != expected;
+      end
+      sure = record.could_pass + record.could_fail + record.could_void == 1;
+      if (record.could_void) begin
+        hit(sure ? "SIGN check void" : "SIGN check possibly void");
+        s.void_high = s.void_high + 1;
+        if (sure) s.void_low = s.void_low + 1;
+      end
+      if (record.could_pass) hit("SIGN check passed");
+      if (record.could_fail) begin
+        hit(sure ? "SIGN check failed" : "SIGN check possibly failed");
+        s.failing_high = s.failing_high + 1;
+        if (sure) begin
+          s.failing_low = s.failing_low + 1;
+          if (!s.fail) begin
+            s.first_pattern = id;
+            s.first_cycle = 0;
+            s.first_channel = 0;
+            s.first_is_sign = 1;
+          end
+          s.fail = 1;
+        end else if (!s.fail) begin
+          s.first_known = 0;
+        end
+      end
+    end
+    s.signs_open.push_back(record);
+
+    if (report) begin
+      rsp = new(RspSign, e, $sformatf("SIGN_RSP %0d of endpoint %0d", id, e));
+      rsp.sequence_number = id;
+      rsp.sign_answer = 1;
+      if (check) begin
+        rsp.code = record.could_pass ? SignPass : (record.could_fail ? SignFail : SignVoid);
+        if (record.could_pass && record.could_fail) rsp.codes.push_back(SignFail);
+        if (rsp.code != SignVoid && record.could_void) rsp.codes.push_back(SignVoid);
+      end else begin
+        rsp.code = void_now && !void_unknown ? SignVoid : SignUnchecked;
+        if (void_unknown) rsp.codes.push_back(SignVoid);
+      end
+      rsp.add(value, value_known ? '1 : '0);
+      expect_answer(e, rsp);
+    end
+    return record;
+  endfunction
+
+  // The SIGN of RECORD may have been dropped or retired instead of executed: its check may not
+  // have counted, it may count a missed check, and its answer may be the domain-down one
+  function void retire(int e, ctm_sign_record record, bit network_alive = 1);
+    ctm_ep_model s;
+    bit sure;
+    s = ep[e];
+    sure = record.could_pass + record.could_fail + record.could_void == 1;
+    if (record.counted) begin
+      if (record.could_void && sure) s.void_low--;
+      if (record.could_fail && sure) s.failing_low--;
+      if (record.could_fail && !record.fail_before) s.first_known = 0;
+    end
+    if (!network_alive) return;
+    if (record.check) begin
+      s.missed_high = saturate16(s.missed_high + 1);
+      widen_missed(e, 1);
+    end
+    foreach (ep_q[e][i]) begin
+      if (ep_q[e][i].kind == RspSign && ep_q[e][i].signs_ahead == record.serial &&
+          ep_q[e][i].alternative == null) begin
+        ep_q[e][i].alternative = sign_down_answer(e, ep_q[e][i].sequence_number);
+      end
+    end
+  endfunction
+
+  // A flush retires every SIGN that no answer has confirmed
+  function void retire_open(int e, bit network_alive);
+    ctm_ep_model s;
+    s = ep[e];
+    if (s.signs_open.size() != 0) hit("SIGN outstanding at a flush");
+    foreach (s.signs_open[i]) retire(e, s.signs_open[i], network_alive);
+    s.signs_open.delete();
+  endfunction
+
+  // Put noise on the masked scan-out bits of the next pulse
+  function void add_noise(ctm_ep_model s, bit [15:0] masked);
+    bit [15:0] value;
+    if (!s.noise || !s.pulses_known || masked == 0) return;
+    noise_seed ^= noise_seed << 13;
+    noise_seed ^= noise_seed >> 17;
+    noise_seed ^= noise_seed << 5;
+    value = 16'(noise_seed) & masked;
+    if (value != 0) begin
+      noise_bits[s.id][s.pulses] = value;
+      hit("noise on masked scan-out bits");
+    end
+  endfunction
+
+  function void set_noise(int e, bit enable);
+    ep[e].noise = enable;
+    if (!enable) noise_bits[e].delete();
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
   // Shift packets
 
   // Slice a SHIFT packet, complete or cut short, and close it with its END verdict
@@ -940,6 +1245,8 @@ class ctm_ref_model;
         ep[e].pulses_known    = 0;
         ep[e].aborts_known    = 0;
         ep[e].unchecked_known = 0;
+        ep[e].misr_known      = 0;
+        noise_bits[e].delete();
       end
     end else if (groups > 0) begin
       for (int i = 0; i < payload - 2 * declared; i++) begin
@@ -983,6 +1290,8 @@ class ctm_ref_model;
           s.pulses_known = 0;
           s.aborts_known = 0;
           s.unchecked_known = 0;
+          s.misr_known = 0;
+          noise_bits[e].delete();
         end
       end
 
@@ -1039,12 +1348,25 @@ class ctm_ref_model;
           s.loaded[c] = patterns.get(s.chains, s.tile_length, pattern_id, 0, c);
         end
       end
-      if (s.suppress && s.compare) begin
+      if (s.suppress && (s.compare || s.sign_mode())) begin
         s.unchecked = saturate16(s.unchecked + 1);
         hit("unchecked load");
         hit({"unchecked load after ", s.invalid_cause});
       end
-      if (!s.chain_valid_known) s.results_known = 0;
+
+      // A signature load that starts without a captured response is not compacted and voids
+      s.compact = s.sign_mode() && !s.suppress;
+      if (s.sign_mode() && s.suppress) begin
+        s.void_flag = 1;
+        hit({"signature load not compacted after ", s.invalid_cause});
+      end
+      if (!s.chain_valid_known) begin
+        s.results_known = 0;
+        if (s.sign_mode()) begin
+          s.misr_known = 0;
+          s.void_known = 0;
+        end
+      end
       if (s.come_up_pending) s.come_up_pending = 0;
     end
     if (s.state != PatLoading) return;
@@ -1095,6 +1417,32 @@ class ctm_ref_model;
           s.pending_count++;
         end
       end
+    end
+
+    // Step the MISR with the chains that enter, and put noise on those that do not
+    if (s.sign_mode()) begin
+      bit [15:0] entered;
+      bit [15:0] masked;
+      entered = 0;
+      masked  = 0;
+      for (int c = 0; c < n; c++) begin
+        bit observed;
+        bit mask;
+        observed = s.chain[c][s.tile_length-1];
+        mask = s.mode == ModeSignUnmasked ? 1'b1 : s.buffer[n+c];
+        entered[c] = observed & mask;
+        masked[c] = !mask;
+      end
+      if (s.compact) begin
+        if (!s.chain_known) s.misr_known = 0;
+        s.misr = misr_step(s.misr, entered);
+      end
+      add_noise(s, masked);
+    end else if (s.compare) begin
+      bit [15:0] masked;
+      masked = 0;
+      for (int c = 0; c < n; c++) masked[c] = !s.buffer[2*n+c];
+      add_noise(s, masked);
     end
 
     // Shift the tile chains and remember the loaded stimulus
@@ -1166,7 +1514,16 @@ class ctm_ref_model;
       s.clear_pending();
       s.chain_valid  = 0;
       s.invalid_cause = "a reset";
+
+      // SIGNs taken from the queue execute and the rest are dropped, with no answer and no miss.
+      // The flush voids the interval and leaves the MISR wherever shifting stopped.
+      if (!s.down) retire_open(e, 0);
+      s.signs_open.delete();
+      s.void_flag = 1;
+      s.void_known = 1;
+      s.misr_known = 0;
       s.pulses_known = 0;
+      noise_bits[e].delete();
       s.chain_known  = 0;
       s.reset_network();
       s.maybe_down = 1;
@@ -1201,6 +1558,11 @@ class ctm_ref_model;
     s.clear_pending();
     s.chain_valid = 0;
     s.chain_known = 0;
+    retire_open(e, 1);
+    s.void_flag = 1;
+    s.void_known = 1;
+    s.misr_known = 0;
+    if (!quiet) noise_bits[e].delete();
     s.down = 1;
     wrap_order_hold[e] = 1;
     s.invalid_cause = "a domain loss";
