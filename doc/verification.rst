@@ -63,6 +63,30 @@ within one endpoint is checked. Where a result depends on timing that the specif
 open, the model marks the field unknown and the scoreboard ignores it. Examples are the stall count
 outside the target run and the dropped count of a domain that has been down.
 
+The model also keeps each endpoint's MISR and void flag. It steps the MISR for every shift cycle of
+a compacted load with the scan-out that its chain contents give, under the mask bits of the packet
+in signature mode, and closes the interval at each SIGN in command order. At the start of every
+test the environment steps the MISR through the worked example of the interface specification
+(Signature compaction), in both signature modes, and stops the test with a failure if any step
+differs. The failing and void signature counts of each endpoint and its missed check count are
+kept as ranges, and a STATUS_RSP field passes when it lies inside its range. A SIGN_RSP can accept
+more than one code, and the MISR word of a void answer is not compared.
+
+The model takes a SIGN with CHECK or REPORT as completed once an answer from the same endpoint to
+that SIGN or a later command has arrived. A domain loss or core reset retires every SIGN not yet
+completed. Each of them may then have executed, counted its outcome and still been counted missed,
+because the network side cannot tell, or it may not have executed at all. The model widens the
+counts by one in each direction, accepts the domain-down code for its answer, and leaves the fail
+flag and first failure unknown when the check could have failed. A network reset likewise leaves
+open whether the SIGNs still queued executed, but counts no miss. After a flush the MISR depends on
+how far the core side got, so the model leaves it unknown until the next SIGN, whose check is void
+in any case. A SIGN sent while a domain may still be coming back up can be dropped or executed, and
+the model accepts both answers.
+
+The void flag of STATUS_RSP word 0 resets to 1 and stays 1 in a program that sends no SIGN. It is
+checked once a program has sent a SIGN or set a signature mode, so that the programs written before
+signature compaction also run against the design of release 1.0, whose bit 6 reads 0.
+
 A pattern start takes effect with the group's first frame word in the packet, as the SHIFT
 descriptor defines it. A SHIFT packet cut before that word therefore opens no pattern for the
 group, and the model counts no abort and no unchecked load for it.
@@ -110,7 +134,14 @@ Each tile model is a set of scan chains clocked by ``scan_clk_o``. Chain c shift
 into flop 0 and drives its last flop on ``scan_out_i[c]``. On each capture pulse the flops load the
 next state of ``ctm_tile_logic``, a 64-gate circuit in ``dv/tests/cases`` that Yosys maps at build
 time. A capture fault forces one flop to a fixed value after the last capture pulse of a launch, so
-that fails appear at a known pattern, cycle and channel. The clock controller model answers
+that fails appear at a known pattern, cycle and channel. In a signature mode the same fault changes
+the endpoint's signature in every interval whose loads enter the forced bit with a value that
+differs from the good response. With noise switched on for an endpoint, the model draws random
+values for the scan-out bits that the pattern masks (mask bit 0 in compare and signature mode) and
+writes them, keyed by scan pulse number, to ``noise_bits`` of ``ctm_env_pkg``. The tile model drives
+each value on ``scan_out_i`` for the pulse of that number, so a signature that changes, or a compare
+that fails, shows a masked bit that was used. Signature unmasked mode and mode off get no noise. The
+model stops writing noise for an endpoint whose scan pulse count it no longer knows. The clock controller model answers
 ``cc_req_o`` with the requested capture pulses three core cycles apart and then a four-phase
 acknowledge with random delays. Both models flag a scan pulse without scan enable or during a
 launch, a request with scan enable high and a pulse count that changes during a request. The clock
@@ -264,8 +295,17 @@ Program commands
      - the SYNC sequence, or N pairs of idle words
    * - ``cfg [bcast|serial] dom=LIST reg=NAME val=V``
      - one CFG packet, or one per domain with ``serial``
-   * - ``group gN ep=LIST chans=C len=L div=D cmp=on|off``
-     - EP_GROUP, EP_SHAPE and EP_LENGTH writes
+   * - ``group gN ep=LIST chans=C len=L div=D cmp=on|off|sig|sig_nomask``
+     - EP_GROUP, EP_SHAPE and EP_LENGTH writes, with the response mode compare, off, signature or
+       signature unmasked. In signature mode each cycle carries stimulus and mask bits, with a mask
+       bit of 0 at one position in eight on average, and in signature unmasked mode stimulus only
+   * - ``sign gA,gB id=N [check] [report] [exp=V]``
+     - SIGN packets that close the interval of the listed groups. The expected signature is ``V``,
+       or by default the one that kyupy's responses give through the model's MISR over the cycles
+       that the group's loads have sent since its last ``sign``, with masked bits entered as 0. A
+       load is entered only when the group launched a pattern before it, because its scan-out is
+       that capture's response. Groups whose expected signatures differ get one packet each. Open
+       the first interval after the first LAUNCH with a ``sign`` that has no ``check``
    * - ``shift gA,gB pat=atpg_K [packets=P] [hold=H] [defer] [empty=gC,gD]``
      - starts pattern K in the listed groups. ``packets`` splits it, ``hold`` sends only the first
        H packets now and ``defer`` leaves the data to ride along with later packets. ``empty`` also
@@ -298,6 +338,12 @@ Program commands
        ``wir ep=131 WS_INTEST; wbr ep=131 load=v1; update``
    * - ``fault set|clear ep=LIST chain=C flop=F val=V``
      - capture faults in the tile models
+   * - ``noise on|off ep=LIST``
+     - random values on the scan-out bits that the patterns mask, from the shift cycles sliced
+       after the command
+   * - ``check failing ep=LIST``
+     - requires that the model predicts a set fail flag at exactly the listed endpoints among those
+       whose domain is up, so that a program shows which tile fails
    * - ``wait idle``, ``wait ns=T``, ``settle``
      - waits for all predicted responses, for a time, or for stopped domains to come back
    * - ``check common|counts|wrapper|tam``, ``check held ep=LIST``
@@ -469,6 +515,13 @@ Testbenches
        of each endpoint (fail, fail count, first failing pattern, cycle and channel, unchecked
        loads), unload data of tiles and cores and one unload over two chunks, scan pulse and capture
        counts
+   * - ``tb_top_sign_smoke``
+     - 2 x 3
+     - four tiles in signature mode and two cores in signature unmasked mode, a first SIGN that
+       only opens the interval, checked and reported SIGNs over two patterns each, a SIGN in the
+       middle of a pattern, one tile with a capture fault that fails alone, noise on the masked
+       scan-out bits of the tiles, and STATUS of every endpoint with the signature counts, the void
+       flag and the first failure marked as a signature
    * - ``tb_top_bcast``
      - 2 x 3
      - five domains written with 'h26e one at a time and with 'h34d in one broadcast, both times
