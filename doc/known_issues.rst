@@ -15,6 +15,8 @@ form ``:tb_name: reason`` are read by ``make test``.
    the first read beat 500 cycles after its request (Targets not met).
 :tb_axi_rate: the same measurement on the reader alone misses one word per cycle in the same way
    (Targets not met).
+:tb_top_sign_smoke: the design does not build signature compaction yet (Features not built or not
+   passing), so it discards every SIGN packet with an ERROR response and answers no SIGN_RSP.
 
 Targets not met
 ---------------
@@ -261,4 +263,29 @@ Weaknesses
    * - runs outside the make targets
      - the reader rate on the macro models and the ``targets_tiles.tam`` and ``targets_cores.tam``
        programs are run by hand only.
-
+   * - void flag in programs without signatures
+     - the scoreboard checks bit 6 of status word 0 only once a program has sent a SIGN or set a
+       signature mode, so that the programs written for release 1.0 still pass on its design. A
+       design that leaves the void flag at 0 after reset passes every program that uses no
+       signature.
+   * - SIGNs retired by a domain loss
+     - the model takes a SIGN as completed only when an answer of the same endpoint to it or to a
+       later command has arrived. Every other SIGN may count a missed check at a domain loss or
+       core reset, so a design that counts a miss for a SIGN with CHECK and no REPORT that completed
+       long before the loss passes. Programs that check the missed count exactly must follow such a
+       SIGN with a STATUS and ``wait idle`` before they stop the clock.
+   * - expected signatures of the ATE compiler
+     - the compiler enters a group's load only when the group launched a pattern before it, and
+       does not follow aborts, unloads or domain losses. The check of an interval with such an event
+       is void in the model and in the design, so the expected value sent with it has no effect, but
+       the compiler does not warn when a program checks an interval that cannot pass.
+   * - one MISR function
+     - the ATE compiler and the reference model step the signature with the same function, which
+       only the worked example of the interface specification checks at the start of each test. The
+       design's MISR is written apart from both.
+   * - scan-out noise after a reset
+     - the model writes noise only while it knows the scan pulse count, but a tile model holds the
+       noise of its next pulse from its last pulse. After a network reset or domain loss that value
+       can reach the first pulse of the next load, which starts with chain-valid clear, so neither
+       its compares nor its signature use it. An unload right after such an event can return it,
+       where the model leaves the unload data unknown in any case.

@@ -21,6 +21,7 @@ module ctm_tile_model #(
 
   logic [CHAINS-1:0][LENGTH-1:0] chain_q;
   logic [CHAINS-1:0][LENGTH-1:0] next;
+  logic [CHAINS-1:0] noise_q;
   logic [15:0] logic_a;
   logic [15:0] logic_b;
   wire [15:0] logic_y;
@@ -29,6 +30,7 @@ module ctm_tile_model #(
     pulses_o   = 0;
     captures_o = 0;
     errors_o   = 0;
+    noise_q    = '0;
   end
 
   // Gate-level capture logic mapped by Yosys
@@ -38,10 +40,10 @@ module ctm_tile_model #(
       .y(logic_y)
   );
 
-  // Scan out the last flop of every chain
+  // Scan out the last flop of every chain, with the noise that the model puts on masked bits
   for (genvar c = 0; c < 16; c++) begin : g_out
     if (c < CHAINS) begin : g_used
-      assign scan_out_o[c] = chain_q[c][LENGTH-1];
+      assign scan_out_o[c] = chain_q[c][LENGTH-1] ^ noise_q[c];
     end else begin : g_unused
       assign scan_out_o[c] = 1'b0;
     end
@@ -55,8 +57,19 @@ module ctm_tile_model #(
       errors_o <= errors_o + 32'(scan_en_i !== 1'b1) + 32'(cc_req_i === 1'b1);
       for (int c = 0; c < CHAINS; c++) chain_q[c] <= LENGTH'({chain_q[c], scan_in_i[c]});
       pulses_o <= pulses_o + 1;
+      noise_q  <= CHAINS'(next_noise(pulses_o));
     end
   end
+
+  // Take the noise of the pulse after pulse NUMBER, which the model wrote when it sliced that
+  // cycle, long before the pulse
+  function automatic logic [15:0] next_noise(int unsigned number);
+    logic [15:0] value;
+    value = '0;
+    if (ctm_env_pkg::noise_bits[ID].exists(number)) ctm_env_pkg::noise_bits[ID].delete(number);
+    if (ctm_env_pkg::noise_bits[ID].exists(number + 1)) value = ctm_env_pkg::noise_bits[ID][number+1];
+    return value;
+  endfunction
 
   // Evaluate the next state one cell position at a time through the single netlist copy. The
   // netlist inputs are loaded by a plain clocked process from a local strobe, because logic fed
