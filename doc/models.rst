@@ -8,6 +8,12 @@ the checker explores every reachable state. The models follow the architecture a
 microarchitecture's acknowledgment chain. Where those were silent, the model makes a choice, and
 the choices below are part of the specification.
 
+Signature compaction is not model-checked. A SIGN and its completion travel through the command
+queue and the response path that these models already cover, and the rules that a SIGN adds (the
+void flag against aborts, flushes and CLEAR, and the missed check of a SIGN that a domain loss
+retires) are followed by the reference model of the top-level tests. That model accepts either
+outcome where the interface specification allows two, as described in Verification (Environment).
+
 Running the models
 ------------------
 

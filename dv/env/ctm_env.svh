@@ -436,8 +436,9 @@ class ctm_env;
             "%s: source word %08h of chunk %0d before the %s", expected.what, rx_q[1],
             expected.chunks_seen, cause));
     end else begin
-      check(length == expected.data.size() + 1 &&
-              rx_q[1] == {expected.sequence_number, expected.code, expected.source}, $sformatf(
+      check(length == expected.data.size() + 1 && expected.code_ok(rx_q[1][15:8]) &&
+              rx_q[1][31:16] == expected.sequence_number && rx_q[1][7:0] == expected.source,
+            $sformatf(
             "%s: header %08h and source word %08h before the %s", expected.what, header, rx_q[1],
             cause));
     end
@@ -451,7 +452,8 @@ class ctm_env;
       if (k >= expected.data.size()) begin
         check(0, $sformatf("%s: data word %0d is beyond the model's %0d", expected.what, k,
                            expected.data.size()));
-      end else if (!(first == 0 && expected.range_word == i)) begin
+      end else if (!(first == 0 && expected.range_word == i) &&
+                   !(expected.sign_answer && rx_q[1][15:8] == SignVoid)) begin
         check(((rx_q[2+i] ^ expected.data[k]) & expected.care[k]) == 0, $sformatf(
               "%s: data word %0d %08h before the %s, model %08h/%08h", expected.what, k,
               rx_q[2+i], cause, expected.data[k], expected.care[k]));

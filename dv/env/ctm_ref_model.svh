@@ -1433,6 +1433,9 @@ class ctm_ref_model;
         entered[c] = observed & mask;
         masked[c] = !mask;
       end
+
+      // Chains at and above the chain count never enter, so signature mode puts noise on them too
+      for (int c = n; c < s.tile_chains; c++) masked[c] = s.mode == ModeSign;
       if (s.compact) begin
         if (!s.chain_known) s.misr_known = 0;
         s.misr = misr_step(s.misr, entered);
@@ -1442,6 +1445,7 @@ class ctm_ref_model;
       bit [15:0] masked;
       masked = 0;
       for (int c = 0; c < n; c++) masked[c] = !s.buffer[2*n+c];
+      for (int c = n; c < s.tile_chains; c++) masked[c] = 1'b1;
       add_noise(s, masked);
     end
 
