@@ -531,6 +531,53 @@ Testbenches
        middle of a pattern, one tile with a capture fault that fails alone, noise on the masked
        scan-out bits of the tiles, and STATUS of every endpoint with the signature counts, the void
        flag and the first failure marked as a signature
+   * - ``tb_top_sign_bcast``
+     - 2 x 3
+     - the simulator of ``tb_top_resets`` on ``sign_bcast.tam``: the four tiles in broadcast in
+       signature mode with a capture fault in tile 2 and the two cores in signature unmasked mode,
+       checked intervals of one and two patterns, then the same with the two modes swapped after a
+       CLEAR. Tile 2 alone must fail, with the first failure marked as a signature and the id of
+       its first failing interval as the first failing pattern, and every other endpoint must show
+       fail clear and no failing, void or missed check. Last, noise on the masked scan-out bits of
+       all six endpoints in signature mode, where every check must pass. The fabric is the CI size
+       of the other broadcast tests, four tiles in place of 128, because a second full-size
+       simulator beside that of ``tb_top_targets`` does not fit the CI time
+   * - ``tb_top_sign_void``
+     - 2 x 3
+     - the simulator of ``tb_top_resets`` on ``sign_void.tam``, the cases of design review row 54
+       in signature mode: a CRC error in the last SHIFT packet ahead of a SIGN, a discarded packet
+       with no pattern open, a tile clock stop, a core reset of one tile alone and UNLOADs of a tile
+       and a core inside an interval. Each gives the model's void verdict in SIGN_RSP and the void
+       count, the interval after a skipped LAUNCH or an unchecked load is void too, and a clean
+       interval follows that must pass. Then a CLEAR inside an interval in which the faulty tile 2
+       fails and tile 1 has unloaded: both keep their verdicts, and the failing and void counts of
+       the earlier intervals are cleared
+   * - ``tb_top_sign_missed``
+     - 2 x 3
+     - the simulator of ``tb_top_resets`` on ``sign_missed.tam`` (design review row 56): tile 2
+       turns faulty in the last interval and its clock stops before the final SIGN and restarts
+       before the final STATUS, which must show one missed check in word 4 and no fail. A core
+       reset of tile 1 with a SIGN queued behind shift data at divider 16. SIGNs with REPORT, with
+       CHECK, with both and with neither to a core held in reset and to a core whose clock has
+       stopped, each answered once with code 3, with the missed checks counted and the SIGN with
+       both flags clear counted as dropped. A CLEAR then clears the missed counts and a clean
+       interval follows
+   * - ``tb_top_sign_queue``
+     - 2 x 3
+     - the simulator of ``tb_top_resets`` on ``sign_queue.tam`` (design review row 55): the tiles at
+       divider 32 with five patterns queued ahead of a SIGN, more than their command queues hold,
+       a SIGN in the middle of a pattern behind full queues with core traffic behind it, and the
+       same at divider 128, where the SIGN waits 2.5 us with one entry free. Each SIGN_RSP value
+       and verdict is checked, and a SIGN right behind another gives the signature 0
+   * - ``tb_top_sign_resets``
+     - 2 x 3
+     - the simulator of ``tb_top_resets`` on ``sign_resets.tam``: a SIGN as the first packet after
+       each reset ends. After a tester reset between packets the check passes, and after TRST in
+       the middle of a SHIFT packet it is void. After a core reset of a tile and a core, and after
+       a core reset held and released, the model accepts a void verdict or the domain-down answer.
+       After a network reset and after NET_SRST the group registers are 0, so the SIGN reaches no
+       endpoint and nothing answers or counts it. Each is followed by a status query and a clean
+       interval
    * - ``tb_top_bcast``
      - 2 x 3
      - five domains written with 'h26e one at a time and with 'h34d in one broadcast, both times
@@ -630,6 +677,12 @@ Testbenches
      - ``errors.tam`` and ``resets_mem.tam``: the descriptor queue running dry in mid-packet, ENABLE
        cleared, network reset by pin and by NET_SRST during shift, core reset, clock stop and
        regrouping, each followed by an access right after
+   * - ``tb_mem_sign``
+     - 2 x 3, memory-fed
+     - the simulator of ``tb_mem_host`` on ``sign_mem.tam``: a signature-mode program with a faulty
+       tile, noise on the masked bits of the tiles, a descriptor queue running dry in a SHIFT
+       packet, a CRC error ahead of a SIGN, a SIGN to a core held in reset and a network reset,
+       with every SIGN_RSP and STATUS_RSP taken from the response ring
    * - ``tb_mem_wrap``
      - 2 x 3, memory-fed, wrapped
      - ``lifo.tam`` and ``wrap.tam`` unchanged, with the wrapped cores and pin monitor of the
@@ -705,11 +758,12 @@ Testbenches
 
 A test folder holds either a module of its own name that sets the parameters of ``ctm_tb_top`` or
 ``ctm_tb_top_mem``, or a file ``build`` that names the folder whose simulator it runs, with its
-program given in ``args``. ``tb_top_errors``, ``tb_top_egress_reset``, ``tb_top_held_reset`` and
-``tb_top_unload_pause`` run the simulator of ``tb_top_resets``, ``tb_top_wrap_order`` runs that of
+program given in ``args``. ``tb_top_errors``, ``tb_top_egress_reset``, ``tb_top_held_reset``,
+``tb_top_unload_pause`` and the five ``tb_top_sign_*`` folders but ``tb_top_sign_smoke`` run the
+simulator of ``tb_top_resets``, ``tb_top_wrap_order`` runs that of
 ``tb_top_wrap``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3`` and ``tb_top_hunt_reset_cut`` run
-that of ``tb_top_hunt``, ``tb_mem_errors``, ``tb_mem_rate``, ``tb_mem_rate_burst`` and
-``tb_mem_ring_rate`` run that of ``tb_mem_host``, and ``tb_axi_rate`` and ``tb_axi_rate_burst`` run
+that of ``tb_top_hunt``, ``tb_mem_errors``, ``tb_mem_sign``, ``tb_mem_rate``,
+``tb_mem_rate_burst`` and ``tb_mem_ring_rate`` run that of ``tb_mem_host``, and ``tb_axi_rate`` and ``tb_axi_rate_burst`` run
 that of ``tb_axi_host``. The ``args`` of a folder may give its own ``+seed``, which then draws the
 program in place of ``SEED``.
 
