@@ -306,3 +306,22 @@ Weaknesses
        can reach the first pulse of the next load, which starts with chain-valid clear, so neither
        its compares nor its signature use it. An unload right after such an event can return it,
        where the model leaves the unload data unknown in any case.
+   * - signature mode at full size
+     - no test runs the 128 tiles in signature mode. ``tb_top_sign_bcast`` runs the broadcast case on
+       the four tiles of the CI fabric, because a second full-size simulator beside that of
+       ``tb_top_targets`` does not fit the CI time.
+   * - core reset with shift data queued
+     - the top-level model takes a core reset as coming after the endpoint's queue has drained, so
+       it counts the scan pulses of shift data that the reset flushed. With a SIGN queued behind
+       shift data at divider 16 and the reset 100 ns after the packets were sent, ``check counts``
+       saw 145 scan pulses at the tile against the model's 168, while every SIGN_RSP and STATUS_RSP
+       matched. ``tb_top_sign_missed`` therefore queues its SIGN behind a stopped clock and resets
+       the core before the heartbeat timeout, and the case with shift data queued is not run at the
+       top level.
+   * - verdict after a SIGN that may have been dropped
+     - the model leaves the void flag unknown after a SIGN sent while a domain may still be coming
+       back up, and a load that is not compacted sets the flag without making it known again. The
+       check of the next interval then accepts pass, fail or void, and the first failure stays
+       unknown until a CLEAR, although the load that starts with chain-valid clear after the reset
+       makes that check void. ``tb_top_sign_resets`` sends a CLEAR before its clean interval for
+       this reason.

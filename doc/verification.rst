@@ -557,7 +557,8 @@ Testbenches
      - the simulator of ``tb_top_resets`` on ``sign_missed.tam`` (design review row 56): tile 2
        turns faulty in the last interval and its clock stops before the final SIGN and restarts
        before the final STATUS, which must show one missed check in word 4 and no fail. A core
-       reset of tile 1 with a SIGN queued behind shift data at divider 16. SIGNs with REPORT, with
+       reset of tile 1 with a SIGN queued behind its stopped clock, ahead of the heartbeat timeout
+       (see Known issues, Weaknesses). SIGNs with REPORT, with
        CHECK, with both and with neither to a core held in reset and to a core whose clock has
        stopped, each answered once with code 3, with the missed checks counted and the SIGN with
        both flags clear counted as dropped. A CLEAR then clears the missed counts and a clean
@@ -577,7 +578,7 @@ Testbenches
        a core reset held and released, the model accepts a void verdict or the domain-down answer.
        After a network reset and after NET_SRST the group registers are 0, so the SIGN reaches no
        endpoint and nothing answers or counts it. Each is followed by a status query and a clean
-       interval
+       interval, after a CLEAR where the model leaves a verdict open
    * - ``tb_top_bcast``
      - 2 x 3
      - five domains written with 'h26e one at a time and with 'h34d in one broadcast, both times
