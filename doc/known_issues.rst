@@ -15,8 +15,6 @@ form ``:tb_name: reason`` are read by ``make test``.
    the first read beat 500 cycles after its request (Targets not met).
 :tb_axi_rate: the same measurement on the reader alone misses one word per cycle in the same way
    (Targets not met).
-:tb_top_sign_smoke: the design does not build signature compaction yet (Features not built or not
-   passing), so it discards every SIGN packet with an ERROR response and answers no SIGN_RSP.
 
 Targets not met
 ---------------

@@ -81,7 +81,9 @@ flag and first failure unknown when the check could have failed. A network reset
 open whether the SIGNs still queued executed, but counts no miss. After a flush the MISR depends on
 how far the core side got, so the model leaves it unknown until the next SIGN, whose check is void
 in any case. A SIGN sent while a domain may still be coming back up can be dropped or executed, and
-the model accepts both answers.
+the model accepts both answers. The specification does not say when the network side counts the
+miss of a SIGN that it drops or retires while answers are still owed ahead of it, so a CLEAR that
+reaches the endpoint before those answers have arrived may leave that miss counted.
 
 The void flag of STATUS_RSP word 0 resets to 1 and stays 1 in a program that sends no SIGN. It is
 checked once a program has sent a SIGN or set a signature mode, so that the programs written before

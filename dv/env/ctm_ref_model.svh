@@ -78,6 +78,12 @@ class ctm_ep_model;
   int missed_high;
   int signs_sent;
   ctm_sign_record signs_open[$];
+
+  // Answers predicted and received, and for each SIGN missed at a down domain the answers that
+  // were owed ahead of it, before which the network side may not have counted the miss yet
+  int answers_sent;
+  int answers_seen;
+  int misses_after[$];
   bit noise;
 
   // Last causes of a cleared chain-valid and of a down domain, for the cover points
@@ -166,6 +172,8 @@ class ctm_ep_model;
     missed_known = 1;
     missed_low = 0;
     missed_high = 0;
+    answers_seen = answers_sent;
+    misses_after.delete();
   endfunction
 
   function void reset_core();
@@ -544,8 +552,11 @@ class ctm_ref_model;
         end
         if (address == RegClear) begin
           s.clear_results();
+
+          // A miss that the network side has not counted yet may land after the clear
           s.missed_low  = 0;
-          s.missed_high = 0;
+          s.missed_high = s.misses_after.size();
+          if (s.misses_after.size() != 0) hit("CLEAR ahead of an uncounted missed check");
         end else begin
           if (address == RegTileCtl && value != s.common[address]) begin
             s.pulses_at_ctl = s.pulses;
@@ -745,6 +756,7 @@ class ctm_ref_model;
     rsp.launches_ahead = ep[e].launches;
     rsp.captures_ahead = ep[e].captures;
     rsp.signs_ahead = ep[e].signs_sent;
+    ep[e].answers_sent++;
     ep_q[e].push_back(rsp);
   endfunction
 
@@ -756,6 +768,11 @@ class ctm_ref_model;
     if (rsp.launches_ahead > s.launches_confirmed) begin
       s.launches_confirmed = rsp.launches_ahead;
       s.captures_confirmed = rsp.captures_ahead;
+    end
+
+    s.answers_seen++;
+    while (s.misses_after.size() != 0 && s.misses_after[0] <= s.answers_seen) begin
+      void'(s.misses_after.pop_front());
     end
 
     // The SIGNs ahead of an answer have completed, so no domain loss can retire them now
@@ -1029,6 +1046,7 @@ class ctm_ref_model;
           s.missed_low  = saturate16(s.missed_low + 1);
           s.missed_high = saturate16(s.missed_high + 1);
           widen_missed(e, 1);
+          if (s.answers_sent > s.answers_seen) s.misses_after.push_back(s.answers_sent);
         end
         if (report) expect_answer(e, sign_down_answer(e, id));
         continue;
@@ -1149,6 +1167,7 @@ class ctm_ref_model;
     if (record.check) begin
       s.missed_high = saturate16(s.missed_high + 1);
       widen_missed(e, 1);
+      if (s.answers_sent > s.answers_seen) s.misses_after.push_back(s.answers_sent);
     end
     foreach (ep_q[e][i]) begin
       if (ep_q[e][i].kind == RspSign && ep_q[e][i].signs_ahead == record.serial &&
