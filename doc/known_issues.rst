@@ -77,11 +77,13 @@ Weaknesses
        full, and counts no stall. The stall target of the interface specification is measured
        without SIGNs inside patterns.
    * - signature logic timing
-     - the MISR step and the SIGN stages have been through no ``make synth`` or ``make pnr`` run.
-       The one-stage claims of Microarchitecture (Signature register) rest on the logic as written.
+     - the MISR step, the SIGN stages and the SIGN logic of the network side (the slicer's second
+       entry and its split by response mode, the SIGN entries of ``ctm_ep_rsp``) have been through no
+       ``make synth`` or ``make pnr`` run. The one-stage claims of Microarchitecture (Signature
+       register) rest on the logic as written.
    * - signature tests
-     - only ``tb_ep_core`` sends SIGN entries. ``tb_endpoint`` and the top-level tests run the
-       network side of this design, which pushes none. The ``ep_shift`` proof covers the void flag
+     - ``tb_ep_core`` and ``tb_endpoint`` send SIGNs. The top-level tests send none, because the
+       sequencer discards a SIGN packet. The ``ep_shift`` proof covers the void flag
        on abort events and the compacted flag, and no proof covers the MISR or SIGN execution. The
        mutant table has no row on the signature logic.
    * - hold slack on ports before layout
@@ -281,6 +283,11 @@ Weaknesses
        entry reaches the head of the outstanding list of ``ctm_ep_rsp``, after the queries ahead of
        it are answered. If the domain comes back up and a CLEAR reaches the endpoint before that,
        the count is taken after the clear, as for a SIGN retired by a loss of domain.
+   * - domain loss inside a SIGN completion
+     - ``tb_endpoint`` never takes the domain down between the header and the data word of a SIGN
+       completion, so it does not reach the branch of ``ctm_ep_rsp`` that leaves such a completion
+       for the local answer (line coverage of its seed 1 run). The same holds there for status
+       answers and unload chunks. The coverage of the other tests was not read for this branch.
    * - owed SIGNs without REPORT in the endpoint testbench
      - the core side answers such a SIGN with nothing that leaves the endpoint, so the unit model of
        ``tb_endpoint`` takes it as executed once a later response arrives or the test waits for its
