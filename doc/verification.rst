@@ -2130,3 +2130,28 @@ model's own count instead, seed 1 closed with ``2999 passed, 0 failed`` in the d
 ``726 passed, 0 failed`` and ``tb_mem_errors`` with ``2530 passed, 0 failed``. On the release
 slicer the same two closed with ``706 passed, 20 failed`` and ``2497 passed, 33 failed``, every
 failure in the abort and unchecked counts or the open flag of a status answer.
+
+The signature compaction tests were run alone with ``scripts/run_test.sh`` and coverage on, on
+the RTL of commit 26c34bf, which holds the sequencer, both endpoint sides and the reference model of
+signature compaction. With seed 1 they closed as below, each simulation within 9 s of wall time.
+Seeds 2 and 3 passed too, with the same lines but for ``tb_mem_sign``, whose noise draws change its
+count (``774 passed, 0 failed`` and ``769 passed, 0 failed``). The simulators of ``tb_top_resets``
+and ``tb_mem_host`` took 205 s and 232 s to build with ``BUILD_JOBS=2``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - testbench
+     - closing line
+   * - ``tb_mem_sign``
+     - 773 passed, 0 failed
+   * - ``tb_top_sign_bcast``
+     - 383 passed, 0 failed
+   * - ``tb_top_sign_missed``
+     - 399 passed, 0 failed
+   * - ``tb_top_sign_queue``
+     - 306 passed, 0 failed
+   * - ``tb_top_sign_resets``
+     - 481 passed, 0 failed
+   * - ``tb_top_sign_void``
+     - 571 passed, 0 failed
