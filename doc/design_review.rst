@@ -6,7 +6,11 @@ plan. They worked concrete cases through it, recomputed its budgets and reported
 case that shows it. Rows 1 to 14 come from that review and rows 15 to 20 from a second review of the
 corrected plan. The plan was then fixed as the table states, and the interface specification carries
 the result. Rows 21 to 28 were found later, in the design, by unit tests, the protocol models, a
-reading of the RTL against the specification, the full-size target run and the memory-fed tests. Rows from 29 on were found in the sign-off work on known weaknesses, in the design and its tests. Rows 54 to 56 come from the design review of signature compaction, which was held on the plan of that addition before its design work. The last column names the test or run that was written to cover the case.
+reading of the RTL against the specification, the full-size target run and the memory-fed tests.
+Rows 29 to 53 were found in the sign-off work on known weaknesses, in the design and its tests.
+Rows from 54 on come from the review of signature compaction, held before its design work by a
+reviewer who had only the requirements, the plan and the interface specification of the block as
+built. The last column names the test or run that was written to cover the case.
 
 .. list-table::
    :header-rows: 1
@@ -515,7 +519,7 @@ reading of the RTL against the specification, the full-size target run and the m
        packets cut ahead of the group's first word, with the open flag, chain-valid, aborts and
        unchecked loads checked against the unit model), ``tb_top_targets`` (CI-sized run of
        ``make test-tb_top_targets``, 97.27 % payload efficiency and no stall, as before the change)
-   * - 54
+   * - 55
      - In signature mode the program runs SHIFT p5, LAUNCH, SIGN 5, SHIFT p6, LAUNCH, SIGN 6, and the
        last SHIFT packet of p5 fails its CRC. The abort voids SIGN 5, whose execution clears the
        void flag. The LAUNCH of p5 is skipped, so p6 starts with chain-valid clear and is not
@@ -529,7 +533,7 @@ reading of the RTL against the specification, the full-size target run and the m
        first LAUNCH.
      - ``tb_top_sign_void`` (each case with the model's void verdict, followed by a clean interval
        that passes), ``tb_top_sign_resets``, ``tb_mem_sign``
-   * - 55
+   * - 56
      - A SIGN carries a 32-bit expected signature, a 16-bit id and two flags, 50 bits in all, while
        a command queue entry has a 4-bit kind and a 48-bit argument.
      - serious
@@ -537,7 +541,7 @@ reading of the RTL against the specification, the full-size target run and the m
        are.
      - ``tb_top_sign_queue`` (SIGNs behind full tile queues at dividers 32 and 128, between
        patterns and in the middle of one, waiting with one entry free)
-   * - 56
+   * - 57
      - A faulty tile's clock stops as the final SIGN with CHECK set arrives, and restarts before
        the final STATUS. The SIGN is dropped and the void flag is never counted, so the status
        shows no fail, no failing signature and no void signature, and the failure is lost.

@@ -553,7 +553,7 @@ Testbenches
        simulator beside that of ``tb_top_targets`` does not fit the CI time
    * - ``tb_top_sign_void``
      - 2 x 3
-     - the simulator of ``tb_top_resets`` on ``sign_void.tam``, the cases of design review row 54
+     - the simulator of ``tb_top_resets`` on ``sign_void.tam``, the cases of design review row 55
        in signature mode: a CRC error in the last SHIFT packet ahead of a SIGN, a discarded packet
        with no pattern open, a tile clock stop, a core reset of one tile alone and UNLOADs of a tile
        and a core inside an interval. Each gives the model's void verdict in SIGN_RSP and the void
@@ -563,7 +563,7 @@ Testbenches
        the earlier intervals are cleared
    * - ``tb_top_sign_missed``
      - 2 x 3
-     - the simulator of ``tb_top_resets`` on ``sign_missed.tam`` (design review row 56): tile 2
+     - the simulator of ``tb_top_resets`` on ``sign_missed.tam`` (design review row 57): tile 2
        turns faulty in the last interval and its clock stops before the final SIGN and restarts
        before the final STATUS, which must show one missed check in word 4 and no fail. A core
        reset of tile 1 with a SIGN queued behind its stopped clock, ahead of the heartbeat timeout
@@ -574,7 +574,7 @@ Testbenches
        interval follows
    * - ``tb_top_sign_queue``
      - 2 x 3
-     - the simulator of ``tb_top_resets`` on ``sign_queue.tam`` (design review row 55): the tiles at
+     - the simulator of ``tb_top_resets`` on ``sign_queue.tam`` (design review row 56): the tiles at
        divider 32 with five patterns queued ahead of a SIGN, more than their command queues hold,
        a SIGN in the middle of a pattern behind full queues with core traffic behind it, and the
        same at divider 128, where the SIGN waits 2.5 us with one entry free. Each SIGN_RSP value
