@@ -585,9 +585,11 @@ Testbenches
        each reset ends. After a tester reset between packets the check passes, and after TRST in
        the middle of a SHIFT packet it is void. After a core reset of a tile and a core, and after
        a core reset held and released, the model accepts a void verdict or the domain-down answer.
-       After a network reset and after NET_SRST the group registers are 0, so the SIGN reaches no
-       endpoint and nothing answers or counts it. Each is followed by a status query and a clean
-       interval, after a CLEAR where the model leaves a verdict open
+       A network reset with a SIGN queued behind shift data at divider 16 must leave that SIGN
+       unanswered and uncounted and void the next check. After a network reset and after NET_SRST
+       the group registers are 0, so the SIGN reaches no endpoint and nothing answers or counts
+       it. Each is followed by a status query and a clean interval, after a CLEAR where the model
+       leaves a verdict open
    * - ``tb_top_bcast``
      - 2 x 3
      - five domains written with 'h26e one at a time and with 'h34d in one broadcast, both times
@@ -2135,7 +2137,8 @@ The signature compaction tests were run alone with ``scripts/run_test.sh`` and c
 the RTL of commit 26c34bf, which holds the sequencer, both endpoint sides and the reference model of
 signature compaction. With seed 1 they closed as below, each simulation within 9 s of wall time.
 Seeds 2 and 3 passed too, with the same lines but for ``tb_mem_sign``, whose noise draws change its
-count (``774 passed, 0 failed`` and ``769 passed, 0 failed``). The simulators of ``tb_top_resets``
+count (``774 passed, 0 failed`` and ``769 passed, 0 failed``). ``tb_top_sign_resets`` gained its
+network reset with a SIGN queued after those runs and was run again on seed 1 only. The simulators of ``tb_top_resets``
 and ``tb_mem_host`` took 205 s and 232 s to build with ``BUILD_JOBS=2``.
 
 .. list-table::
@@ -2152,6 +2155,6 @@ and ``tb_mem_host`` took 205 s and 232 s to build with ``BUILD_JOBS=2``.
    * - ``tb_top_sign_queue``
      - 306 passed, 0 failed
    * - ``tb_top_sign_resets``
-     - 481 passed, 0 failed
+     - 594 passed, 0 failed
    * - ``tb_top_sign_void``
      - 571 passed, 0 failed
