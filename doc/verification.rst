@@ -2139,8 +2139,8 @@ signature compaction. With seed 1 they closed as below, each simulation within 9
 Seeds 2 and 3 passed too, with the same lines but for ``tb_mem_sign``, whose noise draws change its
 count (``774 passed, 0 failed`` and ``769 passed, 0 failed``). ``tb_top_sign_resets`` gained its
 network reset with a SIGN queued after those runs and was run again on seeds 1 to 4, closing
-with the line above on each. The simulators of ``tb_top_resets``
-and ``tb_mem_host`` took 205 s and 232 s to build with ``BUILD_JOBS=2``.
+with the line below on each. The simulators of ``tb_top_resets`` and ``tb_mem_host`` took 205 s
+and 232 s to build with ``BUILD_JOBS=2``.
 
 .. list-table::
    :header-rows: 1
