@@ -278,11 +278,6 @@ Weaknesses
    * - runs outside the make targets
      - the reader rate on the macro models and the ``targets_tiles.tam`` and ``targets_cores.tam``
        programs are run by hand only.
-   * - void flag in programs without signatures
-     - the scoreboard checks bit 6 of status word 0 only once a program has sent a SIGN or set a
-       signature mode, so that the programs written for release 1.0 still pass on its design. A
-       design that leaves the void flag at 0 after reset passes every program that uses no
-       signature.
    * - SIGNs retired by a domain loss
      - the model takes a SIGN as completed only when an answer of the same endpoint to it or to a
        later command has arrived. Every other SIGN may count a missed check at a domain loss or

@@ -85,10 +85,6 @@ the model accepts both answers. The specification does not say when the network 
 miss of a SIGN that it drops or retires while answers are still owed ahead of it, so a CLEAR that
 reaches the endpoint before those answers have arrived may leave that miss counted.
 
-The void flag of STATUS_RSP word 0 resets to 1 and stays 1 in a program that sends no SIGN. It is
-checked once a program has sent a SIGN or set a signature mode, so that the programs written before
-signature compaction also run against the design of release 1.0, whose bit 6 reads 0.
-
 A pattern start takes effect with the group's first frame word in the packet, as the SHIFT
 descriptor defines it. A SHIFT packet cut before that word therefore opens no pattern for the
 group, and the model counts no abort and no unchecked load for it.

@@ -277,8 +277,6 @@ class ctm_ref_model;
   string notes[$];
   int coverage[string];
 
-  // Set by the first SIGN or signature-mode shape, from which the void flag of status is checked
-  bit sign_used;
   int unsigned noise_seed;
 
   function new(int num_branches, int hops, ctm_patterns patterns, const ref int chains[MaxEp],
@@ -583,7 +581,6 @@ class ctm_ref_model;
             s.divider = value[15:8] == 0 ? 1 : value[15:8];
             s.mode = value[6:5];
             s.compare = s.mode == ModeCompare;
-            if (s.sign_mode()) sign_used = 1;
             s.chains  = value[4:0] == 0 ? 1 : (value[4:0] > 16 ? 16 : value[4:0]);
           end
           RegEpLength: s.length = value == 0 ? 1 : value;
@@ -827,7 +824,7 @@ class ctm_ref_model;
       {16{s.results_known}},
       8'hFF,
       1'b1,
-      s.void_known && sign_used,
+      s.void_known,
       first_ok,
       1'b1,
       s.chain_valid_known,
@@ -1027,7 +1024,6 @@ class ctm_ref_model;
     groups = packet[1][15:0];
     id = packet[2][15:0];
     expected = packet[3];
-    sign_used = 1;
     hit($sformatf("SIGN with CHECK %0d and REPORT %0d", check, report));
     for (int e = 0; e < num_ep; e++) begin
       ctm_ep_model s;
