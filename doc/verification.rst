@@ -2062,3 +2062,20 @@ model's own count instead, seed 1 closed with ``2999 passed, 0 failed`` in the d
 ``726 passed, 0 failed`` and ``tb_mem_errors`` with ``2530 passed, 0 failed``. On the release
 slicer the same two closed with ``706 passed, 20 failed`` and ``2497 passed, 33 failed``, every
 failure in the abort and unchecked counts or the open flag of a status answer.
+
+The signature additions to the environment were run with ``CTM_COVERAGE=0`` and seed 1, first on
+the design of release 1.0 and then on the design with the signature RTL of the endpoint core side,
+the endpoint network side and the sequencer merged. On both, ``tb_top_smoke`` closed with
+``230 passed, 0 failed``, ``tb_top_errors`` with ``727 passed, 0 failed``, ``tb_top_bcast`` with
+``305 passed, 0 failed`` and ``tb_mem_shift`` with ``437 passed, 0 failed``, each one check more
+than before for the MISR's worked example. On the merged design, with the void flag checked in
+every status answer, ``tb_top_resets`` closed with ``419 passed, 0 failed``, ``tb_top_shift`` with
+``241 passed, 0 failed`` and ``tb_top_hunt`` with ``1490 passed, 0 failed``, and
+``tb_top_sign_smoke`` closed with ``167 passed, 0 failed`` on seeds 1 to 4. On the release design
+``tb_top_sign_smoke`` failed, because that design discards every SIGN packet.
+
+The noise path of the tile models was run with ``shift.tam`` and ``noise on ep=all`` added after its
+capture faults, in ``tb_top_shift`` on the release design. With the noise on masked bits the run
+passed, and with a copy of the model that put the noise on chain 0 whatever the mask, 28 checks
+failed. The same copy of the model failed 16 checks of ``tb_top_sign_smoke`` on the merged design,
+every one a SIGN_RSP of a tile.
