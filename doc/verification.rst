@@ -2197,7 +2197,9 @@ Seeds 2 and 3 passed too, with the same lines but for ``tb_mem_sign``, whose noi
 count (``774 passed, 0 failed`` and ``769 passed, 0 failed``). ``tb_top_sign_resets`` gained its
 network reset with a SIGN queued after those runs and was run again on seeds 1 to 4, closing
 with the line below on each. The simulators of ``tb_top_resets`` and ``tb_mem_host`` took 205 s
-and 232 s to build with ``BUILD_JOBS=2``.
+and 232 s to build with ``BUILD_JOBS=2``. All six closed with the same lines on seed 1 again on
+commit 690f019, whose RTL is that of 26c34bf and whose model checks the void flag in every status
+answer.
 
 .. list-table::
    :header-rows: 1
