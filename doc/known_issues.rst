@@ -320,4 +320,43 @@ Weaknesses
    * - runs outside the make targets
      - the reader rate on the macro models and the ``targets_tiles.tam`` and ``targets_cores.tam``
        programs are run by hand only.
-
+   * - SIGNs retired by a domain loss
+     - the model takes a SIGN as completed only when an answer of the same endpoint to it or to a
+       later command has arrived. Every other SIGN may count a missed check at a domain loss or
+       core reset, so a design that counts a miss for a SIGN with CHECK and no REPORT that completed
+       long before the loss passes. Programs that check the missed count exactly must follow such a
+       SIGN with a STATUS and ``wait idle`` before they stop the clock.
+   * - expected signatures of the ATE compiler
+     - the compiler enters a group's load only when the group launched a pattern before it, and
+       does not follow aborts, unloads or domain losses. The check of an interval with such an event
+       is void in the model and in the design, so the expected value sent with it has no effect, but
+       the compiler does not warn when a program checks an interval that cannot pass.
+   * - one MISR function
+     - the ATE compiler and the reference model step the signature with the same function, which
+       only the worked example of the interface specification checks at the start of each test. The
+       design's MISR is written apart from both.
+   * - scan-out noise after a reset
+     - the model writes noise only while it knows the scan pulse count, but a tile model holds the
+       noise of its next pulse from its last pulse. After a network reset or domain loss that value
+       can reach the first pulse of the next load, which starts with chain-valid clear, so neither
+       its compares nor its signature use it. An unload right after such an event can return it,
+       where the model leaves the unload data unknown in any case.
+   * - signature mode at full size
+     - no test runs the 128 tiles in signature mode. ``tb_top_sign_bcast`` runs the broadcast case on
+       the four tiles of the CI fabric, because a second full-size simulator beside that of
+       ``tb_top_targets`` does not fit the CI time.
+   * - core reset with shift data queued
+     - the top-level model takes a core reset as coming after the endpoint's queue has drained, so
+       it counts the scan pulses of shift data that the reset flushed. With a SIGN queued behind
+       shift data at divider 16 and the reset 100 ns after the packets were sent, ``check counts``
+       saw 145 scan pulses at the tile against the model's 168, while every SIGN_RSP and STATUS_RSP
+       matched. ``tb_top_sign_missed`` therefore queues its SIGN behind a stopped clock and resets
+       the core before the heartbeat timeout, and the case with shift data queued is not run at the
+       top level.
+   * - verdict after a SIGN that may have been dropped
+     - the model leaves the void flag unknown after a SIGN sent while a domain may still be coming
+       back up, and a load that is not compacted sets the flag without making it known again. The
+       check of the next interval then accepts pass, fail or void, and the first failure stays
+       unknown until a CLEAR, although the load that starts with chain-valid clear after the reset
+       makes that check void. ``tb_top_sign_resets`` sends a CLEAR before its clean interval for
+       this reason.

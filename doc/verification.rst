@@ -63,6 +63,28 @@ within one endpoint is checked. Where a result depends on timing that the specif
 open, the model marks the field unknown and the scoreboard ignores it. Examples are the stall count
 outside the target run and the dropped count of a domain that has been down.
 
+The model also keeps each endpoint's MISR and void flag. It steps the MISR for every shift cycle of
+a compacted load with the scan-out that its chain contents give, under the mask bits of the packet
+in signature mode, and closes the interval at each SIGN in command order. At the start of every
+test the environment steps the MISR through the worked example of the interface specification
+(Signature compaction), in both signature modes, and stops the test with a failure if any step
+differs. The failing and void signature counts of each endpoint and its missed check count are
+kept as ranges, and a STATUS_RSP field passes when it lies inside its range. A SIGN_RSP can accept
+more than one code, and the MISR word of a void answer is not compared.
+
+The model takes a SIGN with CHECK or REPORT as completed once an answer from the same endpoint to
+that SIGN or a later command has arrived. A domain loss or core reset retires every SIGN not yet
+completed. Each of them may then have executed, counted its outcome and still been counted missed,
+because the network side cannot tell, or it may not have executed at all. The model widens the
+counts by one in each direction, accepts the domain-down code for its answer, and leaves the fail
+flag and first failure unknown when the check could have failed. A network reset likewise leaves
+open whether the SIGNs still queued executed, but counts no miss. After a flush the MISR depends on
+how far the core side got, so the model leaves it unknown until the next SIGN, whose check is void
+in any case. A SIGN sent while a domain may still be coming back up can be dropped or executed, and
+the model accepts both answers. The specification does not say when the network side counts the
+miss of a SIGN that it drops or retires while answers are still owed ahead of it, so a CLEAR that
+reaches the endpoint before those answers have arrived may leave that miss counted.
+
 A pattern start takes effect with the group's first frame word in the packet, as the SHIFT
 descriptor defines it. A SHIFT packet cut before that word therefore opens no pattern for the
 group, and the model counts no abort and no unchecked load for it.
@@ -110,7 +132,14 @@ Each tile model is a set of scan chains clocked by ``scan_clk_o``. Chain c shift
 into flop 0 and drives its last flop on ``scan_out_i[c]``. On each capture pulse the flops load the
 next state of ``ctm_tile_logic``, a 64-gate circuit in ``dv/tests/cases`` that Yosys maps at build
 time. A capture fault forces one flop to a fixed value after the last capture pulse of a launch, so
-that fails appear at a known pattern, cycle and channel. The clock controller model answers
+that fails appear at a known pattern, cycle and channel. In a signature mode the same fault changes
+the endpoint's signature in every interval whose loads enter the forced bit with a value that
+differs from the good response. With noise switched on for an endpoint, the model draws random
+values for the scan-out bits that the pattern masks (mask bit 0 in compare and signature mode) and
+writes them, keyed by scan pulse number, to ``noise_bits`` of ``ctm_env_pkg``. The tile model drives
+each value on ``scan_out_i`` for the pulse of that number, so a signature that changes, or a compare
+that fails, shows a masked bit that was used. Signature unmasked mode and mode off get no noise. The
+model stops writing noise for an endpoint whose scan pulse count it no longer knows. The clock controller model answers
 ``cc_req_o`` with the requested capture pulses three core cycles apart and then a four-phase
 acknowledge with random delays. Both models flag a scan pulse without scan enable or during a
 launch, a request with scan enable high and a pulse count that changes during a request. The clock
@@ -264,8 +293,17 @@ Program commands
      - the SYNC sequence, or N pairs of idle words
    * - ``cfg [bcast|serial] dom=LIST reg=NAME val=V``
      - one CFG packet, or one per domain with ``serial``
-   * - ``group gN ep=LIST chans=C len=L div=D cmp=on|off``
-     - EP_GROUP, EP_SHAPE and EP_LENGTH writes
+   * - ``group gN ep=LIST chans=C len=L div=D cmp=on|off|sig|sig_nomask``
+     - EP_GROUP, EP_SHAPE and EP_LENGTH writes, with the response mode compare, off, signature or
+       signature unmasked. In signature mode each cycle carries stimulus and mask bits, with a mask
+       bit of 0 at one position in eight on average, and in signature unmasked mode stimulus only
+   * - ``sign gA,gB id=N [check] [report] [exp=V]``
+     - SIGN packets that close the interval of the listed groups. The expected signature is ``V``,
+       or by default the one that kyupy's responses give through the model's MISR over the cycles
+       that the group's loads have sent since its last ``sign``, with masked bits entered as 0. A
+       load is entered only when the group launched a pattern before it, because its scan-out is
+       that capture's response. Groups whose expected signatures differ get one packet each. Open
+       the first interval after the first LAUNCH with a ``sign`` that has no ``check``
    * - ``shift gA,gB pat=atpg_K [packets=P] [hold=H] [defer] [empty=gC,gD]``
      - starts pattern K in the listed groups. ``packets`` splits it, ``hold`` sends only the first
        H packets now and ``defer`` leaves the data to ride along with later packets. ``empty`` also
@@ -298,6 +336,12 @@ Program commands
        ``wir ep=131 WS_INTEST; wbr ep=131 load=v1; update``
    * - ``fault set|clear ep=LIST chain=C flop=F val=V``
      - capture faults in the tile models
+   * - ``noise on|off ep=LIST``
+     - random values on the scan-out bits that the patterns mask, from the shift cycles sliced
+       after the command
+   * - ``check failing ep=LIST``
+     - requires that the model predicts a set fail flag at exactly the listed endpoints among those
+       whose domain is up, so that a program shows which tile fails
    * - ``wait idle``, ``wait ns=T``, ``settle``
      - waits for all predicted responses, for a time, or for stopped domains to come back
    * - ``check common|counts|wrapper|tam``, ``check held ep=LIST``
@@ -498,6 +542,63 @@ Testbenches
        of each endpoint (fail, fail count, first failing pattern, cycle and channel, unchecked
        loads), unload data of tiles and cores and one unload over two chunks, scan pulse and capture
        counts
+   * - ``tb_top_sign_smoke``
+     - 2 x 3
+     - four tiles in signature mode and two cores in signature unmasked mode, a first SIGN that
+       only opens the interval, checked and reported SIGNs over two patterns each, a SIGN in the
+       middle of a pattern, one tile with a capture fault that fails alone, noise on the masked
+       scan-out bits of the tiles, and STATUS of every endpoint with the signature counts, the void
+       flag and the first failure marked as a signature
+   * - ``tb_top_sign_bcast``
+     - 2 x 3
+     - the simulator of ``tb_top_resets`` on ``sign_bcast.tam``: the four tiles in broadcast in
+       signature mode with a capture fault in tile 2 and the two cores in signature unmasked mode,
+       checked intervals of one and two patterns, then the same with the two modes swapped after a
+       CLEAR. Tile 2 alone must fail, with the first failure marked as a signature and the id of
+       its first failing interval as the first failing pattern, and every other endpoint must show
+       fail clear and no failing, void or missed check. Last, noise on the masked scan-out bits of
+       all six endpoints in signature mode, where every check must pass. The fabric is the CI size
+       of the other broadcast tests, four tiles in place of 128, because a second full-size
+       simulator beside that of ``tb_top_targets`` does not fit the CI time
+   * - ``tb_top_sign_void``
+     - 2 x 3
+     - the simulator of ``tb_top_resets`` on ``sign_void.tam``, the cases of design review row 55
+       in signature mode: a CRC error in the last SHIFT packet ahead of a SIGN, a discarded packet
+       with no pattern open, a tile clock stop, a core reset of one tile alone and UNLOADs of a tile
+       and a core inside an interval. Each gives the model's void verdict in SIGN_RSP and the void
+       count, the interval after a skipped LAUNCH or an unchecked load is void too, and a clean
+       interval follows that must pass. Then a CLEAR inside an interval in which the faulty tile 2
+       fails and tile 1 has unloaded: both keep their verdicts, and the failing and void counts of
+       the earlier intervals are cleared
+   * - ``tb_top_sign_missed``
+     - 2 x 3
+     - the simulator of ``tb_top_resets`` on ``sign_missed.tam`` (design review row 57): tile 2
+       turns faulty in the last interval and its clock stops before the final SIGN and restarts
+       before the final STATUS, which must show one missed check in word 4 and no fail. A core
+       reset of tile 1 with a SIGN queued behind its stopped clock, ahead of the heartbeat timeout
+       (see Known issues, Weaknesses). SIGNs with REPORT, with
+       CHECK, with both and with neither to a core held in reset and to a core whose clock has
+       stopped, each answered once with code 3, with the missed checks counted and the SIGN with
+       both flags clear counted as dropped. A CLEAR then clears the missed counts and a clean
+       interval follows
+   * - ``tb_top_sign_queue``
+     - 2 x 3
+     - the simulator of ``tb_top_resets`` on ``sign_queue.tam`` (design review row 56): the tiles at
+       divider 32 with five patterns queued ahead of a SIGN, more than their command queues hold,
+       a SIGN in the middle of a pattern behind full queues with core traffic behind it, and the
+       same at divider 128, where the SIGN waits 2.5 us with one entry free. Each SIGN_RSP value
+       and verdict is checked, and a SIGN right behind another gives the signature 0
+   * - ``tb_top_sign_resets``
+     - 2 x 3
+     - the simulator of ``tb_top_resets`` on ``sign_resets.tam``: a SIGN as the first packet after
+       each reset ends. After a tester reset between packets the check passes, and after TRST in
+       the middle of a SHIFT packet it is void. After a core reset of a tile and a core, and after
+       a core reset held and released, the model accepts a void verdict or the domain-down answer.
+       A network reset with a SIGN queued behind shift data at divider 16 must leave that SIGN
+       unanswered and uncounted and void the next check. After a network reset and after NET_SRST
+       the group registers are 0, so the SIGN reaches no endpoint and nothing answers or counts
+       it. Each is followed by a status query and a clean interval, after a CLEAR where the model
+       leaves a verdict open
    * - ``tb_top_bcast``
      - 2 x 3
      - five domains written with 'h26e one at a time and with 'h34d in one broadcast, both times
@@ -597,6 +698,12 @@ Testbenches
      - ``errors.tam`` and ``resets_mem.tam``: the descriptor queue running dry in mid-packet, ENABLE
        cleared, network reset by pin and by NET_SRST during shift, core reset, clock stop and
        regrouping, each followed by an access right after
+   * - ``tb_mem_sign``
+     - 2 x 3, memory-fed
+     - the simulator of ``tb_mem_host`` on ``sign_mem.tam``: a signature-mode program with a faulty
+       tile, noise on the masked bits of the tiles, a descriptor queue running dry in a SHIFT
+       packet, a CRC error ahead of a SIGN, a SIGN to a core held in reset and a network reset,
+       with every SIGN_RSP and STATUS_RSP taken from the response ring
    * - ``tb_mem_wrap``
      - 2 x 3, memory-fed, wrapped
      - ``lifo.tam`` and ``wrap.tam`` unchanged, with the wrapped cores and pin monitor of the
@@ -672,11 +779,12 @@ Testbenches
 
 A test folder holds either a module of its own name that sets the parameters of ``ctm_tb_top`` or
 ``ctm_tb_top_mem``, or a file ``build`` that names the folder whose simulator it runs, with its
-program given in ``args``. ``tb_top_errors``, ``tb_top_egress_reset``, ``tb_top_held_reset`` and
-``tb_top_unload_pause`` run the simulator of ``tb_top_resets``, ``tb_top_wrap_order`` runs that of
+program given in ``args``. ``tb_top_errors``, ``tb_top_egress_reset``, ``tb_top_held_reset``,
+``tb_top_unload_pause`` and the five ``tb_top_sign_*`` folders but ``tb_top_sign_smoke`` run the
+simulator of ``tb_top_resets``, ``tb_top_wrap_order`` runs that of
 ``tb_top_wrap``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3`` and ``tb_top_hunt_reset_cut`` run
-that of ``tb_top_hunt``, ``tb_mem_errors``, ``tb_mem_rate``, ``tb_mem_rate_burst`` and
-``tb_mem_ring_rate`` run that of ``tb_mem_host``, and ``tb_axi_rate`` and ``tb_axi_rate_burst`` run
+that of ``tb_top_hunt``, ``tb_mem_errors``, ``tb_mem_sign``, ``tb_mem_rate``,
+``tb_mem_rate_burst`` and ``tb_mem_ring_rate`` run that of ``tb_mem_host``, and ``tb_axi_rate`` and ``tb_axi_rate_burst`` run
 that of ``tb_axi_host``. The ``args`` of a folder may give its own ``+seed``, which then draws the
 program in place of ``SEED``.
 
@@ -2150,3 +2258,48 @@ failure in the abort and unchecked counts or the open flag of a status answer.
 ``tb_misr`` and ``make misr-distance`` are not part of the ``.ci/run`` above. ``tb_misr`` was run
 alone on ``ctm_ep_misr`` with ``SEED`` 1, 2 and 3 and closed with ``70 passed, 0 failed`` each time.
 ``make misr-distance`` closed with ``242 passed, 0 failed`` in 1.2 s.
+The signature additions to the environment were run with ``CTM_COVERAGE=0`` and seed 1, first on
+the design of release 1.0 and then on the design with the signature RTL of the endpoint core side,
+the endpoint network side and the sequencer merged. On both, ``tb_top_smoke`` closed with
+``230 passed, 0 failed``, ``tb_top_errors`` with ``727 passed, 0 failed``, ``tb_top_bcast`` with
+``305 passed, 0 failed`` and ``tb_mem_shift`` with ``437 passed, 0 failed``, each one check more
+than before for the MISR's worked example. On the merged design, with the void flag checked in
+every status answer, ``tb_top_resets`` closed with ``419 passed, 0 failed``, ``tb_top_shift`` with
+``241 passed, 0 failed`` and ``tb_top_hunt`` with ``1490 passed, 0 failed``, and
+``tb_top_sign_smoke`` closed with ``167 passed, 0 failed`` on seeds 1 to 4. On the release design
+``tb_top_sign_smoke`` failed, because that design discards every SIGN packet.
+
+The noise path of the tile models was run with ``shift.tam`` and ``noise on ep=all`` added after its
+capture faults, in ``tb_top_shift`` on the release design. With the noise on masked bits the run
+passed, and with a copy of the model that put the noise on chain 0 whatever the mask, 28 checks
+failed. The same copy of the model failed 16 checks of ``tb_top_sign_smoke`` on the merged design,
+every one a SIGN_RSP of a tile.
+
+The signature compaction tests were run alone with ``scripts/run_test.sh`` and coverage on, on
+the RTL of commit 26c34bf, which holds the sequencer, both endpoint sides and the reference model of
+signature compaction. With seed 1 they closed as below, each simulation within 9 s of wall time.
+Seeds 2 and 3 passed too, with the same lines but for ``tb_mem_sign``, whose noise draws change its
+count (``774 passed, 0 failed`` and ``769 passed, 0 failed``). ``tb_top_sign_resets`` gained its
+network reset with a SIGN queued after those runs and was run again on seeds 1 to 4, closing
+with the line below on each. The simulators of ``tb_top_resets`` and ``tb_mem_host`` took 205 s
+and 232 s to build with ``BUILD_JOBS=2``. All six closed with the same lines on seed 1 again on
+commit 690f019, whose RTL is that of 26c34bf and whose model checks the void flag in every status
+answer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - testbench
+     - closing line
+   * - ``tb_mem_sign``
+     - 773 passed, 0 failed
+   * - ``tb_top_sign_bcast``
+     - 383 passed, 0 failed
+   * - ``tb_top_sign_missed``
+     - 399 passed, 0 failed
+   * - ``tb_top_sign_queue``
+     - 306 passed, 0 failed
+   * - ``tb_top_sign_resets``
+     - 594 passed, 0 failed
+   * - ``tb_top_sign_void``
+     - 571 passed, 0 failed
