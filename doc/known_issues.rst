@@ -284,6 +284,10 @@ Weaknesses
        core reset, so a design that counts a miss for a SIGN with CHECK and no REPORT that completed
        long before the loss passes. Programs that check the missed count exactly must follow such a
        SIGN with a STATUS and ``wait idle`` before they stop the clock.
+   * - missed checks around a CLEAR
+     - the model accepts a missed check count of the misses still uncounted when a CLEAR reaches an
+       up endpoint, or zero, because the specification does not say when the network side counts
+       the miss of a SIGN that it drops or retires while answers are owed ahead of it.
    * - expected signatures of the ATE compiler
      - the compiler enters a group's load only when the group launched a pattern before it, and
        does not follow aborts, unloads or domain losses. The check of an interval with such an event
