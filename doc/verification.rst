@@ -2070,7 +2070,10 @@ the endpoint network side and the sequencer merged. On both, ``tb_top_smoke`` cl
 ``305 passed, 0 failed`` and ``tb_mem_shift`` with ``437 passed, 0 failed``, each one check more
 than before for the MISR's worked example. On the merged design, with the void flag checked in
 every status answer, ``tb_top_resets`` closed with ``419 passed, 0 failed``, ``tb_top_shift`` with
-``241 passed, 0 failed`` and ``tb_top_hunt`` with ``1490 passed, 0 failed``, and
+``241 passed, 0 failed``, ``tb_top_hunt`` with ``1490 passed, 0 failed``, ``tb_top_held_reset`` with
+``130 passed, 0 failed``, ``tb_top_egress_reset`` with ``377 passed, 0 failed``, ``tb_top_wrap`` with
+``579 passed, 0 failed``, ``tb_top_unload_pause`` with ``1738 passed, 0 failed``, ``tb_mem_errors``
+with ``2531 passed, 0 failed`` and ``tb_mem_bcast`` with ``778 passed, 0 failed``, and
 ``tb_top_sign_smoke`` closed with ``167 passed, 0 failed`` on seeds 1 to 4. On the release design
 ``tb_top_sign_smoke`` failed, because that design discards every SIGN packet.
 
