@@ -350,13 +350,12 @@ Weaknesses
        the four tiles of the CI fabric, because a second full-size simulator beside that of
        ``tb_top_targets`` does not fit the CI time.
    * - core reset with shift data queued
-     - the top-level model takes a core reset as coming after the endpoint's queue has drained, so
-       it counts the scan pulses of shift data that the reset flushed. With a SIGN queued behind
-       shift data at divider 16 and the reset 100 ns after the packets were sent, ``check counts``
-       saw 145 scan pulses at the tile against the model's 168, while every SIGN_RSP and STATUS_RSP
-       matched. ``tb_top_sign_missed`` therefore queues its SIGN behind a stopped clock and resets
-       the core before the heartbeat timeout, and the case with shift data queued is not run at the
-       top level.
+     - no port shows how many of the shift cycles queued at a core reset pulsed before the flush.
+       After a core reset behind shift data or a launch that no answer has confirmed, the model
+       checks the tile's scan pulse and capture counts against a range for the rest of the test,
+       and it writes no more noise for that endpoint and leaves the order of its scan and WRCK
+       pulses unchecked. The range reaches down by every cycle and launch sent since the last
+       answer, so a design that flushes cycles it had already taken passes too.
    * - verdict after a SIGN that may have been dropped
      - the model leaves the void flag unknown after a SIGN sent while a domain may still be coming
        back up, and a load that is not compacted sets the flag without making it known again. The

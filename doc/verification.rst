@@ -103,6 +103,15 @@ model's by the number of captures that such resets could have dropped. When an e
 an unconfirmed launch or an unanswered WRAP or UNLOAD, the pattern starts and END markers queued
 behind it may also have been dropped, so its unchecked count and its results become unknown too.
 
+A core reset flushes the endpoint's queue in the same way. The model takes shift cycles as executed
+only once an answer from the same endpoint to a later command has arrived, and no port shows how
+many of the cycles queued at a core reset had pulsed. From such a reset on, the scan pulse count of
+the tile model is checked against a range that reaches down by the cycles that no answer had
+confirmed, and the capture count likewise by the unconfirmed launches. The range holds for the rest
+of the test, so the model stops writing noise for that endpoint and the order check of scan and WRCK
+pulses stays off for it. A program that wants exact counts across a core reset sends a status query
+and waits for its answer before the reset.
+
 The specification leaves a few more details open, and the model leaves the fields that they touch
 unknown:
 
@@ -564,23 +573,25 @@ Testbenches
      - 2 x 3
      - the simulator of ``tb_top_resets`` on ``sign_void.tam``, the cases of design review row 55
        in signature mode: a CRC error in the last SHIFT packet ahead of a SIGN, a discarded packet
-       with no pattern open, a tile clock stop, a core reset of one tile alone and UNLOADs of a tile
-       and a core inside an interval. Each gives the model's void verdict in SIGN_RSP and the void
-       count, the interval after a skipped LAUNCH or an unchecked load is void too, and a clean
-       interval follows that must pass. Then a CLEAR inside an interval in which the faulty tile 2
-       fails and tile 1 has unloaded: both keep their verdicts, and the failing and void counts of
-       the earlier intervals are cleared
+       with no pattern open, a tile clock stop, a core reset of one tile alone after a status query
+       has confirmed its launch, and UNLOADs of a tile and a core inside an interval. Each gives the
+       model's void verdict in SIGN_RSP and the void count, the interval after a skipped LAUNCH or an
+       unchecked load is void too, and a clean interval follows that must pass. Then a CLEAR inside
+       an interval in which the faulty tile 2 fails and tile 1 has unloaded: both keep their
+       verdicts, and the failing and void counts of the earlier intervals are cleared
    * - ``tb_top_sign_missed``
      - 2 x 3
      - the simulator of ``tb_top_resets`` on ``sign_missed.tam`` (design review row 57): tile 2
        turns faulty in the last interval and its clock stops before the final SIGN and restarts
        before the final STATUS, which must show one missed check in word 4 and no fail. A core
-       reset of tile 1 with a SIGN queued behind its stopped clock, ahead of the heartbeat timeout
-       (see Known issues, Weaknesses). SIGNs with REPORT, with
-       CHECK, with both and with neither to a core held in reset and to a core whose clock has
-       stopped, each answered once with code 3, with the missed checks counted and the SIGN with
-       both flags clear counted as dropped. A CLEAR then clears the missed counts and a clean
-       interval follows
+       reset of tile 1 with a SIGN queued behind its stopped clock, ahead of the heartbeat timeout,
+       and one with a SIGN queued behind 24 shift cycles at divider 16, 100 ns after the packets
+       were sent. The scan pulse count of tile 1 must then lie between the count that the last
+       answer confirmed and the model's, and the next interval is void and the one after it passes.
+       SIGNs with REPORT, with CHECK, with both and with neither to a core held in reset and to a
+       core whose clock has stopped, each answered once with code 3, with the missed checks counted
+       and the SIGN with both flags clear counted as dropped. A CLEAR then clears the missed counts
+       and a clean interval follows
    * - ``tb_top_sign_queue``
      - 2 x 3
      - the simulator of ``tb_top_resets`` on ``sign_queue.tam`` (design review row 56): the tiles at

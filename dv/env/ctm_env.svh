@@ -676,7 +676,8 @@ class ctm_env;
       wrap_scan_before[e].delete();
       wrap_wrck_count[e].delete();
       wrap_order_epoch[e]++;
-      wrap_order_hold[e] = model.ep[e].down || model.ep[e].maybe_down || !model.ep[e].pulses_known;
+      wrap_order_hold[e] = model.ep[e].down || model.ep[e].maybe_down ||
+          !model.ep[e].pulses_known || model.ep[e].pulses_slack != 0;
     end
   endtask
 
@@ -920,9 +921,15 @@ class ctm_env;
     for (int e = 0; e < cfg.num_ep; e++) begin
       ctm_ep_model s;
       s = model.ep[e];
-      if (s.pulses_known) begin
+      if (s.pulses_known && s.pulses_slack == 0) begin
         check(vif.shift_pulses[e] == s.pulses, $sformatf(
               "endpoint %0d fired %0d scan pulses, model %0d", e, vif.shift_pulses[e], s.pulses));
+      end else if (s.pulses_known) begin
+        check(vif.shift_pulses[e] <= s.pulses && vif.shift_pulses[e] + s.pulses_slack >= s.pulses,
+              $sformatf("endpoint %0d fired %0d scan pulses, model %0d less up to %0d flushed", e,
+                        vif.shift_pulses[e], s.pulses, s.pulses_slack));
+        say($sformatf("endpoint %0d fired %0d scan pulses, model %0d less up to %0d flushed", e,
+                      vif.shift_pulses[e], s.pulses, s.pulses_slack));
       end
       check(vif.captures[e] <= s.captures && vif.captures[e] + s.captures_slack >= s.captures,
             $sformatf("endpoint %0d ran %0d captures, model %0d less up to %0d dropped by resets",
@@ -1619,9 +1626,10 @@ class ctm_env;
         check(0, $sformatf("endpoint %0d: pulses ahead of the TILE_CTL write unknown", eps[i]));
         continue;
       end
-      check(vif.pulses_at_ctl[eps[i]] == s.pulses_at_ctl, $sformatf(
-            "endpoint %0d: TILE_CTL changed after %0d scan pulses, model %0d", eps[i],
-            vif.pulses_at_ctl[eps[i]], s.pulses_at_ctl));
+      check(vif.pulses_at_ctl[eps[i]] <= s.pulses_at_ctl &&
+                vif.pulses_at_ctl[eps[i]] + s.pulses_at_ctl_slack >= s.pulses_at_ctl, $sformatf(
+            "endpoint %0d: TILE_CTL changed after %0d scan pulses, model %0d less up to %0d",
+            eps[i], vif.pulses_at_ctl[eps[i]], s.pulses_at_ctl, s.pulses_at_ctl_slack));
       say($sformatf("endpoint %0d: TILE_CTL changed after %0d scan pulses, model %0d", eps[i],
                     vif.pulses_at_ctl[eps[i]], s.pulses_at_ctl));
     end

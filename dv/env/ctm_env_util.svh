@@ -276,9 +276,10 @@ class ctm_exp;
   ctm_wrap_model wrap_before;
   int wrap_serial;
 
-  // Launches and captures that the endpoint had been sent ahead of this answer
+  // Launches, captures and scan pulses that the endpoint had been sent ahead of this answer
   int launches_ahead;
   int captures_ahead;
+  int pulses_ahead;
 
   // SIGNs sent to the endpoint up to this answer
   int signs_ahead;

@@ -116,9 +116,12 @@ class ctm_ep_model;
   // Capture pulses that the chains have taken since the load of the pattern, 0 when unknown
   int captured_pulses;
 
-  // Counters checked against the tile models
+  // Counters checked against the tile models. A core reset flushes the shift cycles that no
+  // answer has confirmed, so the tile may fire up to pulses_slack fewer pulses than the model.
   int pulses;
   bit pulses_known;
+  int pulses_slack;
+  int pulses_confirmed;
   int captures;
   int captures_at_ctl;
   bit ctl_written;
@@ -126,6 +129,7 @@ class ctm_ep_model;
   // Scan pulses ordered ahead of the last change of TILE_CTL
   int pulses_at_ctl;
   bit pulses_at_ctl_known;
+  int pulses_at_ctl_slack;
 
   // Launches that an answer sent after them has confirmed, and captures that a network reset may
   // have dropped with a launch still queued
@@ -559,6 +563,7 @@ class ctm_ref_model;
           if (address == RegTileCtl && value != s.common[address]) begin
             s.pulses_at_ctl = s.pulses;
             s.pulses_at_ctl_known = s.pulses_known;
+            s.pulses_at_ctl_slack = s.pulses_slack;
           end
           s.common[address] = value;
           if (address == RegTileCtl) begin
@@ -752,6 +757,7 @@ class ctm_ref_model;
   function void expect_answer(int e, ctm_exp rsp);
     rsp.launches_ahead = ep[e].launches;
     rsp.captures_ahead = ep[e].captures;
+    rsp.pulses_ahead = ep[e].pulses;
     rsp.signs_ahead = ep[e].signs_sent;
     ep[e].answers_sent++;
     ep_q[e].push_back(rsp);
@@ -766,6 +772,7 @@ class ctm_ref_model;
       s.launches_confirmed = rsp.launches_ahead;
       s.captures_confirmed = rsp.captures_ahead;
     end
+    if (rsp.pulses_ahead > s.pulses_confirmed) s.pulses_confirmed = rsp.pulses_ahead;
 
     s.answers_seen++;
     while (s.misses_after.size() != 0 && s.misses_after[0] <= s.answers_seen) begin
@@ -918,7 +925,7 @@ class ctm_ref_model;
       rsp.wrap_before = w.copy();
     end
     hit("WRAP packet");
-    if (s.maybe_down || !s.pulses_known) wrap_order_hold[e] = 1;
+    if (s.maybe_down || !s.pulses_known || s.pulses_slack != 0) wrap_order_hold[e] = 1;
     position = 2;
     while (position <= length) begin
       bit [31:0] op;
@@ -1185,7 +1192,7 @@ class ctm_ref_model;
   // Put noise on the masked scan-out bits of the next pulse
   function void add_noise(ctm_ep_model s, bit [15:0] masked);
     bit [15:0] value;
-    if (!s.noise || !s.pulses_known || masked == 0) return;
+    if (!s.noise || !s.pulses_known || s.pulses_slack != 0 || masked == 0) return;
     noise_seed ^= noise_seed << 13;
     noise_seed ^= noise_seed >> 17;
     noise_seed ^= noise_seed << 5;
@@ -1605,6 +1612,21 @@ class ctm_ref_model;
   function void core_reset(int e);
     ctm_ep_model s;
     s = ep[e];
+
+    // Allow for the shift cycles and launches that the reset may flush from the queue. Only an
+    // answer to a later command shows that they ran, and the ports give no earlier sign.
+    if (s.pulses != s.pulses_confirmed) begin
+      hit("core reset with shift data unconfirmed");
+      s.pulses_slack += s.pulses - s.pulses_confirmed;
+      s.pulses_confirmed = s.pulses;
+      noise_bits[e].delete();
+    end
+    if (s.launches != s.launches_confirmed) begin
+      hit("core reset behind an unconfirmed launch");
+      s.captures_slack += s.captures - s.captures_confirmed;
+      s.launches_confirmed = s.launches;
+      s.captures_confirmed = s.captures;
+    end
     domain_down(e, 1);
     if (s.common[RegTileCtl] != 0) begin
       s.captures_at_ctl = s.captures;
