@@ -357,9 +357,9 @@ Weaknesses
        pulses unchecked. The range reaches down by every cycle and launch sent since the last
        answer, so a design that flushes cycles it had already taken passes too.
    * - verdict after a SIGN that may have been dropped
-     - the model leaves the void flag unknown after a SIGN sent while a domain may still be coming
-       back up, and a load that is not compacted sets the flag without making it known again. The
-       check of the next interval then accepts pass, fail or void, and the first failure stays
-       unknown until a CLEAR, although the load that starts with chain-valid clear after the reset
-       makes that check void. ``tb_top_sign_resets`` sends a CLEAR before its clean interval for
-       this reason.
+     - the model leaves the void flag and the MISR unknown after a SIGN sent while a domain may
+       still be coming back up, until the next load in a signature mode, which starts with
+       chain-valid clear and sets the flag. A second SIGN sent before any such load accepts pass,
+       fail or void, and the first failure then stays unknown until a CLEAR, although the answer to
+       the first SIGN, when it has REPORT set, shows whether it was dropped. The model predicts
+       both before either answer arrives. No test sends two SIGNs in that order.

@@ -81,7 +81,9 @@ flag and first failure unknown when the check could have failed. A network reset
 open whether the SIGNs still queued executed, but counts no miss. After a flush the MISR depends on
 how far the core side got, so the model leaves it unknown until the next SIGN, whose check is void
 in any case. A SIGN sent while a domain may still be coming back up can be dropped or executed, and
-the model accepts both answers. The specification does not say when the network side counts the
+the model accepts both answers. It then leaves the void flag unknown until the next load in a
+signature mode. That load starts with chain-valid clear after every reset and domain loss, so it
+sets the flag, and the model takes the flag as known and set from there on. The specification does not say when the network side counts the
 miss of a SIGN that it drops or retires while answers are still owed ahead of it, so a CLEAR that
 reaches the endpoint before those answers have arrived may leave that miss counted.
 
@@ -605,11 +607,11 @@ Testbenches
        each reset ends. After a tester reset between packets the check passes, and after TRST in
        the middle of a SHIFT packet it is void. After a core reset of a tile and a core, and after
        a core reset held and released, the model accepts a void verdict or the domain-down answer.
-       A network reset with a SIGN queued behind shift data at divider 16 must leave that SIGN
+       The next check of that tile and core must be void and leave the first failure known,
+       because their next load starts with chain-valid clear. A network reset with a SIGN queued behind shift data at divider 16 must leave that SIGN
        unanswered and uncounted and void the next check. After a network reset and after NET_SRST
        the group registers are 0, so the SIGN reaches no endpoint and nothing answers or counts
-       it. Each is followed by a status query and a clean interval, after a CLEAR where the model
-       leaves a verdict open
+       it. Each is followed by a status query and a clean interval
    * - ``tb_top_bcast``
      - 2 x 3
      - five domains written with 'h26e one at a time and with 'h34d in one broadcast, both times

@@ -1350,6 +1350,7 @@ class ctm_ref_model;
 
   function void feed(int e, bit start, bit [15:0] pattern_id, const ref bit [31:0] words[$]);
     ctm_ep_model s;
+    bit void_set;
     s = ep[e];
     if (start) begin
       if (s.is_open()) begin
@@ -1376,17 +1377,23 @@ class ctm_ref_model;
         hit({"unchecked load after ", s.invalid_cause});
       end
 
-      // A signature load that starts without a captured response is not compacted and voids
+      // A signature load that starts without a captured response is not compacted and voids,
+      // whatever an earlier SIGN that may have been dropped left in the flag
+      void_set = s.void_flag && s.void_known;
       s.compact = s.sign_mode() && !s.suppress;
       if (s.sign_mode() && s.suppress) begin
-        s.void_flag = 1;
+        if (!s.void_known) hit("void flag made known by a load not compacted");
+        s.void_flag  = 1;
+        s.void_known = 1;
         hit({"signature load not compacted after ", s.invalid_cause});
       end
+
+      // With chain-valid unknown the load may be compacted instead, which keeps the flag
       if (!s.chain_valid_known) begin
         s.results_known = 0;
         if (s.sign_mode()) begin
           s.misr_known = 0;
-          s.void_known = 0;
+          s.void_known = void_set;
         end
       end
       if (s.come_up_pending) s.come_up_pending = 0;
