@@ -2319,3 +2319,43 @@ answer.
      - 594 passed, 0 failed
    * - ``tb_top_sign_void``
      - 571 passed, 0 failed
+
+The model was then changed in two ways. After a core reset behind shift data or a launch that no
+answer has confirmed, it checks the scan pulse and capture counts against a range, and a signature
+load that starts with chain-valid clear makes its void flag known. ``sign_missed.tam`` gained a core
+reset of tile 1 with 24 shift cycles at divider 16 queued ahead of a SIGN, and ``sign_resets.tam``
+lost the CLEAR ahead of its clean interval. On commit 4b8ec04, whose RTL is that of f63ccd1, the runs
+below were made with ``CTM_COVERAGE=0`` and ``BUILD_JOBS=2``. In each run of ``tb_top_sign_missed``
+tile 1 fired one of its 24 queued cycles before the reset (241 scan pulses against the model's 264).
+The model of f63ccd1 failed the new case of ``sign_missed.tam`` on these pulse counts
+(``506 passed, 3 failed`` on seed 1), and the model of 2e96f66 failed the new ``sign_resets.tam``
+in six ``check failing`` lines at tile 1 and core 4, where it left the first failure open
+(``607 passed, 6 failed`` on seed 1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - testbench
+     - seeds
+     - closing line on each seed
+   * - ``tb_top_sign_missed``
+     - 1, 2 and 3
+     - 509 passed, 0 failed
+   * - ``tb_top_sign_resets``
+     - 1, 2 and 3
+     - 613 passed, 0 failed
+   * - ``tb_top_sign_void``
+     - 1, 2 and 3
+     - 574 passed, 0 failed
+   * - ``tb_top_sign_smoke``
+     - 1, 2 and 3
+     - 167 passed, 0 failed
+   * - ``tb_top_resets``
+     - 1
+     - 419 passed, 0 failed
+   * - ``tb_top_errors``
+     - 1
+     - 727 passed, 0 failed
+   * - ``tb_mem_sign``
+     - 1
+     - 773 passed, 0 failed
