@@ -554,7 +554,8 @@ built. The last column names the test or run that was written to cover the case.
      - A SIGN takes two queue entries that are pushed together, as a WRAP operation and its data
        are.
      - ``tb_top_sign_queue`` (SIGNs behind full tile queues at dividers 32 and 128, between
-       patterns and in the middle of one, waiting with one entry free)
+       patterns and in the middle of one, waiting with one entry free), ``tb_endpoint`` (a SIGN
+       behind a full queue and one with exactly one entry free, which waits for the second)
    * - 57
      - A faulty tile's clock stops as the final SIGN with CHECK set arrives, and restarts before
        the final STATUS. The SIGN is dropped and the void flag is never counted, so the status
@@ -565,4 +566,14 @@ built. The last column names the test or run that was written to cover the case.
        set once with the domain-down code. A tile passes only when its fail flag and its failing,
        void and missed check counts are all zero.
      - ``tb_top_sign_missed`` (clock stop around the final SIGN, core reset with a SIGN queued,
-       SIGNs to a core held in reset and to a stopped core)
+       SIGNs to a core held in reset and to a stopped core), ``tb_endpoint``, the ``ep_sign``
+       proof of ``make formal``
+   * - 58
+     - The plan said both that masked bits enter the MISR and that they enter as 0, and it gave no
+       rule for CLEAR against the MISR. A model and a design that read these apart disagree on
+       every signature, or on every interval that spans a CLEAR.
+     - minor
+     - A chain's bit enters only where its mask bit is 1. CLEAR leaves the MISR and the void flag
+       as they are. Where requests meet gains the SIGN rows.
+     - ``tb_top_sign_bcast`` (noise on every masked scan-out bit, every check passes),
+       ``tb_top_sign_void`` (a CLEAR inside an interval), ``tb_misr``
