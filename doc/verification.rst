@@ -2356,6 +2356,9 @@ in six ``check failing`` lines at tile 1 and core 4, where it left the first fai
    * - ``tb_top_errors``
      - 1
      - 727 passed, 0 failed
+   * - ``tb_top_wrap``
+     - 1
+     - 579 passed, 0 failed
    * - ``tb_mem_sign``
      - 1
      - 773 passed, 0 failed

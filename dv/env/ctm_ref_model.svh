@@ -131,8 +131,8 @@ class ctm_ep_model;
   bit pulses_at_ctl_known;
   int pulses_at_ctl_slack;
 
-  // Launches that an answer sent after them has confirmed, and captures that a network reset may
-  // have dropped with a launch still queued
+  // Launches that an answer sent after them has confirmed, and captures that a network or core
+  // reset may have dropped with a launch still queued
   int launches;
   int launches_confirmed;
   int captures_confirmed;
