@@ -2330,8 +2330,9 @@ tile 1 fired one of its 24 queued cycles before the reset (241 scan pulses again
 The model of f63ccd1 failed the new case of ``sign_missed.tam`` on these pulse counts
 (``506 passed, 3 failed`` on seed 1), and the model of 2e96f66 failed the new ``sign_resets.tam``
 in six ``check failing`` lines at tile 1 and core 4, where it left the first failure open
-(``607 passed, 6 failed`` on seed 1). ``tb_top_wrap`` was run later, on the same model with one
-comment reworded.
+(``607 passed, 6 failed`` on seed 1). ``tb_top_wrap``, ``tb_top_sign_bcast``,
+``tb_top_sign_queue`` and ``tb_mem_errors`` were run later, on the same model with one comment
+reworded.
 
 .. list-table::
    :header-rows: 1
@@ -2360,6 +2361,15 @@ comment reworded.
    * - ``tb_top_wrap``
      - 1
      - 579 passed, 0 failed
+   * - ``tb_top_sign_bcast``
+     - 1
+     - 383 passed, 0 failed
+   * - ``tb_top_sign_queue``
+     - 1
+     - 306 passed, 0 failed
+   * - ``tb_mem_errors``
+     - 1
+     - 2531 passed, 0 failed
    * - ``tb_mem_sign``
      - 1
      - 773 passed, 0 failed
