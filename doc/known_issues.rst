@@ -51,16 +51,10 @@ measurement that moves in steps of 2 network cycles, and the measured figure is 
 Features not built or not passing
 ---------------------------------
 
-Signature compaction is specified in the interface specification (Signature compaction, SIGN and
-the SIGN rows of Where requests meet) and built in the sequencer and the endpoint. The core side
-compacts signature-mode loads into ``ctm_ep_misr``, keeps the void flag, executes ``CMD_SIGN`` and
-``CMD_SEXPECT`` entries with their completions and reports the new fields of status words 0 and 2.
-The network side slices the two signature modes, takes a SIGN message as a ``CMD_SIGN`` and a
-``CMD_SEXPECT`` entry, owns every SIGN with CHECK or REPORT set, answers it with the domain-down code
-and counts its missed check when the domain is down, and sends the SIGN_RSP of a core completion.
-``tb_ep_core`` and ``tb_endpoint`` test them. The sequencer holds a SIGN packet until its CRC word
-has checked and passes it on as MSG_SIGN, which ``tb_sequencer`` tests. No top-level test sends a
-SIGN yet. Every other feature of the interface specification is built.
+Every feature of the interface specification is built, signature compaction included. Signature
+compaction has not yet been through the sign-off runs of a release (``make synth``, ``make timing``,
+``make gate``, ``make targets-full`` and ``make hunt`` on one commit, and ``make pnr`` of every
+changed unit), as the README's Release status gives.
 
 Weaknesses
 ----------
@@ -82,10 +76,10 @@ Weaknesses
        of the sequencer have been through no ``make synth`` or ``make pnr`` run. The one-stage claims
        of Microarchitecture (Signature register) rest on the logic as written.
    * - signature tests
-     - ``tb_ep_core``, ``tb_endpoint`` and ``tb_sequencer`` send SIGNs. The top-level tests send
-       none. The ``ep_shift`` proof covers the void flag on abort events and the compacted flag, the
-       ``ep_sign`` proof covers the ownership of SIGNs in ``ctm_ep_rsp``, and no proof covers the MISR
-       or SIGN execution. The mutant table has no row on the signature logic.
+     - no proof covers the MISR or SIGN execution on the core side. ``tb_misr`` tests the MISR
+       against its own model, and ``tb_ep_core``, ``tb_endpoint`` and the top-level signature tests
+       check every verdict against a model. The top-level signature tests run on the CI fabric
+       (four tiles and two cores), not on 128 tiles.
    * - environment of the SIGN ownership proof
      - the proof has no WRAP queries and offers no core word while the domain is down. After a
        heartbeat time-out the core side's response queue can still hold words until the flush
