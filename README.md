@@ -4,8 +4,8 @@ Cretonne-TAM is a packetized scan-test access network for up to 136 embedded cor
 clock. A tester drives packets into a 64-bit port. The network clock carries them through a framer
 with a CRC-32 check and a sequencer onto a fabric of eight branches of 17 hops. Every endpoint
 takes its group's bits from each bus word, crosses into its core's clock, pulses the core's scan
-chains, compares the scan-out stream with expected values under a mask, and writes the core's
-common registers. One CFG packet writes a common register in every clock domain at once, and the
+chains, compares the scan-out stream with expected values under a mask or compacts it into a
+signature, and writes the core's common registers. One CFG packet writes a common register in every clock domain at once, and the
 block reports whether every domain took it. WRAP packets drive the IEEE 1500 wrapper that you place
 around each core. A second build takes the same packets from memory over AXI4, under APB4 control.
 
@@ -47,6 +47,14 @@ internal formats in [Microarchitecture](doc/microarchitecture.rst), and the test
   and count stalls rather than pulsing stale data.
 - Response compare with pending and committed results, sticky fail, fail count, first failing
   pattern, cycle and channel, aborts on a bad CRC and a chain-valid flag.
+- Signature compaction: in either signature mode of EP_SHAPE an endpoint compacts its scan-out into
+  a 32-bit MISR (polynomial `32'h0040_0007`, chain k at bits k and 31 - k), so identical tiles in
+  broadcast share one expected signature and their loads carry stimulus and mask bits, or stimulus
+  only. A SIGN packet closes an interval in command order, checks it against the expected
+  signature and can answer with a SIGN_RSP. A void flag turns every interval that an abort, a
+  reset, a lost domain or an unload has touched into a void verdict rather than a false pass or
+  fail, and the network side counts a missed check for every SIGN that a down domain could not
+  execute.
 - Broadcast configuration of four 16-bit common registers per core domain, completed or reported
   incomplete with the missed count and first missed endpoint. Stopped or reset domains are detected
   by a heartbeat and skipped.
