@@ -33,6 +33,19 @@ package tb_top_hunt_pkg;
     int compare;
     int wrapped;
 
+    // Signature traffic, drawn from a second generator so that the compare-mode program of a seed
+    // stays as it was
+    int signature;
+    int unmasked;
+    int sign;
+    int sign_check;
+    int sign_report;
+    int sign_domain;
+    int sign_pause;
+    int sign_crc;
+    int sign_error;
+    int noise;
+
     function new();
       step_names = '{
           "pattern",
@@ -56,6 +69,16 @@ package tb_top_hunt_pkg;
       broadcast = 50;
       compare = 85;
       wrapped = 90;
+      signature = 45;
+      unmasked = 35;
+      sign = 30;
+      sign_check = 80;
+      sign_report = 60;
+      sign_domain = 40;
+      sign_pause = 5;
+      sign_crc = 5;
+      sign_error = 2;
+      noise = 50;
     endfunction
 
     function void read_plusargs();
@@ -71,6 +94,16 @@ package tb_top_hunt_pkg;
       void'($value$plusargs("broadcast=%d", broadcast));
       void'($value$plusargs("compare=%d", compare));
       void'($value$plusargs("wrapped=%d", wrapped));
+      void'($value$plusargs("signature=%d", signature));
+      void'($value$plusargs("unmasked=%d", unmasked));
+      void'($value$plusargs("sign=%d", sign));
+      void'($value$plusargs("sign_check=%d", sign_check));
+      void'($value$plusargs("sign_report=%d", sign_report));
+      void'($value$plusargs("sign_domain=%d", sign_domain));
+      void'($value$plusargs("sign_pause=%d", sign_pause));
+      void'($value$plusargs("sign_crc=%d", sign_crc));
+      void'($value$plusargs("sign_error=%d", sign_error));
+      void'($value$plusargs("noise=%d", noise));
     endfunction
 
     function int total_weight();
@@ -96,10 +129,23 @@ package tb_top_hunt_pkg;
           launch_crc,
           broadcast,
           compare,
-          wrapped
+          wrapped,
+          signature,
+          unmasked,
+          sign,
+          sign_check,
+          sign_report,
+          sign_domain,
+          sign_pause,
+          sign_crc,
+          sign_error,
+          noise
       };
       foreach (percents[i]) if (percents[i] < 0 || percents[i] > 100) return "percent out of range";
       if (pause + crc + packet_error > 100) return "pause, crc and packet_error add up past 100";
+      if (sign_pause + sign_crc + sign_error > 100) begin
+        return "sign_pause, sign_crc and sign_error add up past 100";
+      end
       return "";
     endfunction
 
@@ -123,6 +169,22 @@ package tb_top_hunt_pkg;
             broadcast,
             compare,
             wrapped
+        ),
+        $sformatf(
+            " signature %0d unmasked %0d sign %0d sign_check %0d sign_report %0d sign_domain %0d",
+            signature,
+            unmasked,
+            sign,
+            sign_check,
+            sign_report,
+            sign_domain
+        ),
+        $sformatf(
+            " sign_pause %0d sign_crc %0d sign_error %0d noise %0d",
+            sign_pause,
+            sign_crc,
+            sign_error,
+            noise
         )
       };
     endfunction
@@ -135,13 +197,23 @@ package tb_top_hunt_pkg;
     int length;
     int divider;
     bit compare;
+    int mode;
   endclass
+
+  // Response modes of EP_SHAPE and their names in the group command
+  localparam int ModeOff = 0;
+  localparam int ModeCompare = 1;
+  localparam int ModeSign = 2;
+  localparam int ModeSignUnmasked = 3;
+  localparam string ModeNames[4] = '{"off", "on", "sig", "sig_nomask"};
+  localparam string ModeLabels[4] = '{"off", "compare", "signature", "signature unmasked"};
 
   // Draws program lines from a seed and runs them through the environment, so that the ATE
   // compiler builds the packets and the reference model predicts every answer
   class hunt_program;
     ctm_env env;
     ctm_random rng;
+    ctm_random sign_rng;
     hunt_knobs knobs;
     int num_ep;
     int first_wrapped;
@@ -152,16 +224,25 @@ package tb_top_hunt_pkg;
     hunt_group groups[$];
     bit awaiting[16];
 
+    // Signature groups whose first interval has been opened since they were drawn
+    bit opened[16];
+
     // Domains stopped or held in reset by the program
     bit stopped[MaxEp];
     bit held[MaxEp];
     int tile_ctl_value;
     int actions[string];
 
+    // Model state before each line, for the signature cover points
+    bit void_before[MaxEp];
+    bit open_before[MaxEp];
+    ctm_exp last_answer[MaxEp];
+
     function new(ctm_env env, int unsigned seed, hunt_knobs knobs);
       this.env = env;
       this.knobs = knobs;
       rng = new(seed * 32'h9E37_79B9 ^ 32'h2545_F491, 1);
+      sign_rng = new(seed * 32'h85EB_CA6B ^ 32'h5851_F42D, 1);
       num_ep = env.cfg.num_ep;
       first_wrapped = num_ep - env.cfg.num_branches;
       tile_ctl_value = 16'h0100 + int'(seed % 251) * 16'h0100;
@@ -185,6 +266,7 @@ package tb_top_hunt_pkg;
         held[e] = 0;
       end
       foreach (awaiting[i]) awaiting[i] = 0;
+      foreach (opened[i]) opened[i] = 0;
     endfunction
 
     // ---------------------------------------------------------------------------------------------
@@ -232,8 +314,97 @@ package tb_top_hunt_pkg;
     endfunction
 
     task line(string text);
+      snapshot();
       env.run(text);
+      sample(text);
     endtask
+
+    function bit contains(string text, string part);
+      for (int i = 0; i + part.len() <= text.len(); i++) begin
+        if (text.substr(i, i + part.len() - 1) == part) return 1;
+      end
+      return 0;
+    endfunction
+
+    function hunt_group group_by_id(int id);
+      foreach (groups[i]) if (groups[i].id == id) return groups[i];
+      return null;
+    endfunction
+
+    function void snapshot();
+      for (int e = 0; e < num_ep; e++) begin
+        void_before[e] = env.model.ep[e].void_flag || !env.model.ep[e].void_known;
+        open_before[e] = env.model.ep[e].is_open();
+        last_answer[e] = env.model.ep_q[e].size() == 0 ? null : env.model.ep_q[e][$];
+      end
+    endfunction
+
+    // Name the event class of a line that set an endpoint's void flag
+    function string void_cause(const ref string tokens[$], input string text, input int e);
+      if (tokens[0] == "event" && (tokens[1] == "net_reset" || tokens[1] == "srst")) return "a flush";
+      if (contains(text, "cut=net_reset") || contains(text, "cut=srst")) return "a flush";
+      if (tokens[0] == "clock") return "a flush";
+      if (tokens[0] == "core_reset") return "a core reset";
+      if (tokens[0] == "shift" && contains(text, "inject=")) return "a bad END";
+      if (contains(text, "inject=")) begin
+        return either(open_before[e], "an abort", "an abort with no pattern open");
+      end
+      if (contains(text, "cut=")) return "a cut packet";
+      if (tokens[0] == "shift") return "a signature load with chain-valid clear";
+      if (tokens[0] == "group" || contains(text, "reg=EP_")) return "a group register write";
+      return "";
+    endfunction
+
+    // Count the signature cover points that the model's predictions for a line reach
+    function void sample(string text);
+      string tokens[$];
+      int ids[$];
+      split(text, " ", tokens);
+      if (tokens.size() < 2) return;
+
+      // Loads that a SHIFT opened, by response mode
+      if (tokens[0] == "shift" && !contains(text, "inject=") && !contains(text, "cut=")) begin
+        env.group_list(tokens[1], ids);
+        foreach (ids[i]) begin
+          hunt_group g;
+          bit opened_here;
+          g = group_by_id(ids[i]);
+          if (g == null) continue;
+          opened_here = 0;
+          foreach (g.eps[k]) if (env.model.ep[g.eps[k]].is_open()) opened_here = 1;
+          if (opened_here) env.model.hit({"load in response mode ", ModeLabels[g.mode]});
+        end
+      end
+
+      // Answers predicted for a SIGN, and checks at down domains
+      if (tokens[0] == "sign" && !contains(text, "inject=")) begin
+        for (int e = 0; e < num_ep; e++) begin
+          for (int i = env.model.ep_q[e].size() - 1; i >= 0; i--) begin
+            if (env.model.ep_q[e][i] == last_answer[e]) break;
+            if (env.model.ep_q[e][i].kind == 4'd13) begin
+              env.model.hit($sformatf("SIGN_RSP code %0d", env.model.ep_q[e][i].code));
+            end
+          end
+        end
+        if (contains(text, " check")) begin
+          env.group_list(tokens[1], ids);
+          foreach (ids[i]) begin
+            hunt_group g;
+            g = group_by_id(ids[i]);
+            if (g == null) continue;
+            foreach (g.eps[k]) if (env.model.ep[g.eps[k]].down) env.model.hit("SIGN check missed");
+          end
+        end
+      end
+
+      // Void flags that the line set
+      for (int e = 0; e < num_ep; e++) begin
+        string cause;
+        if (void_before[e] || !env.model.ep[e].void_flag || !env.model.ep[e].void_known) continue;
+        cause = void_cause(tokens, text, e);
+        if (cause != "") env.model.hit({"void set by ", cause});
+      end
+    endfunction
 
     // ---------------------------------------------------------------------------------------------
     // Packet options
@@ -260,6 +431,20 @@ package tb_top_hunt_pkg;
       return "";
     endfunction
 
+    // The same choices for a SIGN packet, drawn from the signature generator
+    function string sign_options();
+      int roll;
+      roll = sign_rng.below(100);
+      if (roll < knobs.sign_pause) begin
+        return $sformatf(" pause=%0d@1:%0d", 50 + sign_rng.below(3000), 2 * sign_rng.below(2));
+      end
+      roll -= knobs.sign_pause;
+      if (roll < knobs.sign_crc) return " inject=crc";
+      roll -= knobs.sign_crc;
+      if (roll < knobs.sign_error) return either(sign_rng.chance(50), " inject=len", " inject=type");
+      return "";
+    endfunction
+
     // ---------------------------------------------------------------------------------------------
     // Groups
 
@@ -271,6 +456,7 @@ package tb_top_hunt_pkg;
       foreach (used[i]) used[i] = 0;
       groups.delete();
       foreach (awaiting[i]) awaiting[i] = 0;
+      foreach (opened[i]) opened[i] = 0;
       for (int k = 0; k < shape_count; k++) begin
         int members[$];
         int parts;
@@ -299,6 +485,10 @@ package tb_top_hunt_pkg;
           g.length  = env.cfg.lengths[g.eps[0]];
           g.divider = 1 + rng.below(4);
           g.compare = rng.chance(knobs.compare);
+          g.mode = g.compare ? ModeCompare : ModeOff;
+          if (g.compare && sign_rng.chance(knobs.signature)) begin
+            g.mode = sign_rng.chance(knobs.unmasked) ? ModeSignUnmasked : ModeSign;
+          end
           groups.push_back(g);
           members_text = ep_list(g.eps);
           text = $sformatf(
@@ -309,7 +499,7 @@ package tb_top_hunt_pkg;
               g.length,
               g.divider
           );
-          line({text, either(g.compare, " cmp=on", " cmp=off")});
+          line({text, " cmp=", ModeNames[g.mode]});
         end
       end
     endtask
@@ -334,18 +524,27 @@ package tb_top_hunt_pkg;
     // ---------------------------------------------------------------------------------------------
     // Actions
 
+    // The first LAUNCH of a signature group is never corrupted, and a SIGN with CHECK clear follows
+    // it to open the group's first interval
     task launch(const ref int ids[$], input bit may_lose);
       string text;
+      int opening[$];
       if (ids.size() == 0) return;
+      foreach (ids[i]) if (is_signature(ids[i]) && !opened[ids[i]]) opening.push_back(ids[i]);
       text = $sformatf("launch %s pulses=%0d", group_names(ids), 1 + rng.below(3));
       if (may_lose && rng.chance(knobs.launch_crc)) begin
-        text = {text, " inject=crc"};
+        if (opening.size() == 0) text = {text, " inject=crc"};
       end else if (rng.chance(knobs.launch_pause)) begin
         text = {text, $sformatf(" pause=%0d@1:2", 50 + rng.below(1000))};
       end
       line(text);
       foreach (ids[i]) awaiting[ids[i]] = 0;
       count("launch");
+      if (opening.size() != 0) begin
+        send_sign(opening, 0, sign_rng.chance(knobs.sign_report), 0);
+        foreach (opening[i]) opened[opening[i]] = 1;
+        count("SIGN opening a first interval");
+      end
     endtask
 
     task launch_all();
@@ -536,6 +735,50 @@ package tb_top_hunt_pkg;
       count("unload");
     endtask
 
+    function bit is_signature(int id);
+      foreach (groups[i]) if (groups[i].id == id) return groups[i].mode >= ModeSign;
+      return 0;
+    endfunction
+
+    task send_sign(const ref int ids[$], input bit check, input bit report, input bit may_lose);
+      string text;
+      text = $sformatf("sign %s id=%0d", group_names(ids), sign_rng.below(65536));
+      if (check) text = {text, " check"};
+      if (report) text = {text, " report"};
+      if (may_lose) text = {text, sign_options()};
+      line(text);
+      count($sformatf("SIGN with CHECK %0d and REPORT %0d", check, report));
+    endtask
+
+    // A SIGN to some groups, mostly those in a signature mode
+    task sign_some();
+      int ids[$];
+      foreach (groups[i]) begin
+        if (sign_rng.chance(groups[i].mode >= ModeSign ? 70 : 15)) ids.push_back(groups[i].id);
+      end
+      if (ids.size() == 0) ids.push_back(groups[sign_rng.below(groups.size())].id);
+      send_sign(ids, sign_rng.chance(knobs.sign_check), sign_rng.chance(knobs.sign_report), 1);
+    endtask
+
+    // A SIGN to the group of an endpoint, queued or in flight when its domain or the link goes
+    task sign_before(hunt_group g, bit report);
+      int ids[$];
+      if (g == null || !sign_rng.chance(knobs.sign_domain)) return;
+      ids.push_back(g.id);
+      send_sign(ids, sign_rng.chance(knobs.sign_check), report && sign_rng.chance(knobs.sign_report),
+                0);
+      count("SIGN ahead of a domain or link event");
+    endtask
+
+    // Close the interval of every opened signature group with a checked and reported SIGN
+    task sign_close();
+      int ids[$];
+      foreach (groups[i]) begin
+        if (groups[i].mode >= ModeSign && opened[groups[i].id]) ids.push_back(groups[i].id);
+      end
+      if (ids.size() != 0) send_sign(ids, 1, 1, 0);
+    endtask
+
     // Ask every endpoint, wait for every answer and compare the pins with the model
     task quiet_check();
       line("status fails");
@@ -614,6 +857,7 @@ package tb_top_hunt_pkg;
           end else if (e >= first_wrapped) begin
             long_wrap(e);
           end
+          sign_before(g, 1);
           line($sformatf("clock stop ep=%0d busy", e));
           stopped[e] = 1;
           count("core clock stopped");
@@ -622,12 +866,14 @@ package tb_top_hunt_pkg;
         // Reset the core in the middle of a WRAP, or between commands
         1: begin
           if (e >= first_wrapped && rng.chance(70)) long_wrap(e);
+          sign_before(g, 1);
           hold = 20 + rng.below(400);
           line($sformatf("core_reset ep=%0d ns=%0d after=%0d", e, hold, 20 + rng.below(1500)));
           count("core reset");
           after_domain(e);
         end
         default: begin
+          sign_before(g, 1);
           line($sformatf("core_reset ep=%0d hold after=%0d", e, rng.below(300)));
           held[e] = 1;
           count("core reset held");
@@ -659,6 +905,7 @@ package tb_top_hunt_pkg;
         if (rng.chance(50)) status_query();
         if (rng.chance(50)) wrap_ops();
       end
+      if (groups.size() != 0) sign_before(groups[sign_rng.below(groups.size())], kind != "tp_reset");
       ready_groups(ready);
       if (rng.chance(70) && ready.size() != 0) begin
         pick(ready, ids);
@@ -702,7 +949,7 @@ package tb_top_hunt_pkg;
       foreach (groups[i]) if (groups[i].id == waiting[0]) g = groups[i];
       e = g.eps[rng.below(g.eps.size())];
       divider = 8'(1 + rng.below(4));
-      shape = {2'b0, env.model.ep[e].compare, 5'(env.model.ep[e].chains)};
+      shape = {1'b0, 2'(g.mode), 5'(env.model.ep[e].chains)};
       line($sformatf("cfg dom=%0d reg=EP_SHAPE val='h%02h%02h", e, divider, shape));
       count("divider written during a pattern");
     endtask
@@ -728,6 +975,15 @@ package tb_top_hunt_pkg;
         line($sformatf("fault set ep=%0d chain=%0d flop=%0d val=%0d", e, chain, flop, rng.below(2)
              ));
       end
+
+      // Noise on the masked scan-out bits of some endpoints
+      if (sign_rng.chance(knobs.noise)) begin
+        int eps[$];
+        for (int e = 0; e < num_ep; e++) if (sign_rng.chance(50)) eps.push_back(e);
+        if (eps.size() == 0) eps.push_back(sign_rng.below(num_ep));
+        line({"noise on ep=", ep_list(eps)});
+        count("noise on masked bits");
+      end
       line("wait idle");
     endtask
 
@@ -737,6 +993,7 @@ package tb_top_hunt_pkg;
       awaiting_groups(waiting);
       if (waiting.size() != 0 && rng.chance(knobs.launch)) begin
         launch_some();
+        if (sign_rng.chance(knobs.sign)) sign_some();
         return;
       end
       case (draw_step())
@@ -751,6 +1008,7 @@ package tb_top_hunt_pkg;
         StepRegroup: regroup();
         default: divider_write();
       endcase
+      if (sign_rng.chance(knobs.sign)) sign_some();
     endtask
 
     // Draw a step kind in proportion to its weight
@@ -776,6 +1034,7 @@ package tb_top_hunt_pkg;
         held[e] = 0;
       end
       line("settle");
+      sign_close();
       line("status fails");
       line("wait idle");
       line("check counts");
