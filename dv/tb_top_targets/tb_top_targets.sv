@@ -124,6 +124,32 @@ module tb_top_targets;
     end
   endfunction
 
+  // Count the SIGN lines with CHECK set inside the measured window of a program. The ATE counts no
+  // payload bits in a SIGN packet, so the testbench adds 32 expected bits for each such line, which
+  // names one group and so compiles into one packet.
+  function automatic int checked_signs(string name);
+    int fd;
+    string line;
+    string tokens[$];
+    bit window;
+    int count;
+    if (name.len() != 0 && name[0] == "/") fd = $fopen(name, "r");
+    else fd = $fopen({ctm_env_getenv("CTM_ROOT"), "/dv/tests/cases/", name}, "r");
+    if (fd == 0) return 0;
+    window = 0;
+    count = 0;
+    while ($fgets(line, fd)) begin
+      split(line, " ", tokens);
+      if (tokens.size() < 2) continue;
+      if (tokens[0] == "window") window = tokens[1].substr(0, 1) == "on";
+      if (window && tokens[0] == "sign") begin
+        foreach (tokens[i]) if (tokens[i].substr(0, 4) == "check") count++;
+      end
+    end
+    $fclose(fd);
+    return count;
+  endfunction
+
   initial begin
     ctm_env_cfg cfg;
     ctm_env env;
@@ -134,8 +160,16 @@ module tb_top_targets;
     real target;
     real slowest;
     real efficiency;
+    int stalls;
+    longint words;
+    longint bits;
+    real sign_efficiency;
+    int sign_stalls;
+    longint sign_words;
+    bit signature;
     bit full;
     full = $test$plusargs("full");
+    signature = !$test$plusargs("no_signature");
     cfg = new("tb_top_targets", Branches, Hops);
     cfg.watchdog_cycles = 600000;
     slowest = 0.0;
@@ -173,15 +207,37 @@ module tb_top_targets;
     env.model.stalls_zero = 1;
     env.run_file(text);
     efficiency = env.efficiency();
+    stalls = env.max_stalls();
+    words = env.window_words;
+    bits = env.window_bits;
     report_stalls(env);
+
+    // Run the same set with the tiles in signature mode, its window and census started afresh
+    sign_efficiency = 0.0;
+    sign_stalls = 0;
+    sign_words = 0;
+    if (signature) begin
+      text = full ? "targets_sig_full.tam" : "targets_sig_ci.tam";
+      void'($value$plusargs("sign_program=%s", text));
+      env.window_words = 0;
+      env.window_bits = 0;
+      foreach (stall_count[e, p]) stall_count[e][p] = 0;
+      env.run_file(text);
+      sign_words = env.window_words;
+      if (sign_words != 0) begin
+        sign_efficiency = (env.window_bits + 32.0 * checked_signs(text)) / (32.0 * sign_words);
+      end
+      sign_stalls = env.max_stalls();
+      report_stalls(env);
+    end
 
     env.say($sformatf(
             "payload efficiency: %0.2f %% (%0d of %0d words), target >= 94 %%",
             100.0 * efficiency,
-            env.window_bits / 32,
-            env.window_words
+            bits / 32,
+            words
             ));
-    env.say($sformatf("shift stalls: %0d at most per endpoint, target 0", env.max_stalls()));
+    env.say($sformatf("shift stalls: %0d at most per endpoint, target 0", stalls));
     env.say($sformatf(
             "broadcast write to %0d domains: %0.1f network cycles at most (%0.1f at the ports), target %0.1f",
             NumEp,
@@ -199,9 +255,25 @@ module tb_top_targets;
     end else begin
       env.say("serial writes: not run, select them with +full");
     end
+    if (signature) begin
+      env.say($sformatf(
+              "signature mode: payload efficiency %0.2f %% with expected signatures as expected bits, no target",
+              100.0 * sign_efficiency
+              ));
+      env.say($sformatf(
+              "signature mode: %0d tester words against %0d in compare mode (%0.1f %%)",
+              sign_words,
+              words,
+              words == 0 ? 0.0 : 100.0 * sign_words / words
+              ));
+      env.say($sformatf("signature mode: shift stalls %0d at most per endpoint, target 0", sign_stalls));
+    end else begin
+      env.say("signature mode: not run, deselected by +no_signature");
+    end
     env.check(efficiency >= 0.94, "payload efficiency of at least 94 %");
     env.check(broadcast <= target, "broadcast write latency");
-    env.check(env.max_stalls() == 0, "no shift stalls");
+    env.check(stalls == 0, "no shift stalls");
+    if (signature) env.check(sign_stalls == 0, "no shift stalls in signature mode");
     env.end_test();
   end
 endmodule
