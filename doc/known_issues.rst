@@ -261,4 +261,21 @@ Weaknesses
    * - runs outside the make targets
      - the reader rate on the macro models and the ``targets_tiles.tam`` and ``targets_cores.tam``
        programs are run by hand only.
+   * - signature cover points of the hunt
+     - ``tb_top_hunt`` counts the response mode at a load, the SIGN_RSP codes, the missed checks and
+       the events that set a void flag from the reference model's state around each program line.
+       A SIGN_RSP code is counted when the model predicts it, and a void flag is put down to the
+       kind of line that set it, so a line that carries two events (a SHIFT with a CRC error that
+       also starts a load with chain-valid clear) counts only the first in the order of
+       Verification (Cover points).
+   * - opening of later intervals in the hunt
+     - ``tb_top_hunt`` opens only the first interval of each signature group correctly. After a
+       regroup, a reset, an abort or a lost domain its SIGN packets fall where the draw puts them,
+       so many later checks are void by design and the share of checks that pass or fail depends
+       on the seed.
+   * - expected signatures in the efficiency
+     - the ATE compiler counts no payload bits in a SIGN packet, so ``tb_top_targets`` adds 32
+       expected bits for each SIGN line with CHECK set inside the window of its program. A SIGN
+       line that names groups with different expected signatures compiles into several packets and
+       would be undercounted. The programs of the targets run name one group per SIGN.
 

@@ -623,7 +623,9 @@ Testbenches
        held across traffic, and tester, TRST, TAM disable, network and NET_SRST resets in the middle
        of a SHIFT packet or between packets, each followed by an access right after. Quiet points
        compare scan pulse and capture counts, ``common_o``, the wrapper pins and TAM_STATUS with the
-       model. The odds of each choice are knobs, described below
+       model. Some groups run in signature or signature unmasked mode, and SIGN packets with
+       random flags, ids and group masks fall between the steps and ahead of domain and link
+       events. The odds of each choice are knobs, described below
    * - ``tb_top_hunt_weighted``
      - as ``tb_top_hunt``
      - ``tb_top_hunt`` with the knobs of its ``args``: 160 steps with more patterns, LAUNCHes,
@@ -723,11 +725,55 @@ a seed gives the same program with or without them.
    * - ``+wrapped=P``
      - 90
      - percent of WRAP packets sent to the wrapped cores
+   * - ``+signature=P``
+     - 45
+     - percent of groups drawn with compare on that are put in a signature mode instead
+   * - ``+unmasked=P``
+     - 35
+     - percent of those groups in signature unmasked mode
+   * - ``+sign=P``
+     - 30
+     - percent of steps followed by a SIGN to some groups, mostly those in a signature mode, and
+       now and then to a group id that no endpoint holds
+   * - ``+sign_check=P``
+     - 80
+     - percent of drawn SIGN packets with CHECK set
+   * - ``+sign_report=P``
+     - 60
+     - percent of SIGN packets with REPORT set
+   * - ``+sign_domain=P``
+     - 40
+     - percent of clock stops, core resets and link events with a SIGN to an affected group sent
+       just ahead, so that it is queued or in flight when the event hits
+   * - ``+sign_pause=P``
+     - 5
+     - percent of drawn SIGN packets with a tester clock pause
+   * - ``+sign_crc=P``
+     - 5
+     - percent of drawn SIGN packets with a CRC error
+   * - ``+sign_error=P``
+     - 2
+     - percent of drawn SIGN packets with a length or type error
+   * - ``+noise=P``
+     - 50
+     - percent of programs that put noise on the masked scan-out bits of a random half of the
+       endpoints
    * - ``+reset_sweep``
      - off
      - the reset sweep of ``tb_top_hunt_reset_cut`` in place of the drawn program, with
        ``wait ns=N`` between the LAUNCH and ``event net_reset`` and N from ``+sweep_from=N`` to
        ``+sweep_to=N`` (180 to 270)
+
+Every signature choice is drawn from a second generator, so the groups, patterns and events of a
+seed are those of the compare-mode program, with some groups in a signature mode and SIGN packets
+placed between them. With ``+signature=0 +sign=0 +sign_domain=0 +noise=0`` a seed draws the program of the
+release without signature compaction. A group in a signature mode gets a SIGN with CHECK clear
+right after its first LAUNCH since it was drawn, and that LAUNCH never carries a CRC error, so its
+first interval is opened as the interface specification requires. Later draws make no such effort.
+A SIGN can land in the middle of a pattern, behind a SHIFT packet with a CRC error, while a domain
+is down, or before an unload, and the reference model gives the verdict of each check, void
+included. At the end every opened signature group gets a SIGN with CHECK and REPORT set before the
+last status query.
 
 ``make hunt`` runs ``tb_top_hunt`` outside CI on seeds 1 to 200 in its default configuration and
 in that of ``tb_top_hunt_weighted``, 400 runs in all. It builds the simulator once without coverage
@@ -823,6 +869,18 @@ patterns alone) and ``targets_cores.tam`` (one core pattern of 1980 cycles on th
 are kept for this, to tell the stalls of the tiles from those of the cores. No make target runs
 them.
 
+After the compare-mode set, the same testbench runs the set again with the 128 tiles in signature
+mode and the four cores in compare mode: ``targets_sig_ci.tam`` by default and
+``targets_sig_full.tam`` with ``+full`` (``+sign_program=FILE`` replaces it, ``+no_signature`` leaves
+it out). Each program starts with a CLEAR, so its stall counts start from zero, and sends a SIGN
+after every tile LAUNCH, the first with CHECK clear and the rest with CHECK set. The testbench
+reports the signature run's payload efficiency, its tester words against those of the compare-mode
+window and its largest stall count, which must be zero. The efficiency has no target. The three
+targets of the interface specification stay measured on the compare-mode set alone. In the CI run
+the core loads are cut to 412 cycles, as in ``targets_ci.tam``, and six tile patterns give five
+checked intervals, so the CI figures show the lane at both rates but not over whole core
+patterns.
+
 Figures
 ~~~~~~~
 
@@ -857,7 +915,9 @@ included. The serial time runs from the start of the program to the last CFG_DON
 has no target.
 
 Payload efficiency counts all words that the driver presents in the measured window, SYNC and idle
-words included, against the stimulus, expected and mask bits it carries. Stalls are read from the
+words included, against the stimulus, expected and mask bits it carries. In the signature run the
+32 bits of each expected signature count as expected bits, and the rest of a SIGN packet counts as
+overhead. Stalls are read from the
 final status of each endpoint and must all be zero.
 
 Cover points
@@ -904,6 +964,25 @@ testbenches that must hit them, and ``make coverage`` fails when an event is not
      - ``tb_top_wrap``
    * - WRAP to a down domain and its domain-down answer
      - ``tb_top_wrap``
+   * - a load in each response mode (off, compare, signature, signature unmasked)
+     - ``tb_top_hunt``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3``
+   * - each outcome of a check (pass, fail, void, missed)
+     - ``tb_top_hunt``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3``, and ``tb_top_targets``
+       for pass
+   * - a SIGN with REPORT answered in each code (0 to 4)
+     - ``tb_top_hunt``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3``
+   * - a SIGN with both flags clear
+     - ``tb_top_hunt``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3``, ``tb_top_targets``
+   * - the void flag set by an abort with no pattern open, by a bad END, by a signature load that
+       starts with chain-valid clear and by a flush
+     - ``tb_top_hunt``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3``
+
+The reference model counts the pass, fail and void outcomes and the SIGN with both flags clear.
+``tb_top_hunt`` counts the other signature points itself from the model's state around each
+program line: the response mode of each group whose pattern a SHIFT opened, the code of each
+SIGN_RSP that the model predicts for a SIGN, a SIGN with CHECK set that selects a down domain
+(missed), and the program line that sets a void flag which was clear, by its kind. A SIGN_RSP code
+is therefore counted when it is predicted, and the scoreboard then checks the answer against it.
 
 Design assertions
 -----------------
