@@ -107,8 +107,8 @@ coverage:
 targets-full:
 	TEST_ARGS=+full scripts/run_test.sh tb_top_targets
 
-# Random programs of tb_top_hunt on seeds 1 to 200 in its default and weighted configurations,
-# outside CI
+# Random programs of tb_top_hunt on seeds 1 to 200 in its default, weighted and signature
+# configurations, outside CI
 HUNT_JOBS ?= 4
 
 hunt:

@@ -294,8 +294,8 @@ Weaknesses
        the events that set a void flag from the reference model's state around each program line.
        A SIGN_RSP code is counted when the model predicts it, and a void flag is put down to the
        kind of line that set it, so a line that carries two events (a SHIFT with a CRC error that
-       also starts a load with chain-valid clear) counts only the first in the order of
-       Verification (Cover points).
+       also starts a load with chain-valid clear) counts only one of them. No directed test counts
+       these points, because the model does not.
    * - opening of later intervals in the hunt
      - ``tb_top_hunt`` opens only the first interval of each signature group correctly. After a
        regroup, a reset, an abort or a lost domain its SIGN packets fall where the draw puts them,

@@ -689,6 +689,12 @@ Testbenches
      - as ``tb_top_hunt``
      - ``tb_top_hunt`` on the program of seed 3 (``+seed=3``), which cuts a SHIFT packet by a tester
        reset after its descriptors and before the first word of its groups
+   * - ``tb_top_hunt_signature``
+     - as ``tb_top_hunt``
+     - ``tb_top_hunt`` on the program of seed 4 with heavy signature traffic: nine in ten groups
+       with compare on put in a signature mode, a SIGN after three in five steps and ahead of four
+       in five domain and link events, CRC errors in a tenth of the SIGN packets and noise on the
+       masked bits in four in five programs
    * - ``tb_top_hunt_reset_cut``
      - as ``tb_top_hunt``
      - ``tb_top_hunt`` with ``+reset_sweep`` on the clocks of seed 1: 46 rounds of a pattern in every
@@ -700,7 +706,8 @@ A test folder holds either a module of its own name that sets the parameters of 
 ``ctm_tb_top_mem``, or a file ``build`` that names the folder whose simulator it runs, with its
 program given in ``args``. ``tb_top_errors``, ``tb_top_egress_reset``, ``tb_top_held_reset`` and
 ``tb_top_unload_pause`` run the simulator of ``tb_top_resets``, ``tb_top_wrap_order`` runs that of
-``tb_top_wrap``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3`` and ``tb_top_hunt_reset_cut`` run
+``tb_top_wrap``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3``, ``tb_top_hunt_signature`` and
+``tb_top_hunt_reset_cut`` run
 that of ``tb_top_hunt``, ``tb_mem_errors``, ``tb_mem_rate``, ``tb_mem_rate_burst`` and
 ``tb_mem_ring_rate`` run that of ``tb_mem_host``, and ``tb_axi_rate`` and ``tb_axi_rate_burst`` run
 that of ``tb_axi_host``. The ``args`` of a folder may give its own ``+seed``, which then draws the
@@ -829,7 +836,8 @@ included. At the end every opened signature group gets a SIGN with CHECK and REP
 last status query.
 
 ``make hunt`` runs ``tb_top_hunt`` outside CI on seeds 1 to 200 in its default configuration and
-in that of ``tb_top_hunt_weighted``, 400 runs in all. It builds the simulator once without coverage
+in those of ``tb_top_hunt_weighted`` and ``tb_top_hunt_signature``, 600 runs in all, with any
+``+seed`` of a folder's ``args`` left out. It builds the simulator once without coverage
 in ``build/hunt`` and runs ``HUNT_JOBS`` at a time (4 by default). Each run writes its own log in
 ``build/hunt/logs``, named by configuration and seed, and is judged as ``make test`` judges a test,
 by its exit status and its closing line. The target names every failing run and closes with
@@ -1018,24 +1026,28 @@ testbenches that must hit them, and ``make coverage`` fails when an event is not
    * - WRAP to a down domain and its domain-down answer
      - ``tb_top_wrap``
    * - a load in each response mode (off, compare, signature, signature unmasked)
-     - ``tb_top_hunt``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3``
+     - the four ``tb_top_hunt`` folders with a drawn program
    * - each outcome of a check (pass, fail, void, missed)
-     - ``tb_top_hunt``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3``, and ``tb_top_targets``
-       for pass
+     - the four ``tb_top_hunt`` folders with a drawn program, and ``tb_top_targets`` for pass
    * - a SIGN with REPORT answered in each code (0 to 4)
-     - ``tb_top_hunt``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3``
+     - the four ``tb_top_hunt`` folders with a drawn program
    * - a SIGN with both flags clear
-     - ``tb_top_hunt``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3``, ``tb_top_targets``
+     - the four ``tb_top_hunt`` folders with a drawn program, ``tb_top_targets``
    * - the void flag set by an abort with no pattern open, by a bad END, by a signature load that
        starts with chain-valid clear and by a flush
-     - ``tb_top_hunt``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3``
+     - the four ``tb_top_hunt`` folders with a drawn program
 
 The reference model counts the pass, fail and void outcomes and the SIGN with both flags clear.
 ``tb_top_hunt`` counts the other signature points itself from the model's state around each
 program line: the response mode of each group whose pattern a SHIFT opened, the code of each
 SIGN_RSP that the model predicts for a SIGN, a SIGN with CHECK set that selects a down domain
-(missed), and the program line that sets a void flag which was clear, by its kind. A SIGN_RSP code
-is therefore counted when it is predicted, and the scoreboard then checks the answer against it.
+(missed), and each void flag that a line sets while it was clear and known. A SIGN_RSP code is
+counted when it is predicted, and the scoreboard then checks the answer against it. A void flag is
+put down to the first class in this order that fits the line: a flush (a network reset or NET_SRST,
+also as a cut, or a clock stop), a core reset, a bad END (a SHIFT with an injected error), an
+abort with or without a pattern open (any other packet with an injected error), a cut packet, a
+signature load with chain-valid clear (a SHIFT) and a group register write. The classes outside
+the table are counted too but not required.
 
 Design assertions
 -----------------

@@ -15,7 +15,7 @@ rm -rf "$logs"
 mkdir -p "$logs"
 
 # Each configuration is the argument file of a test folder that runs this simulator
-configs=(default:tb_top_hunt weighted:tb_top_hunt_weighted)
+configs=(default:tb_top_hunt weighted:tb_top_hunt_weighted signature:tb_top_hunt_signature)
 
 # Judge a run as run_test.sh does, by its exit status and its closing line, and record it
 judge() {
@@ -53,10 +53,13 @@ for config in "${configs[@]}"; do
   done
 done >"$logs/runs"
 
-# Run them, each into its own log, with the arguments that run_test.sh gives
+# Run them, each into its own log, with the arguments that run_test.sh gives. A seed in the
+# folder's arguments is dropped, because the first +seed on the command line is the one taken.
 export simulator=$build/test/tb_top_hunt/obj/tb_top_hunt
 xargs -P "$jobs" -L 1 bash -c '
-  read -r -a args <"$CTM_ROOT/dv/$2/args"
+  read -r -a given <"$CTM_ROOT/dv/$2/args"
+  args=()
+  for arg in "${given[@]}"; do [[ $arg == +seed=* ]] || args+=("$arg"); done
   begin=$(date +%s)
   timeout "${HUNT_TIMEOUT:-1800}" nice -n "${HUNT_NICE:-5}" "$simulator" +verilator+rand+reset+2 \
     +verilator+seed+"$3" "${args[@]}" +seed="$3" >"$logs/$1.$3.log" 2>&1

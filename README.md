@@ -110,7 +110,7 @@ design does not yet have.
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets (the memory-fed build with two hops per branch) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy, with the equivalence proofs of `dv/mutants/proofs` for the survivors marked proved |
 | `make targets-full` | `tb_top_targets` with `+full`: the mixed pattern set at full size and the serial writes, on the seed in `SEED` (1 by default) |
-| `make hunt` | `tb_top_hunt` built once without coverage and run on seeds 1 to 200 in its default configuration and in that of `tb_top_hunt_weighted`, `HUNT_JOBS` runs at a time (4 by default), with one log per run in `build/hunt/logs` and every failing run named |
+| `make hunt` | `tb_top_hunt` built once without coverage and run on seeds 1 to 200 in its default configuration and in those of `tb_top_hunt_weighted` and `tb_top_hunt_signature`, `HUNT_JOBS` runs at a time (4 by default), with one log per run in `build/hunt/logs` and every failing run named |
 | `make mutants-ci` | the mutants that CI runs, which are every row of `dv/mutants/mutants.tsv` |
 | `make model` | the Murphi models of `model/` (installs the Debian package rumur) |
 | `make synth` | full-size synthesis of the pin-fed build on ASAP7 in three parts, timed at the slow and fast corners (`build/synth/cells.txt`, `build/synth/timing.txt`) |
