@@ -826,14 +826,14 @@ a seed gives the same program with or without them.
 
 Every signature choice is drawn from a second generator, so the groups, patterns and events of a
 seed are those of the compare-mode program, with some groups in a signature mode and SIGN packets
-placed between them. With ``+signature=0 +sign=0 +sign_domain=0 +noise=0`` a seed draws the program of the
-release without signature compaction. A group in a signature mode gets a SIGN with CHECK clear
-right after its first LAUNCH since it was drawn, and that LAUNCH never carries a CRC error, so its
-first interval is opened as the interface specification requires. Later draws make no such effort.
-A SIGN can land in the middle of a pattern, behind a SHIFT packet with a CRC error, while a domain
-is down, or before an unload, and the reference model gives the verdict of each check, void
-included. At the end every opened signature group gets a SIGN with CHECK and REPORT set before the
-last status query.
+placed between them. With ``+signature=0 +sign=0 +sign_domain=0 +noise=0`` a seed draws the
+program of the release without signature compaction. A group in a signature mode gets a SIGN with
+CHECK clear right after its first LAUNCH since it was drawn, and that LAUNCH never carries a CRC
+error, so its first interval is opened as the interface specification requires. Later draws make no
+such effort. A SIGN can land in the middle of a pattern, behind a SHIFT packet with a CRC error,
+while a domain is down, or before an unload, and the reference model gives the verdict of each
+check, void included. At the end every opened signature group gets a SIGN with CHECK and REPORT set
+before the last status query.
 
 ``make hunt`` runs ``tb_top_hunt`` outside CI on seeds 1 to 200 in its default configuration and
 in those of ``tb_top_hunt_weighted`` and ``tb_top_hunt_signature``, 600 runs in all, with any
@@ -931,16 +931,16 @@ are kept for this, to tell the stalls of the tiles from those of the cores. No m
 them.
 
 After the compare-mode set, the same testbench runs the set again with the 128 tiles in signature
-mode and the four cores in compare mode: ``targets_sig_ci.tam`` by default and
-``targets_sig_full.tam`` with ``+full`` (``+sign_program=FILE`` replaces it, ``+no_signature`` leaves
-it out). Each program starts with a CLEAR, so its stall counts start from zero, and sends a SIGN
-after every tile LAUNCH, the first with CHECK clear and the rest with CHECK set. The testbench
-reports the signature run's payload efficiency, its tester words against those of the compare-mode
-window and its largest stall count, which must be zero. The efficiency has no target. The three
-targets of the interface specification stay measured on the compare-mode set alone. In the CI run
-the core loads are cut to 412 cycles, as in ``targets_ci.tam``, and six tile patterns give five
-checked intervals, so the CI figures show the lane at both rates but not over whole core
-patterns.
+mode and the four cores in compare mode, ``targets_sig_ci.tam`` by default and
+``targets_sig_full.tam`` with ``+full``. ``+sign_program=FILE`` replaces it and ``+no_signature``
+leaves it out. Each program starts with a CLEAR, so that its stall counts start from zero, and
+sends a SIGN after every tile LAUNCH, the first with CHECK clear and the rest with CHECK set, the
+last also with REPORT. The testbench restarts the window and the stall census for it, and reports
+its payload efficiency, its tester words against those of the compare-mode window and its largest
+stall count, which must be zero. The efficiency has no target. The three targets of the interface
+specification stay measured on the compare-mode set alone. In the CI run the core loads are cut to
+412 cycles, as in ``targets_ci.tam``, and six tile patterns give five checked intervals, so the CI
+figures show the lane at both rates but not over whole core patterns.
 
 Figures
 ~~~~~~~

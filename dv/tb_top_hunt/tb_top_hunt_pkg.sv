@@ -316,7 +316,7 @@ package tb_top_hunt_pkg;
     task line(string text);
       snapshot();
       env.run(text);
-      sample(text);
+      sample_line(text);
     endtask
 
     function bit contains(string text, string part);
@@ -341,7 +341,8 @@ package tb_top_hunt_pkg;
 
     // Name the event class of a line that set an endpoint's void flag
     function string void_cause(const ref string tokens[$], input string text, input int e);
-      if (tokens[0] == "event" && (tokens[1] == "net_reset" || tokens[1] == "srst")) return "a flush";
+      if (tokens[0] == "event" && (tokens[1] == "net_reset" || tokens[1] == "srst"))
+        return "a flush";
       if (contains(text, "cut=net_reset") || contains(text, "cut=srst")) return "a flush";
       if (tokens[0] == "clock") return "a flush";
       if (tokens[0] == "core_reset") return "a core reset";
@@ -356,7 +357,7 @@ package tb_top_hunt_pkg;
     endfunction
 
     // Count the signature cover points that the model's predictions for a line reach
-    function void sample(string text);
+    function void sample_line(string text);
       string tokens[$];
       int ids[$];
       split(text, " ", tokens);
@@ -441,7 +442,8 @@ package tb_top_hunt_pkg;
       roll -= knobs.sign_pause;
       if (roll < knobs.sign_crc) return " inject=crc";
       roll -= knobs.sign_crc;
-      if (roll < knobs.sign_error) return either(sign_rng.chance(50), " inject=len", " inject=type");
+      if (roll < knobs.sign_error)
+        return either(sign_rng.chance(50), " inject=len", " inject=type");
       return "";
     endfunction
 
@@ -481,8 +483,8 @@ package tb_top_hunt_pkg;
             g.eps.push_back(members[i]);
           end
           g.eps.sort();
-          g.chains  = env.cfg.chains[g.eps[0]];
-          g.length  = env.cfg.lengths[g.eps[0]];
+          g.chains = env.cfg.chains[g.eps[0]];
+          g.length = env.cfg.lengths[g.eps[0]];
           g.divider = 1 + rng.below(4);
           g.compare = rng.chance(knobs.compare);
           g.mode = g.compare ? ModeCompare : ModeOff;
@@ -763,10 +765,11 @@ package tb_top_hunt_pkg;
     // A SIGN to the group of an endpoint, queued or in flight when its domain or the link goes
     task sign_before(hunt_group g, bit report);
       int ids[$];
+      bit check;
       if (g == null || !sign_rng.chance(knobs.sign_domain)) return;
       ids.push_back(g.id);
-      send_sign(ids, sign_rng.chance(knobs.sign_check), report && sign_rng.chance(knobs.sign_report),
-                0);
+      check = sign_rng.chance(knobs.sign_check);
+      send_sign(ids, check, report && sign_rng.chance(knobs.sign_report), 0);
       count("SIGN ahead of a domain or link event");
     endtask
 
@@ -905,7 +908,8 @@ package tb_top_hunt_pkg;
         if (rng.chance(50)) status_query();
         if (rng.chance(50)) wrap_ops();
       end
-      if (groups.size() != 0) sign_before(groups[sign_rng.below(groups.size())], kind != "tp_reset");
+      if (groups.size() != 0)
+        sign_before(groups[sign_rng.below(groups.size())], kind != "tp_reset");
       ready_groups(ready);
       if (rng.chance(70) && ready.size() != 0) begin
         pick(ready, ids);

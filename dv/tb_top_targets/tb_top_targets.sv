@@ -257,7 +257,7 @@ module tb_top_targets;
     end
     if (signature) begin
       env.say($sformatf(
-              "signature mode: payload efficiency %0.2f %% with expected signatures as expected bits, no target",
+              "signature mode: payload efficiency %0.2f %%, expected signatures as expected bits",
               100.0 * sign_efficiency
               ));
       env.say($sformatf(
@@ -266,7 +266,8 @@ module tb_top_targets;
               words,
               words == 0 ? 0.0 : 100.0 * sign_words / words
               ));
-      env.say($sformatf("signature mode: shift stalls %0d at most per endpoint, target 0", sign_stalls));
+      env.say($sformatf(
+              "signature mode: shift stalls %0d at most per endpoint, target 0", sign_stalls));
     end else begin
       env.say("signature mode: not run, deselected by +no_signature");
     end
