@@ -289,6 +289,16 @@ Weaknesses
        can reach the first pulse of the next load, which starts with chain-valid clear, so neither
        its compares nor its signature use it. An unload right after such an event can return it,
        where the model leaves the unload data unknown in any case.
+   * - missed check count of a STATUS answer followed by a CLEAR
+     - with a STATUS to an endpoint that has counted a missed check and a CLEAR sent right behind it
+       (``clock stop ep=1``, ``sign g0 id=7 check``, ``clock start ep=1``, ``settle``,
+       ``status ep=1``, ``cfg bcast dom=all reg=CLEAR val=1``), the answer reports 0 missed checks
+       in word 4, while the reference model expects 1 because the STATUS arrived first. With
+       ``wait idle`` between the two the answer reports 1. The interface specification executes
+       packets in arrival order but does not say when the network side takes the missed check
+       count for word 4, so either the design must take it when the query arrives or the
+       specification must leave it open and the model accept both. ``make hunt`` fails on seed 19
+       of the default and signature configurations for this reason.
    * - signature cover points of the hunt
      - ``tb_top_hunt`` counts the response mode at a load, the SIGN_RSP codes, the missed checks and
        the events that set a void flag from the reference model's state around each program line.
