@@ -81,11 +81,9 @@ flag and first failure unknown when the check could have failed. A network reset
 open whether the SIGNs still queued executed, but counts no miss. After a flush the MISR depends on
 how far the core side got, so the model leaves it unknown until the next SIGN, whose check is void
 in any case. A SIGN sent while a domain may still be coming back up can be dropped or executed, and
-the model accepts both answers.
-
-The void flag of STATUS_RSP word 0 resets to 1 and stays 1 in a program that sends no SIGN. It is
-checked once a program has sent a SIGN or set a signature mode, so that the programs written before
-signature compaction also run against the design of release 1.0, whose bit 6 reads 0.
+the model accepts both answers. The specification does not say when the network side counts the
+miss of a SIGN that it drops or retires while answers are still owed ahead of it, so a CLEAR that
+reaches the endpoint before those answers have arrived may leave that miss counted.
 
 A pattern start takes effect with the group's first frame word in the packet, as the SHIFT
 descriptor defines it. A SHIFT packet cut before that word therefore opens no pattern for the
@@ -485,7 +483,14 @@ Testbenches
        response path, WRAP inside an open pattern without a stall, flush and core reset in
        mid-operation followed by an operation in the first cycle after, a WRAP right behind the last
        shift entry, its END and an unload at divider 1 with 16 chains, and the order of scan and
-       WRCK pulses on the pins in each case
+       WRCK pulses on the pins in each case. Signature compaction: the model's MISR against the
+       worked example of the interface specification, loads in both signature modes with single
+       and packed entries, passing, failing, unchecked and reported-only SIGNs, a SIGN in
+       mid-pattern and one whose expected entry arrives late, the void flag set by an abort with and
+       without a pattern open, a bad END with and without a pattern open, a signature load that
+       starts with chain-valid clear, a flush that meets an executing SIGN or one still queued and
+       a core reset, SIGN against CLEAR, the 8-bit counts saturating after 260 failing and 260 void
+       checks, and six rounds of random loads in every mode with SIGNs between and inside patterns
    * - ``tb_wrapper``
      - 8/8/2 and 10/10/1 cells
      - two ``ctm_wrapper`` instances against the testbench's own wrapper model at each WRCK edge:

@@ -78,6 +78,12 @@ class ctm_ep_model;
   int missed_high;
   int signs_sent;
   ctm_sign_record signs_open[$];
+
+  // Answers predicted and received, and for each SIGN missed at a down domain the answers that
+  // were owed ahead of it, before which the network side may not have counted the miss yet
+  int answers_sent;
+  int answers_seen;
+  int misses_after[$];
   bit noise;
 
   // Last causes of a cleared chain-valid and of a down domain, for the cover points
@@ -166,6 +172,8 @@ class ctm_ep_model;
     missed_known = 1;
     missed_low = 0;
     missed_high = 0;
+    answers_seen = answers_sent;
+    misses_after.delete();
   endfunction
 
   function void reset_core();
@@ -269,8 +277,6 @@ class ctm_ref_model;
   string notes[$];
   int coverage[string];
 
-  // Set by the first SIGN or signature-mode shape, from which the void flag of status is checked
-  bit sign_used;
   int unsigned noise_seed;
 
   function new(int num_branches, int hops, ctm_patterns patterns, const ref int chains[MaxEp],
@@ -544,8 +550,11 @@ class ctm_ref_model;
         end
         if (address == RegClear) begin
           s.clear_results();
+
+          // A miss that the network side has not counted yet may land after the clear
           s.missed_low  = 0;
-          s.missed_high = 0;
+          s.missed_high = s.misses_after.size();
+          if (s.misses_after.size() != 0) hit("CLEAR ahead of an uncounted missed check");
         end else begin
           if (address == RegTileCtl && value != s.common[address]) begin
             s.pulses_at_ctl = s.pulses;
@@ -572,7 +581,6 @@ class ctm_ref_model;
             s.divider = value[15:8] == 0 ? 1 : value[15:8];
             s.mode = value[6:5];
             s.compare = s.mode == ModeCompare;
-            if (s.sign_mode()) sign_used = 1;
             s.chains  = value[4:0] == 0 ? 1 : (value[4:0] > 16 ? 16 : value[4:0]);
           end
           RegEpLength: s.length = value == 0 ? 1 : value;
@@ -745,6 +753,7 @@ class ctm_ref_model;
     rsp.launches_ahead = ep[e].launches;
     rsp.captures_ahead = ep[e].captures;
     rsp.signs_ahead = ep[e].signs_sent;
+    ep[e].answers_sent++;
     ep_q[e].push_back(rsp);
   endfunction
 
@@ -756,6 +765,11 @@ class ctm_ref_model;
     if (rsp.launches_ahead > s.launches_confirmed) begin
       s.launches_confirmed = rsp.launches_ahead;
       s.captures_confirmed = rsp.captures_ahead;
+    end
+
+    s.answers_seen++;
+    while (s.misses_after.size() != 0 && s.misses_after[0] <= s.answers_seen) begin
+      void'(s.misses_after.pop_front());
     end
 
     // The SIGNs ahead of an answer have completed, so no domain loss can retire them now
@@ -810,7 +824,7 @@ class ctm_ref_model;
       {16{s.results_known}},
       8'hFF,
       1'b1,
-      s.void_known && sign_used,
+      s.void_known,
       first_ok,
       1'b1,
       s.chain_valid_known,
@@ -1010,7 +1024,6 @@ class ctm_ref_model;
     groups = packet[1][15:0];
     id = packet[2][15:0];
     expected = packet[3];
-    sign_used = 1;
     hit($sformatf("SIGN with CHECK %0d and REPORT %0d", check, report));
     for (int e = 0; e < num_ep; e++) begin
       ctm_ep_model s;
@@ -1029,6 +1042,7 @@ class ctm_ref_model;
           s.missed_low  = saturate16(s.missed_low + 1);
           s.missed_high = saturate16(s.missed_high + 1);
           widen_missed(e, 1);
+          if (s.answers_sent > s.answers_seen) s.misses_after.push_back(s.answers_sent);
         end
         if (report) expect_answer(e, sign_down_answer(e, id));
         continue;
@@ -1149,6 +1163,7 @@ class ctm_ref_model;
     if (record.check) begin
       s.missed_high = saturate16(s.missed_high + 1);
       widen_missed(e, 1);
+      if (s.answers_sent > s.answers_seen) s.misses_after.push_back(s.answers_sent);
     end
     foreach (ep_q[e][i]) begin
       if (ep_q[e][i].kind == RspSign && ep_q[e][i].signs_ahead == record.serial &&
@@ -1433,6 +1448,9 @@ class ctm_ref_model;
         entered[c] = observed & mask;
         masked[c] = !mask;
       end
+
+      // Chains at and above the chain count never enter, so signature mode puts noise on them too
+      for (int c = n; c < s.tile_chains; c++) masked[c] = s.mode == ModeSign;
       if (s.compact) begin
         if (!s.chain_known) s.misr_known = 0;
         s.misr = misr_step(s.misr, entered);
@@ -1442,6 +1460,7 @@ class ctm_ref_model;
       bit [15:0] masked;
       masked = 0;
       for (int c = 0; c < n; c++) masked[c] = !s.buffer[2*n+c];
+      for (int c = n; c < s.tile_chains; c++) masked[c] = 1'b1;
       add_noise(s, masked);
     end
 
