@@ -52,14 +52,15 @@ Features not built or not passing
 ---------------------------------
 
 Signature compaction is specified in the interface specification (Signature compaction, SIGN and
-the SIGN rows of Where requests meet) and built on the core side of the endpoint only. The core side
-compacts signature-mode loads into ``ctm_ep_misr``, keeps the void flag, executes ``CMD_SIGN`` and
+the SIGN rows of Where requests meet) and built in the endpoint only. The core side compacts
+signature-mode loads into ``ctm_ep_misr``, keeps the void flag, executes ``CMD_SIGN`` and
 ``CMD_SEXPECT`` entries with their completions and reports the new fields of status words 0 and 2.
-``tb_ep_core`` tests it. The network side is not built: the design discards a SIGN packet as a
-packet of an unknown type, with an ERROR response and an abort of every open pattern, and answers no
-SIGN with a SIGN_RSP. The slicer packs loads in modes 2 and 3 as stimulus only, with zero mask bits,
-so such a load is compacted with every chain entering as 0. The missed check count reads 0. Every
-other feature of the interface specification is built.
+The network side slices the two signature modes, takes a SIGN message as a ``CMD_SIGN`` and a
+``CMD_SEXPECT`` entry, owns every SIGN with CHECK or REPORT set, answers it with the domain-down code
+and counts its missed check when the domain is down, and sends the SIGN_RSP of a core completion.
+``tb_ep_core`` and ``tb_endpoint`` test them. The sequencer still discards a SIGN packet as a packet
+of an unknown type, with an ERROR response and an abort of every open pattern, so no SIGN reaches an
+endpoint from the block's ports. Every other feature of the interface specification is built.
 
 Weaknesses
 ----------
@@ -76,11 +77,13 @@ Weaknesses
        full, and counts no stall. The stall target of the interface specification is measured
        without SIGNs inside patterns.
    * - signature logic timing
-     - the MISR step and the SIGN stages have been through no ``make synth`` or ``make pnr`` run.
-       The one-stage claims of Microarchitecture (Signature register) rest on the logic as written.
+     - the MISR step, the SIGN stages and the SIGN logic of the network side (the slicer's second
+       entry and its split by response mode, the SIGN entries of ``ctm_ep_rsp``) have been through no
+       ``make synth`` or ``make pnr`` run. The one-stage claims of Microarchitecture (Signature
+       register) rest on the logic as written.
    * - signature tests
-     - only ``tb_ep_core`` sends SIGN entries. ``tb_endpoint`` and the top-level tests run the
-       network side of this design, which pushes none. The ``ep_shift`` proof covers the void flag
+     - ``tb_ep_core`` and ``tb_endpoint`` send SIGNs. The top-level tests send none, because the
+       sequencer discards a SIGN packet. The ``ep_shift`` proof covers the void flag
        on abort events and the compacted flag, and no proof covers the MISR or SIGN execution. The
        mutant table has no row on the signature logic.
    * - hold slack on ports before layout
@@ -275,6 +278,21 @@ Weaknesses
      - the scoreboard ignores the stall count outside the target run, the dropped count of a domain
        that has been down, and, after a cut or a network reset, the root's count of words accepted
        by the framer.
+   * - missed checks of SIGNs dropped at a down domain
+     - a SIGN with CHECK set that arrives while the domain is down is counted as missed when its
+       entry reaches the head of the outstanding list of ``ctm_ep_rsp``, after the queries ahead of
+       it are answered. If the domain comes back up and a CLEAR reaches the endpoint before that,
+       the count is taken after the clear, as for a SIGN retired by a loss of domain.
+   * - domain loss inside a SIGN completion
+     - ``tb_endpoint`` never takes the domain down between the header and the data word of a SIGN
+       completion, so it does not reach the branch of ``ctm_ep_rsp`` that leaves such a completion
+       for the local answer (line coverage of its seed 1 run). The same holds there for status
+       answers and unload chunks. The coverage of the other tests was not read for this branch.
+   * - owed SIGNs without REPORT in the endpoint testbench
+     - the core side answers such a SIGN with nothing that leaves the endpoint, so the unit model of
+       ``tb_endpoint`` takes it as executed once a later response arrives or the test waits for its
+       responses. The directed cases that take a domain down with such a SIGN keep it behind slow
+       shift data, so that it cannot have executed.
    * - runs outside the make targets
      - the reader rate on the macro models and the ``targets_tiles.tam`` and ``targets_cores.tam``
        programs are run by hand only.

@@ -299,6 +299,9 @@ module tb_endpoint;
   int responses_seen = 0;
 
   int unload_seq = 0;
+  int sign_answers = 0;
+  int sign_codes_checked = 0;
+  int sign_values_checked = 0;
 
   // Check one chunk of unload data against the front of the expected data
   function automatic bit check_chunk(word_t words[$], ep_expected_rsp expected);
@@ -355,6 +358,11 @@ module tb_endpoint;
       return;
     end
     expected = model.responses.pop_front();
+    if (expected.words[0][31:28] == PKT_SIGN_RSP) begin
+      sign_answers++;
+      if (expected.care[1][15:8] == 8'hFF) sign_codes_checked++;
+      if (expected.care[2] == '1) sign_values_checked++;
+    end
     same = words.size() == expected.words.size();
     for (int i = 0; i < words.size() && same; i++) begin
       if (expected.is_status && i == 6) begin
@@ -1553,6 +1561,8 @@ module tb_endpoint;
     phase_sign_intervals();
     $display("[%0d] random patterns with owned SIGNs", cycle);
     random_patterns(60, "random signatures", 1);
+    $display("[%0d] %0d SIGN_RSP answers, %0d with the code and %0d with the MISR value checked",
+             cycle, sign_answers, sign_codes_checked, sign_values_checked);
     $display("[%0d] %0d commands and %0d responses checked", cycle, commands_seen, responses_seen);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
