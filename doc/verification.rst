@@ -2206,3 +2206,32 @@ model's own count instead, seed 1 closed with ``2999 passed, 0 failed`` in the d
 ``726 passed, 0 failed`` and ``tb_mem_errors`` with ``2530 passed, 0 failed``. On the release
 slicer the same two closed with ``706 passed, 20 failed`` and ``2497 passed, 33 failed``, every
 failure in the abort and unchecked counts or the open flag of a status answer.
+
+The signature draws of ``tb_top_hunt`` were run on the design with signature compaction in the
+sequencer and the endpoint, on commit fdd631c. Each folder was built with coverage and run with
+seed 1, as ``make test`` runs it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - testbench
+     - closing line
+   * - ``tb_top_hunt``
+     - 1752 passed, 0 failed
+   * - ``tb_top_hunt_reset_cut``
+     - 1050 passed, 0 failed
+   * - ``tb_top_hunt_seed3``
+     - 1790 passed, 0 failed
+   * - ``tb_top_hunt_signature``
+     - 2039 passed, 0 failed
+   * - ``tb_top_hunt_weighted``
+     - 2603 passed, 0 failed
+
+The four drawn programs hit every signature cover point of Cover points, the fewest being 5
+SIGN_RSP answers with code 1 and 6 failed checks. ``scripts/run_hunt.sh`` with ``HUNT_FIRST=1``,
+``HUNT_LAST=20`` and ``HUNT_JOBS=2`` closed with ``58 passed, 2 failed``. Seed 19 fails in the
+default and the signature configuration, both on the missed check count of a STATUS answer with a
+CLEAR right behind it (Known issues, Weaknesses). With ``+signature=0 +sign=0 +sign_domain=0
++noise=0`` seed 1 sent the same 283 program lines as ``tb_top_hunt`` before signature compaction.
+``tb_top_targets`` with its signature run passed ``make lint-tb-targets`` but was neither built nor
+run, so the signature figures of the targets run have not been measured.
