@@ -357,6 +357,10 @@ Weaknesses
        regroup, a reset, an abort or a lost domain its SIGN packets fall where the draw puts them,
        so many later checks are void by design and the share of checks that pass or fail depends
        on the seed.
+   * - signature run of the targets testbench
+     - the signature run of ``tb_top_targets`` (``targets_sig_ci.tam`` in ``make test`` and
+       ``targets_sig_full.tam`` in ``make targets-full``) has passed ``make lint-tb-targets`` only.
+       Its stall check, its efficiency and its tester word count have not been measured.
    * - expected signatures in the efficiency
      - the ATE compiler counts no payload bits in a SIGN packet, so ``tb_top_targets`` adds 32
        expected bits for each SIGN line with CHECK set inside the window of its program. A SIGN
