@@ -343,8 +343,17 @@ Weaknesses
        ``wait idle`` between the two the answer reports 1. The interface specification executes
        packets in arrival order but does not say when the network side takes the missed check
        count for word 4, so either the design must take it when the query arrives or the
-       specification must leave it open and the model accept both. ``make hunt`` fails on seed 19
-       of the default and signature configurations for this reason.
+       specification must leave it open and the model accept both. ``make hunt`` fails on seeds 19,
+       24, 65 and 92 of the default configuration and 19, 24 and 65 of the signature configuration
+       for this reason.
+   * - abort and unchecked counts after a regroup in the weighted hunt
+     - on seed 93 of ``tb_top_hunt_weighted``, endpoint 4 answers the ``status all`` at 27.1 us with
+       2 aborts and 4 unchecked loads, where the reference model expects 3 and 5 (its last exact
+       check was at 18.0 us). In between, its group of compare mode saw a discarded LAUNCH, a
+       SHIFT with a corrupted descriptor, a SHIFT cut by a tester reset, a SHIFT cut by NET_SRST
+       after 4 words, a regroup and a second SHIFT with a corrupted descriptor. The event that the
+       design and the model count apart has not been found. A SHIFT cut by NET_SRST after 4 words
+       alone gives the model's counts in ``tb_top_sign_smoke``'s harness.
    * - signature cover points of the hunt
      - ``tb_top_hunt`` counts the response mode at a load, the SIGN_RSP codes, the missed checks and
        the events that set a void flag from the reference model's state around each program line.

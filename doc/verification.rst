@@ -2229,9 +2229,12 @@ seed 1, as ``make test`` runs it.
 
 The four drawn programs hit every signature cover point of Cover points, the fewest being 5
 SIGN_RSP answers with code 1 and 6 failed checks. ``scripts/run_hunt.sh`` with ``HUNT_FIRST=1``,
-``HUNT_LAST=20`` and ``HUNT_JOBS=2`` closed with ``58 passed, 2 failed``. Seed 19 fails in the
-default and the signature configuration, both on the missed check count of a STATUS answer with a
-CLEAR right behind it (Known issues, Weaknesses). With ``+signature=0 +sign=0 +sign_domain=0
+``HUNT_LAST=20`` and ``HUNT_JOBS=2`` closed with ``58 passed, 2 failed``, and with
+``HUNT_FIRST=21`` and ``HUNT_LAST=100`` with ``234 passed, 6 failed``. Seeds 19, 24, 65 and 92 fail
+in the default configuration and seeds 19, 24 and 65 in the signature configuration, each on the
+missed check count of a STATUS answer with a CLEAR right behind it. Seed 93 fails in the weighted
+configuration on the abort and unchecked counts of endpoint 4. Known issues (Weaknesses) gives
+both cases. With ``+signature=0 +sign=0 +sign_domain=0
 +noise=0`` seed 1 sent the same 283 program lines as ``tb_top_hunt`` before signature compaction.
 ``tb_top_targets`` with its signature run passed ``make lint-tb-targets`` but was neither built nor
 run, so the signature figures of the targets run have not been measured.
