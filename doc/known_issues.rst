@@ -52,14 +52,15 @@ Features not built or not passing
 ---------------------------------
 
 Signature compaction is specified in the interface specification (Signature compaction, SIGN and
-the SIGN rows of Where requests meet) and built in the sequencer and the endpoint. The sequencer
-passes a SIGN packet on as MSG_SIGN. The core side compacts signature-mode loads into
-``ctm_ep_misr``, keeps the void flag, executes ``CMD_SIGN`` and ``CMD_SEXPECT`` entries with their
-completions and reports the new fields of status words 0 and 2. The network side slices the two
-signature modes, takes a SIGN message as a ``CMD_SIGN`` and a ``CMD_SEXPECT`` entry, owns every SIGN
-with CHECK or REPORT set, answers it with the domain-down code and counts its missed check when the
-domain is down, and sends the SIGN_RSP of a core completion. Every other feature of the interface
-specification is built.
+the SIGN rows of Where requests meet) and built in the sequencer and the endpoint. The core side
+compacts signature-mode loads into ``ctm_ep_misr``, keeps the void flag, executes ``CMD_SIGN`` and
+``CMD_SEXPECT`` entries with their completions and reports the new fields of status words 0 and 2.
+The network side slices the two signature modes, takes a SIGN message as a ``CMD_SIGN`` and a
+``CMD_SEXPECT`` entry, owns every SIGN with CHECK or REPORT set, answers it with the domain-down code
+and counts its missed check when the domain is down, and sends the SIGN_RSP of a core completion.
+``tb_ep_core`` and ``tb_endpoint`` test them. The sequencer holds a SIGN packet until its CRC word
+has checked and passes it on as MSG_SIGN, which ``tb_sequencer`` tests. Every other feature of the
+interface specification is built.
 
 Weaknesses
 ----------
@@ -77,14 +78,15 @@ Weaknesses
        without SIGNs inside patterns.
    * - signature logic timing
      - the MISR step, the SIGN stages and the SIGN logic of the network side (the slicer's second
-       entry and its split by response mode, the SIGN entries of ``ctm_ep_rsp``) have been through no
-       ``make synth`` or ``make pnr`` run. The one-stage claims of Microarchitecture (Signature
-       register) rest on the logic as written.
+       entry and its split by response mode, the SIGN entries of ``ctm_ep_rsp``) and the SIGN issue
+       of the sequencer have been through no ``make synth`` or ``make pnr`` run. The one-stage claims
+       of Microarchitecture (Signature register) rest on the logic as written.
    * - signature tests
-     - ``tb_ep_core`` and ``tb_endpoint`` send SIGNs, and at the top level ``tb_top_sign_smoke`` and
-       the ``tb_top_hunt`` folders do. The ``ep_shift`` proof covers the void flag
-       on abort events and the compacted flag, and no proof covers the MISR or SIGN execution. The
-       mutant table has no row on the signature logic.
+     - ``tb_ep_core``, ``tb_endpoint`` and ``tb_sequencer`` send SIGNs, and at the top level
+       ``tb_top_sign_smoke`` and the ``tb_top_hunt`` folders do. The ``ep_shift`` proof covers the
+       void flag on abort events and the compacted flag, the ``ep_sign`` proof covers the ownership
+       of SIGNs in ``ctm_ep_rsp``, and no proof covers the MISR or SIGN execution. The mutant table
+       has no row on the signature logic.
    * - environment of the SIGN ownership proof
      - the proof has no WRAP queries and offers no core word while the domain is down. After a
        heartbeat time-out the core side's response queue can still hold words until the flush
