@@ -357,3 +357,43 @@ Weaknesses
        fail or void, and the first failure then stays unknown until a CLEAR, although the answer to
        the first SIGN, when it has REPORT set, shows whether it was dropped. The model predicts
        both before either answer arrives. No test sends two SIGNs in that order.
+   * - missed check count of a STATUS answer followed by a CLEAR
+     - with a STATUS to an endpoint that has counted a missed check and a CLEAR sent right behind it
+       (``clock stop ep=1``, ``sign g0 id=7 check``, ``clock start ep=1``, ``settle``,
+       ``status ep=1``, ``cfg bcast dom=all reg=CLEAR val=1``), the answer reports 0 missed checks
+       in word 4, while the reference model expects 1 because the STATUS arrived first. With
+       ``wait idle`` between the two the answer reports 1. The interface specification executes
+       packets in arrival order but does not say when the network side takes the missed check
+       count for word 4, so either the design must take it when the query arrives or the
+       specification must leave it open and the model accept both. ``make hunt`` fails on seeds 19,
+       24, 65 and 92 of the default configuration and 19, 24 and 65 of the signature configuration
+       for this reason.
+   * - abort and unchecked counts after a regroup in the weighted hunt
+     - on seed 93 of ``tb_top_hunt_weighted``, endpoint 4 answers the ``status all`` at 27.1 us with
+       2 aborts and 4 unchecked loads, where the reference model expects 3 and 5 (its last exact
+       check was at 18.0 us). In between, its group of compare mode saw a discarded LAUNCH, a
+       SHIFT with a corrupted descriptor, a SHIFT cut by a tester reset, a SHIFT cut by NET_SRST
+       after 4 words, a regroup and a second SHIFT with a corrupted descriptor. The event that the
+       design and the model count apart has not been found. A SHIFT cut by NET_SRST after 4 words
+       alone gives the model's counts in ``tb_top_sign_smoke``'s harness.
+   * - signature cover points of the hunt
+     - ``tb_top_hunt`` counts the response mode at a load, the SIGN_RSP codes, the missed checks and
+       the events that set a void flag from the reference model's state around each program line.
+       A SIGN_RSP code is counted when the model predicts it, and a void flag is put down to the
+       kind of line that set it, so a line that carries two events (a SHIFT with a CRC error that
+       also starts a load with chain-valid clear) counts only one of them. No directed test counts
+       these points, because the model does not.
+   * - opening of later intervals in the hunt
+     - ``tb_top_hunt`` opens only the first interval of each signature group correctly. After a
+       regroup, a reset, an abort or a lost domain its SIGN packets fall where the draw puts them,
+       so many later checks are void by design and the share of checks that pass or fail depends
+       on the seed.
+   * - signature run of the targets testbench
+     - the signature run of ``tb_top_targets`` (``targets_sig_ci.tam`` in ``make test`` and
+       ``targets_sig_full.tam`` in ``make targets-full``) has passed ``make lint-tb-targets`` only.
+       Its stall check, its efficiency and its tester word count have not been measured.
+   * - expected signatures in the efficiency
+     - the ATE compiler counts no payload bits in a SIGN packet, so ``tb_top_targets`` adds 32
+       expected bits for each SIGN line with CHECK set inside the window of its program. A SIGN
+       line that names groups with different expected signatures compiles into several packets and
+       would be undercounted. The programs of the targets run name one group per SIGN.

@@ -772,7 +772,9 @@ Testbenches
        held across traffic, and tester, TRST, TAM disable, network and NET_SRST resets in the middle
        of a SHIFT packet or between packets, each followed by an access right after. Quiet points
        compare scan pulse and capture counts, ``common_o``, the wrapper pins and TAM_STATUS with the
-       model. The odds of each choice are knobs, described below
+       model. Some groups run in signature or signature unmasked mode, and SIGN packets with
+       random flags, ids and group masks fall between the steps and ahead of domain and link
+       events. The odds of each choice are knobs, described below
    * - ``tb_top_hunt_weighted``
      - as ``tb_top_hunt``
      - ``tb_top_hunt`` with the knobs of its ``args``: 160 steps with more patterns, LAUNCHes,
@@ -783,6 +785,12 @@ Testbenches
      - as ``tb_top_hunt``
      - ``tb_top_hunt`` on the program of seed 3 (``+seed=3``), which cuts a SHIFT packet by a tester
        reset after its descriptors and before the first word of its groups
+   * - ``tb_top_hunt_signature``
+     - as ``tb_top_hunt``
+     - ``tb_top_hunt`` on the program of seed 4 with heavy signature traffic: nine in ten groups
+       with compare on put in a signature mode, a SIGN after three in five steps and ahead of four
+       in five domain and link events, CRC errors in a tenth of the SIGN packets and noise on the
+       masked bits in four in five programs
    * - ``tb_top_hunt_reset_cut``
      - as ``tb_top_hunt``
      - ``tb_top_hunt`` with ``+reset_sweep`` on the clocks of seed 1: 46 rounds of a pattern in every
@@ -795,9 +803,10 @@ A test folder holds either a module of its own name that sets the parameters of 
 program given in ``args``. ``tb_top_errors``, ``tb_top_egress_reset``, ``tb_top_held_reset``,
 ``tb_top_unload_pause`` and the five ``tb_top_sign_*`` folders but ``tb_top_sign_smoke`` run the
 simulator of ``tb_top_resets``, ``tb_top_wrap_order`` runs that of
-``tb_top_wrap``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3`` and ``tb_top_hunt_reset_cut`` run
-that of ``tb_top_hunt``, ``tb_mem_errors``, ``tb_mem_sign``, ``tb_mem_rate``,
-``tb_mem_rate_burst`` and ``tb_mem_ring_rate`` run that of ``tb_mem_host``, and ``tb_axi_rate`` and ``tb_axi_rate_burst`` run
+``tb_top_wrap``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3``, ``tb_top_hunt_signature`` and
+``tb_top_hunt_reset_cut`` run that of ``tb_top_hunt``, ``tb_mem_errors``, ``tb_mem_sign``,
+``tb_mem_rate``, ``tb_mem_rate_burst`` and ``tb_mem_ring_rate`` run that of ``tb_mem_host``, and
+``tb_axi_rate`` and ``tb_axi_rate_burst`` run
 that of ``tb_axi_host``. The ``args`` of a folder may give its own ``+seed``, which then draws the
 program in place of ``SEED``.
 
@@ -873,14 +882,59 @@ a seed gives the same program with or without them.
    * - ``+wrapped=P``
      - 90
      - percent of WRAP packets sent to the wrapped cores
+   * - ``+signature=P``
+     - 45
+     - percent of groups drawn with compare on that are put in a signature mode instead
+   * - ``+unmasked=P``
+     - 35
+     - percent of those groups in signature unmasked mode
+   * - ``+sign=P``
+     - 30
+     - percent of steps followed by a SIGN to some groups, mostly those in a signature mode, and
+       now and then to a group id that no endpoint holds
+   * - ``+sign_check=P``
+     - 80
+     - percent of drawn SIGN packets with CHECK set
+   * - ``+sign_report=P``
+     - 60
+     - percent of SIGN packets with REPORT set
+   * - ``+sign_domain=P``
+     - 40
+     - percent of clock stops, core resets and link events with a SIGN to an affected group sent
+       just ahead, so that it is queued or in flight when the event hits
+   * - ``+sign_pause=P``
+     - 5
+     - percent of drawn SIGN packets with a tester clock pause
+   * - ``+sign_crc=P``
+     - 5
+     - percent of drawn SIGN packets with a CRC error
+   * - ``+sign_error=P``
+     - 2
+     - percent of drawn SIGN packets with a length or type error
+   * - ``+noise=P``
+     - 50
+     - percent of programs that put noise on the masked scan-out bits of a random half of the
+       endpoints
    * - ``+reset_sweep``
      - off
      - the reset sweep of ``tb_top_hunt_reset_cut`` in place of the drawn program, with
        ``wait ns=N`` between the LAUNCH and ``event net_reset`` and N from ``+sweep_from=N`` to
        ``+sweep_to=N`` (180 to 270)
 
+Every signature choice is drawn from a second generator, so the groups, patterns and events of a
+seed are those of the compare-mode program, with some groups in a signature mode and SIGN packets
+placed between them. With ``+signature=0 +sign=0 +sign_domain=0 +noise=0`` a seed draws the
+program of the release without signature compaction. A group in a signature mode gets a SIGN with
+CHECK clear right after its first LAUNCH since it was drawn, and that LAUNCH never carries a CRC
+error, so its first interval is opened as the interface specification requires. Later draws make no
+such effort. A SIGN can land in the middle of a pattern, behind a SHIFT packet with a CRC error,
+while a domain is down, or before an unload, and the reference model gives the verdict of each
+check, void included. At the end every opened signature group gets a SIGN with CHECK and REPORT set
+before the last status query.
+
 ``make hunt`` runs ``tb_top_hunt`` outside CI on seeds 1 to 200 in its default configuration and
-in that of ``tb_top_hunt_weighted``, 400 runs in all. It builds the simulator once without coverage
+in those of ``tb_top_hunt_weighted`` and ``tb_top_hunt_signature``, 600 runs in all, with any
+``+seed`` of a folder's ``args`` left out. It builds the simulator once without coverage
 in ``build/hunt`` and runs ``HUNT_JOBS`` at a time (4 by default). Each run writes its own log in
 ``build/hunt/logs``, named by configuration and seed, and is judged as ``make test`` judges a test,
 by its exit status and its closing line. The target names every failing run and closes with
@@ -973,6 +1027,18 @@ patterns alone) and ``targets_cores.tam`` (one core pattern of 1980 cycles on th
 are kept for this, to tell the stalls of the tiles from those of the cores. No make target runs
 them.
 
+After the compare-mode set, the same testbench runs the set again with the 128 tiles in signature
+mode and the four cores in compare mode, ``targets_sig_ci.tam`` by default and
+``targets_sig_full.tam`` with ``+full``. ``+sign_program=FILE`` replaces it and ``+no_signature``
+leaves it out. Each program starts with a CLEAR, so that its stall counts start from zero, and
+sends a SIGN after every tile LAUNCH, the first with CHECK clear and the rest with CHECK set, the
+last also with REPORT. The testbench restarts the window and the stall census for it, and reports
+its payload efficiency, its tester words against those of the compare-mode window and its largest
+stall count, which must be zero. The efficiency has no target. The three targets of the interface
+specification stay measured on the compare-mode set alone. In the CI run the core loads are cut to
+412 cycles, as in ``targets_ci.tam``, and six tile patterns give five checked intervals, so the CI
+figures show the lane at both rates but not over whole core patterns.
+
 Figures
 ~~~~~~~
 
@@ -1007,7 +1073,9 @@ included. The serial time runs from the start of the program to the last CFG_DON
 has no target.
 
 Payload efficiency counts all words that the driver presents in the measured window, SYNC and idle
-words included, against the stimulus, expected and mask bits it carries. Stalls are read from the
+words included, against the stimulus, expected and mask bits it carries. In the signature run the
+32 bits of each expected signature count as expected bits, and the rest of a SIGN packet counts as
+overhead. Stalls are read from the
 final status of each endpoint and must all be zero.
 
 MISR cancelling distance
@@ -1126,6 +1194,29 @@ testbenches that must hit them, and ``make coverage`` fails when an event is not
      - ``tb_top_wrap``
    * - WRAP to a down domain and its domain-down answer
      - ``tb_top_wrap``
+   * - a load in each response mode (off, compare, signature, signature unmasked)
+     - the four ``tb_top_hunt`` folders with a drawn program
+   * - each outcome of a check (pass, fail, void, missed)
+     - the four ``tb_top_hunt`` folders with a drawn program, and ``tb_top_targets`` for pass
+   * - a SIGN with REPORT answered in each code (0 to 4)
+     - the four ``tb_top_hunt`` folders with a drawn program
+   * - a SIGN with both flags clear
+     - the four ``tb_top_hunt`` folders with a drawn program, ``tb_top_targets``
+   * - the void flag set by an abort with no pattern open, by a bad END, by a signature load that
+       starts with chain-valid clear and by a flush
+     - the four ``tb_top_hunt`` folders with a drawn program
+
+The reference model counts the pass, fail and void outcomes and the SIGN with both flags clear.
+``tb_top_hunt`` counts the other signature points itself from the model's state around each
+program line: the response mode of each group whose pattern a SHIFT opened, the code of each
+SIGN_RSP that the model predicts for a SIGN, a SIGN with CHECK set that selects a down domain
+(missed), and each void flag that a line sets while it was clear and known. A SIGN_RSP code is
+counted when it is predicted, and the scoreboard then checks the answer against it. A void flag is
+put down to the first class in this order that fits the line: a flush (a network reset or NET_SRST,
+also as a cut, or a clock stop), a core reset, a bad END (a SHIFT with an injected error), an
+abort with or without a pattern open (any other packet with an injected error), a cut packet, a
+signature load with chain-valid clear (a SHIFT) and a group register write. The classes outside
+the table are counted too but not required.
 
 Design assertions
 -----------------
@@ -2301,6 +2392,9 @@ with the line below on each. The simulators of ``tb_top_resets`` and ``tb_mem_ho
 and 232 s to build with ``BUILD_JOBS=2``. All six closed with the same lines on seed 1 again on
 commit 690f019, whose RTL is that of 26c34bf and whose model checks the void flag in every status
 answer.
+The signature draws of ``tb_top_hunt`` were run on the design with signature compaction in the
+sequencer and the endpoint, on commit fdd631c. Each folder was built with coverage and run with
+seed 1, as ``make test`` runs it.
 
 .. list-table::
    :header-rows: 1
@@ -2373,3 +2467,25 @@ reworded.
    * - ``tb_mem_sign``
      - 1
      - 773 passed, 0 failed
+   * - ``tb_top_hunt``
+     - 1752 passed, 0 failed
+   * - ``tb_top_hunt_reset_cut``
+     - 1050 passed, 0 failed
+   * - ``tb_top_hunt_seed3``
+     - 1790 passed, 0 failed
+   * - ``tb_top_hunt_signature``
+     - 2039 passed, 0 failed
+   * - ``tb_top_hunt_weighted``
+     - 2603 passed, 0 failed
+
+The four drawn programs hit every signature cover point of Cover points, the fewest being 5
+SIGN_RSP answers with code 1 and 6 failed checks. ``scripts/run_hunt.sh`` with ``HUNT_FIRST=1``,
+``HUNT_LAST=20`` and ``HUNT_JOBS=2`` closed with ``58 passed, 2 failed``, and with
+``HUNT_FIRST=21`` and ``HUNT_LAST=100`` with ``234 passed, 6 failed``. Seeds 19, 24, 65 and 92 fail
+in the default configuration and seeds 19, 24 and 65 in the signature configuration, each on the
+missed check count of a STATUS answer with a CLEAR right behind it. Seed 93 fails in the weighted
+configuration on the abort and unchecked counts of endpoint 4. Known issues (Weaknesses) gives
+both cases. With ``+signature=0 +sign=0 +sign_domain=0
++noise=0`` seed 1 sent the same 283 program lines as ``tb_top_hunt`` before signature compaction.
+``tb_top_targets`` with its signature run passed ``make lint-tb-targets`` but was neither built nor
+run, so the signature figures of the targets run have not been measured.
