@@ -16,8 +16,8 @@ class ep_expected_rsp;
   bit sign_check;
   bit sign_report;
   logic [15:0] sign_id;
-  // A CLEAR behind the query may reach the endpoint before the answer is built
-  bit missed_either;
+  // Missed checks that a CLEAR behind the query took from the count before the answer was built
+  int missed_cleared;
 endclass
 
 // Testbench wrapper: a 4-bit WIR and one data register, both entering at the top
@@ -230,7 +230,8 @@ class ep_model;
             i--;
           end
         end else if (responses[i].is_status && status_code(responses[i]) == STS_OK) begin
-          responses[i] = status_rsp(responses[i].words[1][23:16], 1'b0);
+          responses[i] =
+              status_rsp(responses[i].words[1][23:16], 1'b0, responses[i].missed_cleared);
         end
       end
 
@@ -263,7 +264,7 @@ class ep_model;
     return value;
   endfunction
 
-  function ep_expected_rsp status_rsp(logic [7:0] tag, bit from_core);
+  function ep_expected_rsp status_rsp(logic [7:0] tag, bit from_core, int missed_cleared = 0);
     ep_expected_rsp rsp = new();
     rsp_src_t src;
     sts_word0_t word0;
@@ -273,6 +274,7 @@ class ep_model;
     src.source = ep_id_t'(ep_id);
     rsp.is_status = 1;
     rsp.dropped_low = dropped;
+    rsp.missed_cleared = missed_cleared;
     rsp.words.push_back(make_hdr(PKT_STATUS_RSP, 4'h0, 16'd6));
     rsp.words.push_back(word_t'(src));
     word0 = '0;
@@ -283,7 +285,7 @@ class ep_model;
     begin
       sts_word4_t word4;
       word4 = '0;
-      word4.missed_checks = 16'(missed_checks);
+      word4.missed_checks = 16'(saturated(missed_checks + missed_cleared));
       word4.dropped = 16'(dropped);
       rsp.words.push_back(word_t'(word4));
     end
@@ -309,6 +311,10 @@ class ep_model;
       rsp.care[5] = '1;
     end
     return rsp;
+  endfunction
+
+  static function int saturated(int count);
+    return (count > 16'hFFFF) ? 16'hFFFF : count;
   endfunction
 
   function void count_missed();
@@ -678,8 +684,12 @@ class ep_model;
             aborts = 0;
             unchecked = 0;
             counts_known = state_known;
+            // Keep what the clear takes for the queries ahead of it, which still report it
             foreach (responses[i]) begin
-              if (responses[i].is_status && missed_checks != 0) responses[i].missed_either = 1;
+              if (responses[i].is_status) begin
+                responses[i].missed_cleared =
+                    saturated(responses[i].missed_cleared + missed_checks);
+              end
             end
             missed_checks = 0;
           end

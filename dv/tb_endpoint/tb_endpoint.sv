@@ -302,6 +302,16 @@ module tb_endpoint;
   int sign_answers = 0;
   int sign_codes_checked = 0;
   int sign_values_checked = 0;
+  int status_missed_seen = -1;
+
+  // Count CLEARs that reach the network side while a query is still outstanding
+  int clears_behind_query = 0;
+
+  always @(posedge net_clk) begin
+    if (net_rst_n && dut.u_rsp.clear_i && dut.u_rsp.query_count_q != 0) begin
+      clears_behind_query <= clears_behind_query + 1;
+    end
+  end
 
   // Check one chunk of unload data against the front of the expected data
   function automatic bit check_chunk(word_t words[$], ep_expected_rsp expected);
@@ -368,8 +378,8 @@ module tb_endpoint;
       if (expected.is_status && i == 6) begin
         same = (int'(words[i][15:0]) >= expected.dropped_low) &&
             (int'(words[i][15:0]) <= model.dropped) &&
-            ((words[i][31:16] == expected.words[i][31:16]) ||
-             (expected.missed_either && words[i][31:16] == 0));
+            (words[i][31:16] == expected.words[i][31:16]);
+        status_missed_seen = int'(words[i][31:16]);
       end else begin
         same = ((words[i] ^ expected.words[i]) & expected.care[i]) == 0;
       end
@@ -1451,6 +1461,79 @@ module tb_endpoint;
     cfg(REG_CLEAR, 32'd0, 1, {what, " clear"});
   endtask
 
+  // A STATUS with a CLEAR right behind it reports the missed checks counted before the CLEAR. With
+  // lose_domain set, slow shift data holds the STATUS until the domain is lost, so it is answered
+  // locally.
+  task automatic phase_status_clear(bit lose_domain);
+    word_t stream[$];
+    logic [7:0] tag;
+    int seen;
+    int waited;
+    string what = lose_domain ? "status and clear, domain lost" : "status and clear";
+    $display("[%0d] %s", cycle, what);
+    set_group_mode(1'b1, 4'd2, 16, MODE_SIGN, 255, 10, what);
+    wait_quiet({what, " setup"});
+    wait_responses({what, " setup"});
+
+    // Miss one check at a stopped clock
+    core_run = 0;
+    wait_domain(0, {what, ": missed check"});
+    send_sign(16'h0004, 1'b1, 1'b0, 16'hC001, $urandom());
+    wait_quiet({what, ": missed check"});
+    core_run = 1;
+    wait_domain(1, {what, ": missed check"});
+    check(model.missed_checks == 1, $sformatf(
+          "%s: model counts %0d missed checks", what, model.missed_checks));
+
+    // Send the STATUS and the CLEAR back to back
+    clears_behind_query = 0;
+    status_missed_seen  = -1;
+    if (lose_domain) begin
+      for (int i = 0; i < 10; i++) stream.push_back($urandom());
+      send_shift(1, 0, 4'd2, 1, 16'hC0C0, stream, 1);
+    end
+    send_status(8'hC0);
+    send_cfg(REG_CLEAR, 32'd0, 1, tag);
+
+    // Lose the domain with the STATUS still owed. The CLEAR has reached the network side but not
+    // the core, so its write is reported missed.
+    if (lose_domain) begin
+      seen = responses_seen;
+      wait_quiet({what, " queued"});
+      check(responses_seen == seen && answers_owed() == 1, {what, ": STATUS still owed"});
+      core_run = 0;
+      waited   = 0;
+      while (dut.ep_up && waited < WAIT_CYCLES) begin
+        @(posedge net_clk);
+        waited++;
+      end
+      check(!dut.ep_up, {what, ": domain down"});
+      model.missed = 1;
+      model.set_up(0);
+      wait_ack(tag, 1, {what, ": CLEAR"});
+    end else begin
+      wait_ack(tag, model.ack_missed, {what, ": CLEAR"});
+    end
+    wait_quiet({what, " first STATUS"});
+    wait_responses({what, " first STATUS"});
+    check(clears_behind_query > 0, {what, ": CLEAR reached the endpoint with the STATUS owed"});
+    check(status_missed_seen == 1, $sformatf(
+          "%s: first STATUS reports %0d missed checks", what, status_missed_seen));
+
+    // Check that the count is gone for the next STATUS
+    status_missed_seen = -1;
+    send_status(8'hC1);
+    wait_quiet({what, " second STATUS"});
+    wait_responses({what, " second STATUS"});
+    check(status_missed_seen == 0, $sformatf(
+          "%s: second STATUS reports %0d missed checks", what, status_missed_seen));
+
+    if (lose_domain) begin
+      core_run = 1;
+      wait_domain(1, {what, ": return"});
+    end
+  endtask
+
   // Signature intervals run through the core side, with the verdicts and MISR values of the model
   task automatic sign_pattern(logic [3:0] group_id, int words, logic [15:0] pattern_id);
     word_t stream[$];
@@ -1583,6 +1666,8 @@ module tb_endpoint;
     phase_sign_down();
     phase_sign_retire(1);
     phase_sign_retire(0);
+    phase_status_clear(0);
+    phase_status_clear(1);
     $display("[%0d] random patterns with a slow core clock", cycle);
     core_half = 23.3;
     random_patterns(30, "slow");

@@ -74,9 +74,12 @@ module ctm_ep_rsp
   logic head_report;
   logic [15:0] head_id;
 
-  // Missed checks
+  // Missed checks, and what a CLEAR took from each outstanding query
   logic [15:0] missed_checks_q, missed_checks_d;
   logic missed_check;
+  logic [QUERIES-1:0][15:0] query_cleared_q;
+  logic [QUERIES-1:0][15:0] query_missed;
+  logic [15:0] head_missed;
 
   // Assembly buffer. The header and source words are rebuilt from their fields as they leave.
   asm_state_e state_q;
@@ -115,6 +118,7 @@ module ctm_ep_rsp
   sts_word0_t patched_word0;
   sts_word0_t local_word0;
   sts_word4_t word4;
+  logic [16:0] missed_sum[QUERIES];
   rsp_src_t status_src;
   rsp_src_t chunk_src;
   logic unused_fields;
@@ -217,7 +221,7 @@ module ctm_ep_rsp
     local_word0.missed = missed_i;
 
     word4 = '0;
-    word4.missed_checks = missed_checks_q;
+    word4.missed_checks = head_missed;
     word4.dropped = dropped_i;
 
     status_src = '0;
@@ -433,6 +437,31 @@ module ctm_ep_rsp
     end
   end
 
+  // Report to each query what it would have read in command order. A CLEAR that reaches the
+  // network side while a STATUS is still outstanding was sent behind it, so the count that the
+  // CLEAR takes away is kept with the entry and added back in its answer.
+  always_comb begin
+    for (int i = 0; i < QUERIES; i++) begin
+      missed_sum[i]   = {1'b0, query_cleared_q[i]} + {1'b0, missed_checks_q};
+      query_missed[i] = missed_sum[i][16] ? '1 : missed_sum[i][15:0];
+    end
+  end
+
+  assign head_missed = query_missed[query_head_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      query_cleared_q <= '0;
+    end else begin
+      if (clear_i) begin
+        query_cleared_q <= query_missed;
+      end
+      if (query_push) begin
+        query_cleared_q[query_tail_q] <= '0;
+      end
+    end
+  end
+
   // Offer the complete response, whose length is its last word index
   assign rsp_valid_o = (state_q == ASM_SEND) &&
       (send_local_q || send_offered_q || (send_prev_q && ep_up_i));
@@ -491,5 +520,11 @@ module ctm_ep_rsp
               head_valid && head_sign |-> head_check || head_report)
   `CTM_ASSERT(missed_only_for_check, clk_i, rst_ni, missed_check |-> head_valid && head_check)
   `CTM_ASSERT(missed_never_falls, clk_i, rst_ni, !clear_i |-> missed_checks_d >= missed_checks_q)
+
+  // A CLEAR leaves the count that every outstanding query will report as it was
+  for (genvar i = 0; i < QUERIES; i++) begin : gen_clear_keeps
+    `CTM_ASSERT(clear_keeps_query_count, clk_i, rst_ni,
+                clear_i && !missed_check && !query_push |=> $stable(query_missed[i]))
+  end
 
 endmodule
