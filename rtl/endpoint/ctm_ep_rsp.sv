@@ -74,12 +74,10 @@ module ctm_ep_rsp
   logic head_report;
   logic [15:0] head_id;
 
-  // Missed checks, and what a CLEAR took from each outstanding query
+  // Missed checks, counted on the network side and for each outstanding query
   logic [15:0] missed_checks_q, missed_checks_d;
   logic missed_check;
-  logic [QUERIES-1:0][15:0] query_cleared_q;
-  logic [QUERIES-1:0][15:0] query_missed;
-  logic [15:0] head_missed;
+  logic [QUERIES-1:0][15:0] query_missed_q;
 
   // Assembly buffer. The header and source words are rebuilt from their fields as they leave.
   asm_state_e state_q;
@@ -118,7 +116,6 @@ module ctm_ep_rsp
   sts_word0_t patched_word0;
   sts_word0_t local_word0;
   sts_word4_t word4;
-  logic [16:0] missed_sum[QUERIES];
   rsp_src_t status_src;
   rsp_src_t chunk_src;
   logic unused_fields;
@@ -221,7 +218,7 @@ module ctm_ep_rsp
     local_word0.missed = missed_i;
 
     word4 = '0;
-    word4.missed_checks = head_missed;
+    word4.missed_checks = query_missed_q[query_head_q];
     word4.dropped = dropped_i;
 
     status_src = '0;
@@ -437,27 +434,20 @@ module ctm_ep_rsp
     end
   end
 
-  // Report to each query what it would have read in command order. A CLEAR that reaches the
-  // network side while a STATUS is still outstanding was sent behind it, so the count that the
-  // CLEAR takes away is kept with the entry and added back in its answer.
-  always_comb begin
-    for (int i = 0; i < QUERIES; i++) begin
-      missed_sum[i]   = {1'b0, query_cleared_q[i]} + {1'b0, missed_checks_q};
-      query_missed[i] = missed_sum[i][16] ? '1 : missed_sum[i][15:0];
-    end
-  end
-
-  assign head_missed = query_missed[query_head_q];
-
+  // Count for each query the missed checks it reports. A query starts at the count as it stands
+  // after its own cycle and then counts only the checks missed ahead of it, so a CLEAR sent behind
+  // a STATUS leaves its answer as it was, even when the CLEAR reaches the network side first.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      query_cleared_q <= '0;
+      query_missed_q <= '0;
     end else begin
-      if (clear_i) begin
-        query_cleared_q <= query_missed;
+      for (int i = 0; i < QUERIES; i++) begin
+        if (missed_check && (query_missed_q[i] != '1)) begin
+          query_missed_q[i] <= query_missed_q[i] + 1'b1;
+        end
       end
       if (query_push) begin
-        query_cleared_q[query_tail_q] <= '0;
+        query_missed_q[query_tail_q] <= missed_checks_d;
       end
     end
   end
@@ -521,10 +511,12 @@ module ctm_ep_rsp
   `CTM_ASSERT(missed_only_for_check, clk_i, rst_ni, missed_check |-> head_valid && head_check)
   `CTM_ASSERT(missed_never_falls, clk_i, rst_ni, !clear_i |-> missed_checks_d >= missed_checks_q)
 
-  // A CLEAR leaves the count that every outstanding query will report as it was
-  for (genvar i = 0; i < QUERIES; i++) begin : gen_clear_keeps
+  // Keep the missed checks of outstanding queries through a CLEAR
+  for (genvar i = 0; i < QUERIES; i++) begin : gen_query_missed
     `CTM_ASSERT(clear_keeps_query_count, clk_i, rst_ni,
-                clear_i && !missed_check && !query_push |=> $stable(query_missed[i]))
+                clear_i && !missed_check && !query_push |=> $stable(query_missed_q[i]))
+    `CTM_ASSERT(query_count_not_below_live, clk_i, rst_ni,
+                QUERY_COUNT_W'(QUERY_PTR_W'(i) - query_head_q) < query_count_q |-> query_missed_q[i] >= missed_checks_q)
   end
 
 endmodule

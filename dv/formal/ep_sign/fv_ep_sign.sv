@@ -104,6 +104,7 @@ module fv_ep_sign
   logic          [  COUNT_W-1:0] dropped_q;
   logic          [  COUNT_W-1:0] missed_only_q;
   logic          [         15:0] missed_count_q;
+  logic          [         15:0] missed_count_d;
 
   // Outstanding in the unit
   logic          [QUERY_PTR_W:0] unit_count;
@@ -316,11 +317,32 @@ module fv_ep_sign
       answered_q     <= answered_q + COUNT_W'(answer);
       dropped_q      <= dropped_q + COUNT_W'(drop);
       missed_only_q  <= missed_only_q + COUNT_W'(missed && !report_q[head]);
-      if (clear_i) begin
-        missed_count_q <= 16'(missed);
-      end else if (missed && missed_count_q != '1) begin
-        missed_count_q <= missed_count_q + 16'd1;
+      missed_count_q <= missed_count_d;
+    end
+  end
+
+  always_comb begin
+    missed_count_d = missed_count_q;
+    if (clear_i) begin
+      missed_count_d = 16'(missed);
+    end else if (missed && missed_count_q != '1) begin
+      missed_count_d = missed_count_q + 16'd1;
+    end
+  end
+
+  // Missed checks of the SIGNs ahead of each query, with the CLEARs ahead of it applied
+  logic [SLOTS-1:0][15:0] status_count_q;
+
+  // Count a miss for every query behind the missed SIGN, and start a new query at the count as it
+  // stands after this cycle. A CLEAR leaves the queries already taken as they are.
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < SLOTS; k++) begin
+      if (missed && status_count_q[k] != '1) begin
+        status_count_q[k] <= status_count_q[k] + 16'd1;
       end
+    end
+    if (push) begin
+      status_count_q[tail_q] <= missed_count_d;
     end
   end
 
@@ -396,6 +418,10 @@ module fv_ep_sign
   missed_count_steps :
   assert property (@(posedge clk_i) disable iff (!rst_ni) u_dut.missed_checks_q == missed_count_q)
     `FV_FAIL
+  status_reports_command_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !status_out || rsp.data[31:16] == status_count_q[head])
+    `FV_FAIL
 
   // Relate the unit's queue, assembly and output to the harness, which closes the induction
   logic [2:0] unit_state;
@@ -426,6 +452,7 @@ module fv_ep_sign
        bound_q[slot] == u_dut.query_bound_q[unit_slot] && !missed_q[slot] &&
        !u_dut.query_wrap_q[unit_slot] &&
        u_dut.query_tag_q[unit_slot] == 8'(slot) &&
+       (sign_q[slot] || u_dut.query_missed_q[unit_slot] == status_count_q[slot]) &&
        (!sign_q[slot] || ((check_q[slot] || report_q[slot]) &&
                           check_q[slot] == u_dut.query_check_q[unit_slot] &&
                           report_q[slot] == u_dut.query_report_q[unit_slot] &&
@@ -541,6 +568,12 @@ module fv_ep_sign
                      (!sign_q[head] || (report_q[head] && u_dut.last_idx_q == 3'd2 &&
                                         u_dut.send_src_q.code != SIGN_DOMAIN_DOWN)) &&
                      (sign_q[head] || u_dut.last_idx_q == 3'd6)))))))
+    `FV_FAIL
+
+  status_count_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    settling || !unit_send || u_dut.send_type_q != PKT_STATUS_RSP || !have_head ||
+    u_dut.buffer_q[6][31:16] == status_count_q[head])
     `FV_FAIL
 
   // Cover each ending, and a full queue behind an answer
