@@ -1323,6 +1323,11 @@ Where requests meet
        it counts is kept. The CLEAR changes neither the signature nor the verdict of the interval
        around it. A SIGN sent ahead of the CLEAR and retired by a loss of domain after the CLEAR has
        reached the endpoint counts its missed check after the clear.
+   * - a STATUS and a CLEAR behind it
+     - word 4 reports the missed checks counted before the CLEAR, also when the CLEAR reaches the
+       endpoint before the answer is built and when the answer has the domain-down code. A SIGN
+       ahead of the STATUS that is retired after the CLEAR has reached the endpoint adds its missed
+       check to the answer. A STATUS sent after the CLEAR reports only the checks missed since.
    * - a SIGN and an UNLOAD
      - the unload's shift cycles leave the MISR and the void flag as they are. An unload of one or
        more cycles clears chain-valid, so the next load in a signature mode is not compacted and

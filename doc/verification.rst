@@ -492,8 +492,11 @@ Testbenches
        entry is free), SIGNs to a down domain (answered once with the domain-down code, a missed
        check counted, a SIGN with both flags clear counted as dropped), SIGNs queued at a core reset
        and a clock stop (retired, counted and answered down), the missed check count against a CLEAR
-       while down and while up, and signature intervals with the verdict and MISR value of the
-       unit model (void after a shape write, an unchecked load, a failing packet of another group
+       while down and while up, a STATUS with a CLEAR right behind it after a missed check, answered
+       by the core side and, after a clock stop, with the domain-down code (the answer reports the
+       missed check, the next STATUS reports none, and the phase fails unless the CLEAR reached the
+       endpoint while the STATUS was outstanding), and signature intervals with the verdict and
+       MISR value of the unit model (void after a shape write, an unchecked load, a failing packet of another group
        and an abort, pass, fail, not checked, unmasked mode and a SIGN between two packets of a
        pattern)
    * - ``tb_ep_core``
@@ -1967,9 +1970,12 @@ exactly when the SIGN counted a missed check. A domain-down answer carries 0. A 
 must belong to a SIGN taken while the domain was up and not lost since, and a missed check to a SIGN
 with CHECK whose domain has been lost since it was taken. The missed check count rises by one for
 each missed check, stops at ``16'hFFFF`` and restarts from the checks of the same cycle after a
-CLEAR. Further assertions tie each entry of the unit's query queue, its assembly state and the
-response on its output to the harness. With them the properties are inductive, and smtbmc closes
-the proof by k-induction at depth 6.
+CLEAR. For each query the harness also counts the missed checks that a status answer must report,
+starting from the count after the query is taken and adding only the checks missed ahead of it, so
+a later CLEAR leaves it alone. Word 4 of every STATUS_RSP must carry that count. Further assertions
+tie each entry of the unit's query queue, its assembly state and the response on its output to the
+harness. With them the properties are inductive, and smtbmc closes the proof by k-induction at
+depth 6.
 
 The wrapper proof places one ``ctm_wrapper`` with one input cell, one output cell and two two-bit
 cells, one of them on a clock pin, with test mode tied low. The harness follows the WIR as the
