@@ -357,17 +357,6 @@ Weaknesses
        fail or void, and the first failure then stays unknown until a CLEAR, although the answer to
        the first SIGN, when it has REPORT set, shows whether it was dropped. The model predicts
        both before either answer arrives. No test sends two SIGNs in that order.
-   * - missed check count of a STATUS answer followed by a CLEAR
-     - with a STATUS to an endpoint that has counted a missed check and a CLEAR sent right behind it
-       (``clock stop ep=1``, ``sign g0 id=7 check``, ``clock start ep=1``, ``settle``,
-       ``status ep=1``, ``cfg bcast dom=all reg=CLEAR val=1``), the answer reports 0 missed checks
-       in word 4, while the reference model expects 1 because the STATUS arrived first. With
-       ``wait idle`` between the two the answer reports 1. The interface specification executes
-       packets in arrival order but does not say when the network side takes the missed check
-       count for word 4, so either the design must take it when the query arrives or the
-       specification must leave it open and the model accept both. ``make hunt`` fails on seeds 19,
-       24, 65 and 92 of the default configuration and 19, 24 and 65 of the signature configuration
-       for this reason.
    * - abort and unchecked counts after a regroup in the weighted hunt
      - on seed 93 of ``tb_top_hunt_weighted``, endpoint 4 answers the ``status all`` at 27.1 us with
        2 aborts and 4 unchecked loads, where the reference model expects 3 and 5 (its last exact

@@ -2086,9 +2086,10 @@ was done for the later proofs, which failed on a root that forks when any one br
 a root that gives every branch the mask of branch 0, a chain end whose neutral value counts one
 missed endpoint, and a shift control that also fires a pulse at every stall. The SIGN ownership proof
 failed on a missed check counted for a SIGN without CHECK, a completion dropped with REPORT set, a
-domain-down SIGN_RSP left out and a SIGN_RSP that leaves its query in the queue.
-``scripts/run_formal.sh ep_sign`` passed (``3 passed, 0 failed``), with the proof in 7 s and the cover
-task in 3 s. It has not been part of a ``.ci/run``.
+domain-down SIGN_RSP left out, a SIGN_RSP that leaves its query in the queue and a status answer
+that takes word 4 from the live missed check count.
+``scripts/run_formal.sh ep_sign`` passed (``3 passed, 0 failed``), with the proof in 141 s and the
+cover task in 1 s. It has not been part of a ``.ci/run``.
 
 The proofs rest on these assumptions about the inputs. Each harness starts in reset. The broadcast
 root sees one write at a time, at most 17 missed endpoints per branch, and a branch that has reported
@@ -2490,8 +2491,11 @@ SIGN_RSP answers with code 1 and 6 failed checks. ``scripts/run_hunt.sh`` with `
 ``HUNT_FIRST=21`` and ``HUNT_LAST=100`` with ``234 passed, 6 failed``. Seeds 19, 24, 65 and 92 fail
 in the default configuration and seeds 19, 24 and 65 in the signature configuration, each on the
 missed check count of a STATUS answer with a CLEAR right behind it. Seed 93 fails in the weighted
-configuration on the abort and unchecked counts of endpoint 4. Known issues (Weaknesses) gives
-both cases. With ``+signature=0 +sign=0 +sign_domain=0
-+noise=0`` seed 1 sent the same 283 program lines as ``tb_top_hunt`` before signature compaction.
+configuration on the abort and unchecked counts of endpoint 4, which Known issues (Weaknesses)
+describes. Since ``ctm_ep_rsp`` counts the missed checks of each outstanding query, seeds 19, 24, 65
+and 92 pass in all three configurations (``scripts/run_hunt.sh`` with ``HUNT_FIRST`` and
+``HUNT_LAST`` set to the seed and ``HUNT_JOBS=1``, each closing with ``3 passed, 0 failed``).
+With ``+signature=0 +sign=0 +sign_domain=0 +noise=0`` seed 1 sent the same 283 program lines as
+``tb_top_hunt`` before signature compaction.
 ``tb_top_targets`` with its signature run passed ``make lint-tb-targets`` but was neither built nor
 run, so the signature figures of the targets run have not been measured.
