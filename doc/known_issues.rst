@@ -85,7 +85,8 @@ Weaknesses
      - ``tb_ep_core``, ``tb_endpoint`` and ``tb_sequencer`` send SIGNs. The top-level tests send
        none. The ``ep_shift`` proof covers the void flag on abort events and the compacted flag, the
        ``ep_sign`` proof covers the ownership of SIGNs in ``ctm_ep_rsp``, and no proof covers the MISR
-       or SIGN execution. The mutant table has no row on the signature logic.
+       or SIGN execution. The mutant table holds 24 rows on the signature logic, and M083 survives
+       its test (owned SIGN behind a stalled slicer).
    * - environment of the SIGN ownership proof
      - the proof has no WRAP queries and offers no core word while the domain is down. After a
        heartbeat time-out the core side's response queue can still hold words until the flush
@@ -223,8 +224,17 @@ Weaknesses
        flop makes the proof fail until it is updated. The M027 and M028 miters assume that flops
        without a reset power up alike in both copies and that the network side never sends a SHIFT
        request, and their invariant names every slicer flop in the same way. The M045 invariant
-       names every flop of the ring writer. The four proofs are SymbiYosys miters written for their
-       rows, not eqy or mcy runs, so each rests on its own miter and invariant.
+       names every flop of the ring writer, the M074 invariant every flop and latch of the core
+       side and the M090 invariant every flop of the sequencer. The M090 invariant also reads the
+       sequencer's state, step and kind by their encodings. The six proofs are SymbiYosys miters
+       written for their rows, not eqy or mcy runs, so each rests on its own miter and invariant.
+   * - owned SIGN behind a stalled slicer
+     - mutant M083 survives ``tb_endpoint``. In it the network side enters an owned SIGN (CHECK or
+       REPORT set) in the outstanding list in every cycle in which the slicer does not take its
+       entries, for example while fewer than two command queue entries are free. On seed 1 no owned
+       SIGN meets such a stall, because the directed case that fills the command queue sends SIGNs
+       without CHECK or REPORT. The first duplicate entry would fire the assertion
+       ``sign_query_with_command`` of ``ctm_ep_net``.
    * - mutants in the top level
      - no row of the mutant table lies in ``rtl/top``. These modules mostly connect the units, and
        the only line there that ``scripts/draw_mutants.sh`` can fault is the network reset gate of

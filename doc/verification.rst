@@ -1937,6 +1937,14 @@ Both copies get the same inputs and start in reset. You can run one proof alone,
      - ``ctm_axi_writer`` with the clock free (``multiclock on``)
      - k-induction of depth 3 with a written invariant
      - every output
+   * - M074
+     - ``ctm_ep_core``
+     - k-induction of depth 3 with a written invariant
+     - every output
+   * - M090
+     - ``ctm_sequencer``
+     - k-induction of depth 3 with a written invariant
+     - every output
 
 The M014 miter lets the flops, storage rows and clock gate latches without a reset power up free and
 apart in the two copies. Its invariant states that every flop with a reset is equal in both, that
@@ -1963,10 +1971,29 @@ differ only while the network side is not yet up and no burst is open, because t
 until then clears the flag. On a shared machine it took 350 s. With the reset value of the
 open-burst flag changed instead, the same miter fails in its base case.
 
-The table holds 64 rows, 41 of them in control logic. Their tests kill 58 rows, four survive and
-are proved equivalent (M014, M027, M028 and M045), and two survive and are waived (M003 and M010).
-These figures are those of ``make mutants-ci`` in the CI run of What was run, which closed with
-``64 passed, 0 failed``. The six fabric rows M063 to M068 had first been run alone with
+The M074 miter holds the whole core side, with its shift control, compare, MISR, configuration and
+wrapper units. It assumes the same power-up contents in both copies for the flops without a reset
+and for the latches of the two clock gates. Its invariant names every other flop and latch and lets
+the data flag of the SIGN completion differ only while no completion is active, because each
+completion clears the flag as it starts. The core clock is the only clock, so the gated scan and
+wrapper clocks are compared as outputs. Yosys turns the case statement that decodes the head
+command into a ROM, which the SMT model holds as state that the induction step leaves free, so the
+proof script maps ROMs to logic (``memory_map -rom-only``) after ``prep``. Without that step the
+induction failed on two identical copies. The M090 miter assumes the same power-up contents of the
+packet buffer in both copies. Its invariant keeps every flop equal and states that a LAUNCH or SIGN
+never reaches the mask step, which is the only step that loads the branch mask. Each miter was also
+run once on a fault that changes behavior, and both runs failed in the induction step: the M074
+miter with the completion's own clear of the flag set to 1 (line 602), and the M090 miter with the
+endpoint selection of UNLOAD inverted (line 235), which took 1236 s.
+
+The table holds 88 rows, 63 of them in control logic. Their tests kill 79 rows, six survive and
+are proved equivalent (M014, M027, M028, M045, M074 and M090), two survive and are waived (M003 and
+M010), and one survives as an open known issue (M083). These figures are those of
+``MUTANT_JOBS=2 BUILD_JOBS=2 make mutants-ci`` on the current design, which closed with
+``87 passed, 0 failed`` and one survivor listed as a known issue. It took 1175 s on a shared
+machine, and its six proofs took between 5 s (M014) and 285 s (M045). The 64 rows drawn before
+signature compaction had closed with ``64 passed, 0 failed`` in the CI run of What was run. The six
+fabric rows M063 to M068 had first been run alone with
 ``make mutants-ci MUTANT_UNITS="fabric top" MUTANT_JOBS=2``, which closed with
 ``6 passed, 0 failed``.
 
@@ -2009,6 +2036,142 @@ the data half with control lines and all six rows are in control logic. Every ro
      - ``ctm_fab_credit.sv`` 32
      - credits are offered while the fabric is in reset
      - the check that every port is closed in reset
+
+The signature compaction rows M069 to M092 were drawn on the lines that changed since commit
+ded38d4, three rows per file, with the script's default seed. Each file is drawn on its own so that
+every changed file gets its share:
+
+.. code-block:: sh
+
+   for pair in rtl/endpoint/ctm_ep_misr.sv=tb_misr rtl/endpoint/ctm_ep_core.sv=tb_ep_core \
+       rtl/endpoint/ctm_ep_compare.sv=tb_ep_core rtl/endpoint/ctm_ep_shift.sv=tb_ep_core \
+       rtl/endpoint/ctm_ep_net.sv=tb_endpoint rtl/endpoint/ctm_ep_slicer.sv=tb_endpoint \
+       rtl/endpoint/ctm_ep_rsp.sv=tb_endpoint rtl/endpoint/ctm_endpoint.sv=tb_endpoint \
+       rtl/seq/ctm_sequencer.sv=tb_sequencer; do
+     scripts/draw_mutants.sh -r ded38d4 -n 3 "$pair"
+   done
+
+The changed lines of ``ctm_endpoint.sv`` only connect ports, so no operator applies and that file
+has no row. Few of the changed lines carry data, so the script filled the data half of most files
+with control lines, and 22 of the 24 rows are in control logic. The rows end as shown below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - line
+     - fault
+     - result
+   * - M069
+     - ``ctm_ep_misr.sv`` 59
+     - a take sets the void flag instead of clearing it
+     - killed by the model comparison of ``tb_misr`` (57 checks fail)
+   * - M070
+     - ``ctm_ep_misr.sv`` 33
+     - each chain enters the OR of its scan-out bit with its mask and chain-count terms, not the
+       AND
+     - killed by the worked example and the model comparison of ``tb_misr`` (58 checks fail)
+   * - M071
+     - ``ctm_ep_misr.sv`` 57
+     - a void event clears the void flag
+     - killed by assertion ``void_set_wins`` of the MISR
+   * - M072
+     - ``ctm_ep_core.sv`` 505
+     - the MISR takes one chain for every load with chains, and none for a count of zero
+     - killed by the SIGN answers of ``tb_ep_core`` (13 checks fail)
+   * - M073
+     - ``ctm_ep_core.sv`` 522
+     - the MISR steps on every sample, including those of compare loads
+     - killed by assertion ``misr_moves_on_sample_or_sign`` of the core side
+   * - M074
+     - ``ctm_ep_core.sv`` 596
+     - the data flag of the SIGN completion leaves reset set
+     - survives, proved equivalent by ``M074.sby``
+   * - M075
+     - ``ctm_ep_compare.sv`` 233
+     - a failing signature check leaves the sticky fail flag clear
+     - killed by assertion ``committed_count_matches_fail`` of the compare
+   * - M076
+     - ``ctm_ep_compare.sv`` 232
+     - every cycle without a failing signature check sets the fail flag and the first failure
+     - killed by assertion ``committed_count_matches_fail`` of the compare
+   * - M077
+     - ``ctm_ep_compare.sv`` 255
+     - the signature counts move in every cycle without a check and never at a check
+     - killed by the status words of ``tb_ep_core``
+   * - M078
+     - ``ctm_ep_shift.sv`` 278
+     - every pattern start voids the signature
+     - killed by the status words of ``tb_ep_core`` (16 checks fail)
+   * - M079
+     - ``ctm_ep_shift.sv`` 461
+     - a signature load without chain-valid is still compacted
+     - killed by the signature word of a void SIGN answer in ``tb_ep_core``
+   * - M080
+     - ``ctm_ep_shift.sv`` 274
+     - a load with response mode off counts as unchecked when chain-valid is clear
+     - killed by the status words of ``tb_ep_core`` (42 checks fail)
+   * - M081
+     - ``ctm_ep_net.sv`` 314
+     - SIGNs without CHECK or REPORT are owned and those with either are not
+     - killed by assertion ``sign_query_owned`` of ``ctm_ep_rsp``
+   * - M082
+     - ``ctm_ep_net.sv`` 376
+     - every SIGN is taken, whatever its group mask
+     - killed by the command checks of ``tb_endpoint`` (1159 checks fail)
+   * - M083
+     - ``ctm_ep_net.sv`` 317
+     - an owned SIGN enters the outstanding list in a cycle in which the slicer does not take it
+     - survives, open (Known issues, owned SIGN behind a stalled slicer)
+   * - M084
+     - ``ctm_ep_slicer.sv`` 268
+     - the slicer issues a pattern start or a shift only when both are due
+     - killed by the command checks of ``tb_endpoint`` (737 checks fail)
+   * - M085
+     - ``ctm_ep_slicer.sv`` 211
+     - a signature-mode pattern takes one bit per cycle more than two per chain
+     - killed by the command checks of ``tb_endpoint`` (2518 checks fail)
+   * - M086
+     - ``ctm_ep_slicer.sv`` 210
+     - the off and unmasked signature modes take two bits per chain and the masked signature mode
+       one
+     - killed by the command checks of ``tb_endpoint`` (3613 checks fail)
+   * - M087
+     - ``ctm_ep_rsp.sv`` 424
+     - a missed check is not counted
+     - killed by the response checks of ``tb_endpoint`` (7 checks fail)
+   * - M088
+     - ``ctm_ep_rsp.sv`` 314
+     - the assembly of a SIGN answer is dropped while the domain is up and finished only while it
+       is down
+     - killed by assertion ``sign_answer_owned`` of ``ctm_ep_rsp``
+   * - M089
+     - ``ctm_ep_rsp.sv`` 404
+     - the SIGN answer is written from every core word taken outside a status answer, and in every
+       cycle of its assembly
+     - killed by assertion ``sign_answer_is_final`` of ``ctm_ep_rsp``
+   * - M090
+     - ``ctm_sequencer.sv`` 237
+     - LAUNCH and SIGN packets select every endpoint
+     - survives, proved equivalent by ``M090.sby``
+   * - M091
+     - ``ctm_sequencer.sv`` 429
+     - a SIGN is given three body words
+     - killed by assertion ``sign_two_body_words`` of the sequencer
+   * - M092
+     - ``ctm_sequencer.sv`` 464
+     - the SIGN message carries a buffered word in place of its signature id word
+     - killed by the SIGN message checks of ``tb_sequencer`` (297 checks fail)
+
+Before the survivors were entered, ``MUTANT_JOBS=2 BUILD_JOBS=2 scripts/run_mutants.sh`` with the
+nine changed files as arguments ran these 24 rows and the 23 earlier rows on the same files. It
+closed with ``44 passed, 3 failed``, the three being M074, M083 and M090. Every earlier row still
+found its text, most of them at a new line number, and ended as it had before.
+
+The 24 rows add 712 s of build and test time to a run whose compiler cache does not yet hold their
+objects, which is six minutes at two rows at a time, and 163 s once it does. The M074 proof adds
+53 to 73 s and the M090 proof 213 to 259 s. Both start ahead of the other rows, as the earlier
+proofs do, and M045 remains the longest of them.
 
 What was run
 ------------
