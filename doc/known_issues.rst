@@ -51,16 +51,10 @@ measurement that moves in steps of 2 network cycles, and the measured figure is 
 Features not built or not passing
 ---------------------------------
 
-Signature compaction is specified in the interface specification (Signature compaction, SIGN and
-the SIGN rows of Where requests meet) and built in the sequencer and the endpoint. The core side
-compacts signature-mode loads into ``ctm_ep_misr``, keeps the void flag, executes ``CMD_SIGN`` and
-``CMD_SEXPECT`` entries with their completions and reports the new fields of status words 0 and 2.
-The network side slices the two signature modes, takes a SIGN message as a ``CMD_SIGN`` and a
-``CMD_SEXPECT`` entry, owns every SIGN with CHECK or REPORT set, answers it with the domain-down code
-and counts its missed check when the domain is down, and sends the SIGN_RSP of a core completion.
-``tb_ep_core`` and ``tb_endpoint`` test them. The sequencer holds a SIGN packet until its CRC word
-has checked and passes it on as MSG_SIGN, which ``tb_sequencer`` tests. No top-level test sends a
-SIGN yet. Every other feature of the interface specification is built.
+Every feature of the interface specification is built, signature compaction included. Signature
+compaction has not yet been through the sign-off runs of a release (``make synth``, ``make timing``,
+``make gate``, ``make targets-full`` and ``make hunt`` on one commit, and ``make pnr`` of every
+changed unit), as the README's Release status gives.
 
 Weaknesses
 ----------
@@ -82,11 +76,11 @@ Weaknesses
        of the sequencer have been through no ``make synth`` or ``make pnr`` run. The one-stage claims
        of Microarchitecture (Signature register) rest on the logic as written.
    * - signature tests
-     - ``tb_ep_core``, ``tb_endpoint`` and ``tb_sequencer`` send SIGNs. The top-level tests send
-       none. The ``ep_shift`` proof covers the void flag on abort events and the compacted flag, the
-       ``ep_sign`` proof covers the ownership of SIGNs in ``ctm_ep_rsp``, and no proof covers the MISR
-       or SIGN execution. The mutant table holds 24 rows on the signature logic, and M083 survives
-       its test (owned SIGN behind a stalled slicer).
+     - no proof covers the MISR or SIGN execution on the core side. ``tb_misr`` tests the MISR
+       against its own model, and ``tb_ep_core``, ``tb_endpoint`` and the top-level signature tests
+       check every verdict against a model. The top-level signature tests run on the CI fabric
+       (four tiles and two cores), not on 128 tiles. The mutant table holds 24 rows on the
+       signature logic, and M083 survives its test (owned SIGN behind a stalled slicer).
    * - environment of the SIGN ownership proof
      - the proof has no WRAP queries and offers no core word while the domain is down. After a
        heartbeat time-out the core side's response queue can still hold words until the flush
@@ -330,4 +324,86 @@ Weaknesses
    * - runs outside the make targets
      - the reader rate on the macro models and the ``targets_tiles.tam`` and ``targets_cores.tam``
        programs are run by hand only.
-
+   * - SIGNs retired by a domain loss
+     - the model takes a SIGN as completed only when an answer of the same endpoint to it or to a
+       later command has arrived. Every other SIGN may count a missed check at a domain loss or
+       core reset, so a design that counts a miss for a SIGN with CHECK and no REPORT that completed
+       long before the loss passes. Programs that check the missed count exactly must follow such a
+       SIGN with a STATUS and ``wait idle`` before they stop the clock.
+   * - missed checks around a CLEAR
+     - the model accepts a missed check count of the misses still uncounted when a CLEAR reaches an
+       up endpoint, or zero, because the specification does not say when the network side counts
+       the miss of a SIGN that it drops or retires while answers are owed ahead of it.
+   * - expected signatures of the ATE compiler
+     - the compiler enters a group's load only when the group launched a pattern before it, and
+       does not follow aborts, unloads or domain losses. The check of an interval with such an event
+       is void in the model and in the design, so the expected value sent with it has no effect, but
+       the compiler does not warn when a program checks an interval that cannot pass.
+   * - one MISR function
+     - the ATE compiler and the reference model step the signature with the same function, which
+       only the worked example of the interface specification checks at the start of each test. The
+       design's MISR is written apart from both.
+   * - scan-out noise after a reset
+     - the model writes noise only while it knows the scan pulse count, but a tile model holds the
+       noise of its next pulse from its last pulse. After a network reset or domain loss that value
+       can reach the first pulse of the next load, which starts with chain-valid clear, so neither
+       its compares nor its signature use it. An unload right after such an event can return it,
+       where the model leaves the unload data unknown in any case.
+   * - signature mode at full size
+     - no test runs the 128 tiles in signature mode. ``tb_top_sign_bcast`` runs the broadcast case on
+       the four tiles of the CI fabric, because a second full-size simulator beside that of
+       ``tb_top_targets`` does not fit the CI time.
+   * - core reset with shift data queued
+     - no port shows how many of the shift cycles queued at a core reset pulsed before the flush.
+       After a core reset behind shift data or a launch that no answer has confirmed, the model
+       checks the tile's scan pulse and capture counts against a range for the rest of the test,
+       and it writes no more noise for that endpoint and leaves the order of its scan and WRCK
+       pulses unchecked. The range reaches down by every cycle and launch sent since the last
+       answer, so a design that flushes cycles it had already taken passes too.
+   * - verdict after a SIGN that may have been dropped
+     - the model leaves the void flag and the MISR unknown after a SIGN sent while a domain may
+       still be coming back up, until the next load in a signature mode, which starts with
+       chain-valid clear and sets the flag. A second SIGN sent before any such load accepts pass,
+       fail or void, and the first failure then stays unknown until a CLEAR, although the answer to
+       the first SIGN, when it has REPORT set, shows whether it was dropped. The model predicts
+       both before either answer arrives. No test sends two SIGNs in that order.
+   * - missed check count of a STATUS answer followed by a CLEAR
+     - with a STATUS to an endpoint that has counted a missed check and a CLEAR sent right behind it
+       (``clock stop ep=1``, ``sign g0 id=7 check``, ``clock start ep=1``, ``settle``,
+       ``status ep=1``, ``cfg bcast dom=all reg=CLEAR val=1``), the answer reports 0 missed checks
+       in word 4, while the reference model expects 1 because the STATUS arrived first. With
+       ``wait idle`` between the two the answer reports 1. The interface specification executes
+       packets in arrival order but does not say when the network side takes the missed check
+       count for word 4, so either the design must take it when the query arrives or the
+       specification must leave it open and the model accept both. ``make hunt`` fails on seeds 19,
+       24, 65 and 92 of the default configuration and 19, 24 and 65 of the signature configuration
+       for this reason.
+   * - abort and unchecked counts after a regroup in the weighted hunt
+     - on seed 93 of ``tb_top_hunt_weighted``, endpoint 4 answers the ``status all`` at 27.1 us with
+       2 aborts and 4 unchecked loads, where the reference model expects 3 and 5 (its last exact
+       check was at 18.0 us). In between, its group of compare mode saw a discarded LAUNCH, a
+       SHIFT with a corrupted descriptor, a SHIFT cut by a tester reset, a SHIFT cut by NET_SRST
+       after 4 words, a regroup and a second SHIFT with a corrupted descriptor. The event that the
+       design and the model count apart has not been found. A SHIFT cut by NET_SRST after 4 words
+       alone gives the model's counts in ``tb_top_sign_smoke``'s harness.
+   * - signature cover points of the hunt
+     - ``tb_top_hunt`` counts the response mode at a load, the SIGN_RSP codes, the missed checks and
+       the events that set a void flag from the reference model's state around each program line.
+       A SIGN_RSP code is counted when the model predicts it, and a void flag is put down to the
+       kind of line that set it, so a line that carries two events (a SHIFT with a CRC error that
+       also starts a load with chain-valid clear) counts only one of them. No directed test counts
+       these points, because the model does not.
+   * - opening of later intervals in the hunt
+     - ``tb_top_hunt`` opens only the first interval of each signature group correctly. After a
+       regroup, a reset, an abort or a lost domain its SIGN packets fall where the draw puts them,
+       so many later checks are void by design and the share of checks that pass or fail depends
+       on the seed.
+   * - signature run of the targets testbench
+     - the signature run of ``tb_top_targets`` (``targets_sig_ci.tam`` in ``make test`` and
+       ``targets_sig_full.tam`` in ``make targets-full``) has passed ``make lint-tb-targets`` only.
+       Its stall check, its efficiency and its tester word count have not been measured.
+   * - expected signatures in the efficiency
+     - the ATE compiler counts no payload bits in a SIGN packet, so ``tb_top_targets`` adds 32
+       expected bits for each SIGN line with CHECK set inside the window of its program. A SIGN
+       line that names groups with different expected signatures compiles into several packets and
+       would be undercounted. The programs of the targets run name one group per SIGN.

@@ -63,6 +63,30 @@ within one endpoint is checked. Where a result depends on timing that the specif
 open, the model marks the field unknown and the scoreboard ignores it. Examples are the stall count
 outside the target run and the dropped count of a domain that has been down.
 
+The model also keeps each endpoint's MISR and void flag. It steps the MISR for every shift cycle of
+a compacted load with the scan-out that its chain contents give, under the mask bits of the packet
+in signature mode, and closes the interval at each SIGN in command order. At the start of every
+test the environment steps the MISR through the worked example of the interface specification
+(Signature compaction), in both signature modes, and stops the test with a failure if any step
+differs. The failing and void signature counts of each endpoint and its missed check count are
+kept as ranges, and a STATUS_RSP field passes when it lies inside its range. A SIGN_RSP can accept
+more than one code, and the MISR word of a void answer is not compared.
+
+The model takes a SIGN with CHECK or REPORT as completed once an answer from the same endpoint to
+that SIGN or a later command has arrived. A domain loss or core reset retires every SIGN not yet
+completed. Each of them may then have executed, counted its outcome and still been counted missed,
+because the network side cannot tell, or it may not have executed at all. The model widens the
+counts by one in each direction, accepts the domain-down code for its answer, and leaves the fail
+flag and first failure unknown when the check could have failed. A network reset likewise leaves
+open whether the SIGNs still queued executed, but counts no miss. After a flush the MISR depends on
+how far the core side got, so the model leaves it unknown until the next SIGN, whose check is void
+in any case. A SIGN sent while a domain may still be coming back up can be dropped or executed, and
+the model accepts both answers. It then leaves the void flag unknown until the next load in a
+signature mode. That load starts with chain-valid clear after every reset and domain loss, so it
+sets the flag, and the model takes the flag as known and set from there on. The specification does not say when the network side counts the
+miss of a SIGN that it drops or retires while answers are still owed ahead of it, so a CLEAR that
+reaches the endpoint before those answers have arrived may leave that miss counted.
+
 A pattern start takes effect with the group's first frame word in the packet, as the SHIFT
 descriptor defines it. A SHIFT packet cut before that word therefore opens no pattern for the
 group, and the model counts no abort and no unchecked load for it.
@@ -80,6 +104,15 @@ with an unconfirmed launch unknown, and the capture count checked at the end may
 model's by the number of captures that such resets could have dropped. When an endpoint still has
 an unconfirmed launch or an unanswered WRAP or UNLOAD, the pattern starts and END markers queued
 behind it may also have been dropped, so its unchecked count and its results become unknown too.
+
+A core reset flushes the endpoint's queue in the same way. The model takes shift cycles as executed
+only once an answer from the same endpoint to a later command has arrived, and no port shows how
+many of the cycles queued at a core reset had pulsed. From such a reset on, the scan pulse count of
+the tile model is checked against a range that reaches down by the cycles that no answer had
+confirmed, and the capture count likewise by the unconfirmed launches. The range holds for the rest
+of the test, so the model stops writing noise for that endpoint and the order check of scan and WRCK
+pulses stays off for it. A program that wants exact counts across a core reset sends a status query
+and waits for its answer before the reset.
 
 The specification leaves a few more details open, and the model leaves the fields that they touch
 unknown:
@@ -110,7 +143,14 @@ Each tile model is a set of scan chains clocked by ``scan_clk_o``. Chain c shift
 into flop 0 and drives its last flop on ``scan_out_i[c]``. On each capture pulse the flops load the
 next state of ``ctm_tile_logic``, a 64-gate circuit in ``dv/tests/cases`` that Yosys maps at build
 time. A capture fault forces one flop to a fixed value after the last capture pulse of a launch, so
-that fails appear at a known pattern, cycle and channel. The clock controller model answers
+that fails appear at a known pattern, cycle and channel. In a signature mode the same fault changes
+the endpoint's signature in every interval whose loads enter the forced bit with a value that
+differs from the good response. With noise switched on for an endpoint, the model draws random
+values for the scan-out bits that the pattern masks (mask bit 0 in compare and signature mode) and
+writes them, keyed by scan pulse number, to ``noise_bits`` of ``ctm_env_pkg``. The tile model drives
+each value on ``scan_out_i`` for the pulse of that number, so a signature that changes, or a compare
+that fails, shows a masked bit that was used. Signature unmasked mode and mode off get no noise. The
+model stops writing noise for an endpoint whose scan pulse count it no longer knows. The clock controller model answers
 ``cc_req_o`` with the requested capture pulses three core cycles apart and then a four-phase
 acknowledge with random delays. Both models flag a scan pulse without scan enable or during a
 launch, a request with scan enable high and a pulse count that changes during a request. The clock
@@ -264,8 +304,17 @@ Program commands
      - the SYNC sequence, or N pairs of idle words
    * - ``cfg [bcast|serial] dom=LIST reg=NAME val=V``
      - one CFG packet, or one per domain with ``serial``
-   * - ``group gN ep=LIST chans=C len=L div=D cmp=on|off``
-     - EP_GROUP, EP_SHAPE and EP_LENGTH writes
+   * - ``group gN ep=LIST chans=C len=L div=D cmp=on|off|sig|sig_nomask``
+     - EP_GROUP, EP_SHAPE and EP_LENGTH writes, with the response mode compare, off, signature or
+       signature unmasked. In signature mode each cycle carries stimulus and mask bits, with a mask
+       bit of 0 at one position in eight on average, and in signature unmasked mode stimulus only
+   * - ``sign gA,gB id=N [check] [report] [exp=V]``
+     - SIGN packets that close the interval of the listed groups. The expected signature is ``V``,
+       or by default the one that kyupy's responses give through the model's MISR over the cycles
+       that the group's loads have sent since its last ``sign``, with masked bits entered as 0. A
+       load is entered only when the group launched a pattern before it, because its scan-out is
+       that capture's response. Groups whose expected signatures differ get one packet each. Open
+       the first interval after the first LAUNCH with a ``sign`` that has no ``check``
    * - ``shift gA,gB pat=atpg_K [packets=P] [hold=H] [defer] [empty=gC,gD]``
      - starts pattern K in the listed groups. ``packets`` splits it, ``hold`` sends only the first
        H packets now and ``defer`` leaves the data to ride along with later packets. ``empty`` also
@@ -298,6 +347,12 @@ Program commands
        ``wir ep=131 WS_INTEST; wbr ep=131 load=v1; update``
    * - ``fault set|clear ep=LIST chain=C flop=F val=V``
      - capture faults in the tile models
+   * - ``noise on|off ep=LIST``
+     - random values on the scan-out bits that the patterns mask, from the shift cycles sliced
+       after the command
+   * - ``check failing ep=LIST``
+     - requires that the model predicts a set fail flag at exactly the listed endpoints among those
+       whose domain is up, so that a program shows which tile fails
    * - ``wait idle``, ``wait ns=T``, ``settle``
      - waits for all predicted responses, for a time, or for stopped domains to come back
    * - ``check common|counts|wrapper|tam``, ``check held ep=LIST``
@@ -498,6 +553,65 @@ Testbenches
        of each endpoint (fail, fail count, first failing pattern, cycle and channel, unchecked
        loads), unload data of tiles and cores and one unload over two chunks, scan pulse and capture
        counts
+   * - ``tb_top_sign_smoke``
+     - 2 x 3
+     - four tiles in signature mode and two cores in signature unmasked mode, a first SIGN that
+       only opens the interval, checked and reported SIGNs over two patterns each, a SIGN in the
+       middle of a pattern, one tile with a capture fault that fails alone, noise on the masked
+       scan-out bits of the tiles, and STATUS of every endpoint with the signature counts, the void
+       flag and the first failure marked as a signature
+   * - ``tb_top_sign_bcast``
+     - 2 x 3
+     - the simulator of ``tb_top_resets`` on ``sign_bcast.tam``: the four tiles in broadcast in
+       signature mode with a capture fault in tile 2 and the two cores in signature unmasked mode,
+       checked intervals of one and two patterns, then the same with the two modes swapped after a
+       CLEAR. Tile 2 alone must fail, with the first failure marked as a signature and the id of
+       its first failing interval as the first failing pattern, and every other endpoint must show
+       fail clear and no failing, void or missed check. Last, noise on the masked scan-out bits of
+       all six endpoints in signature mode, where every check must pass. The fabric is the CI size
+       of the other broadcast tests, four tiles in place of 128, because a second full-size
+       simulator beside that of ``tb_top_targets`` does not fit the CI time
+   * - ``tb_top_sign_void``
+     - 2 x 3
+     - the simulator of ``tb_top_resets`` on ``sign_void.tam``, the cases of design review row 55
+       in signature mode: a CRC error in the last SHIFT packet ahead of a SIGN, a discarded packet
+       with no pattern open, a tile clock stop, a core reset of one tile alone after a status query
+       has confirmed its launch, and UNLOADs of a tile and a core inside an interval. Each gives the
+       model's void verdict in SIGN_RSP and the void count, the interval after a skipped LAUNCH or an
+       unchecked load is void too, and a clean interval follows that must pass. Then a CLEAR inside
+       an interval in which the faulty tile 2 fails and tile 1 has unloaded: both keep their
+       verdicts, and the failing and void counts of the earlier intervals are cleared
+   * - ``tb_top_sign_missed``
+     - 2 x 3
+     - the simulator of ``tb_top_resets`` on ``sign_missed.tam`` (design review row 57): tile 2
+       turns faulty in the last interval and its clock stops before the final SIGN and restarts
+       before the final STATUS, which must show one missed check in word 4 and no fail. A core
+       reset of tile 1 with a SIGN queued behind its stopped clock, ahead of the heartbeat timeout,
+       and one with a SIGN queued behind 24 shift cycles at divider 16, 100 ns after the packets
+       were sent. The scan pulse count of tile 1 must then lie between the count that the last
+       answer confirmed and the model's, and the next interval is void and the one after it passes.
+       SIGNs with REPORT, with CHECK, with both and with neither to a core held in reset and to a
+       core whose clock has stopped, each answered once with code 3, with the missed checks counted
+       and the SIGN with both flags clear counted as dropped. A CLEAR then clears the missed counts
+       and a clean interval follows
+   * - ``tb_top_sign_queue``
+     - 2 x 3
+     - the simulator of ``tb_top_resets`` on ``sign_queue.tam`` (design review row 56): the tiles at
+       divider 32 with five patterns queued ahead of a SIGN, more than their command queues hold,
+       a SIGN in the middle of a pattern behind full queues with core traffic behind it, and the
+       same at divider 128, where the SIGN waits 2.5 us with one entry free. Each SIGN_RSP value
+       and verdict is checked, and a SIGN right behind another gives the signature 0
+   * - ``tb_top_sign_resets``
+     - 2 x 3
+     - the simulator of ``tb_top_resets`` on ``sign_resets.tam``: a SIGN as the first packet after
+       each reset ends. After a tester reset between packets the check passes, and after TRST in
+       the middle of a SHIFT packet it is void. After a core reset of a tile and a core, and after
+       a core reset held and released, the model accepts a void verdict or the domain-down answer.
+       The next check of that tile and core must be void and leave the first failure known,
+       because their next load starts with chain-valid clear. A network reset with a SIGN queued behind shift data at divider 16 must leave that SIGN
+       unanswered and uncounted and void the next check. After a network reset and after NET_SRST
+       the group registers are 0, so the SIGN reaches no endpoint and nothing answers or counts
+       it. Each is followed by a status query and a clean interval
    * - ``tb_top_bcast``
      - 2 x 3
      - five domains written with 'h26e one at a time and with 'h34d in one broadcast, both times
@@ -597,6 +711,12 @@ Testbenches
      - ``errors.tam`` and ``resets_mem.tam``: the descriptor queue running dry in mid-packet, ENABLE
        cleared, network reset by pin and by NET_SRST during shift, core reset, clock stop and
        regrouping, each followed by an access right after
+   * - ``tb_mem_sign``
+     - 2 x 3, memory-fed
+     - the simulator of ``tb_mem_host`` on ``sign_mem.tam``: a signature-mode program with a faulty
+       tile, noise on the masked bits of the tiles, a descriptor queue running dry in a SHIFT
+       packet, a CRC error ahead of a SIGN, a SIGN to a core held in reset and a network reset,
+       with every SIGN_RSP and STATUS_RSP taken from the response ring
    * - ``tb_mem_wrap``
      - 2 x 3, memory-fed, wrapped
      - ``lifo.tam`` and ``wrap.tam`` unchanged, with the wrapped cores and pin monitor of the
@@ -652,7 +772,9 @@ Testbenches
        held across traffic, and tester, TRST, TAM disable, network and NET_SRST resets in the middle
        of a SHIFT packet or between packets, each followed by an access right after. Quiet points
        compare scan pulse and capture counts, ``common_o``, the wrapper pins and TAM_STATUS with the
-       model. The odds of each choice are knobs, described below
+       model. Some groups run in signature or signature unmasked mode, and SIGN packets with
+       random flags, ids and group masks fall between the steps and ahead of domain and link
+       events. The odds of each choice are knobs, described below
    * - ``tb_top_hunt_weighted``
      - as ``tb_top_hunt``
      - ``tb_top_hunt`` with the knobs of its ``args``: 160 steps with more patterns, LAUNCHes,
@@ -663,6 +785,12 @@ Testbenches
      - as ``tb_top_hunt``
      - ``tb_top_hunt`` on the program of seed 3 (``+seed=3``), which cuts a SHIFT packet by a tester
        reset after its descriptors and before the first word of its groups
+   * - ``tb_top_hunt_signature``
+     - as ``tb_top_hunt``
+     - ``tb_top_hunt`` on the program of seed 4 with heavy signature traffic: nine in ten groups
+       with compare on put in a signature mode, a SIGN after three in five steps and ahead of four
+       in five domain and link events, CRC errors in a tenth of the SIGN packets and noise on the
+       masked bits in four in five programs
    * - ``tb_top_hunt_reset_cut``
      - as ``tb_top_hunt``
      - ``tb_top_hunt`` with ``+reset_sweep`` on the clocks of seed 1: 46 rounds of a pattern in every
@@ -672,11 +800,13 @@ Testbenches
 
 A test folder holds either a module of its own name that sets the parameters of ``ctm_tb_top`` or
 ``ctm_tb_top_mem``, or a file ``build`` that names the folder whose simulator it runs, with its
-program given in ``args``. ``tb_top_errors``, ``tb_top_egress_reset``, ``tb_top_held_reset`` and
-``tb_top_unload_pause`` run the simulator of ``tb_top_resets``, ``tb_top_wrap_order`` runs that of
-``tb_top_wrap``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3`` and ``tb_top_hunt_reset_cut`` run
-that of ``tb_top_hunt``, ``tb_mem_errors``, ``tb_mem_rate``, ``tb_mem_rate_burst`` and
-``tb_mem_ring_rate`` run that of ``tb_mem_host``, and ``tb_axi_rate`` and ``tb_axi_rate_burst`` run
+program given in ``args``. ``tb_top_errors``, ``tb_top_egress_reset``, ``tb_top_held_reset``,
+``tb_top_unload_pause`` and the five ``tb_top_sign_*`` folders but ``tb_top_sign_smoke`` run the
+simulator of ``tb_top_resets``, ``tb_top_wrap_order`` runs that of
+``tb_top_wrap``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3``, ``tb_top_hunt_signature`` and
+``tb_top_hunt_reset_cut`` run that of ``tb_top_hunt``, ``tb_mem_errors``, ``tb_mem_sign``,
+``tb_mem_rate``, ``tb_mem_rate_burst`` and ``tb_mem_ring_rate`` run that of ``tb_mem_host``, and
+``tb_axi_rate`` and ``tb_axi_rate_burst`` run
 that of ``tb_axi_host``. The ``args`` of a folder may give its own ``+seed``, which then draws the
 program in place of ``SEED``.
 
@@ -752,14 +882,59 @@ a seed gives the same program with or without them.
    * - ``+wrapped=P``
      - 90
      - percent of WRAP packets sent to the wrapped cores
+   * - ``+signature=P``
+     - 45
+     - percent of groups drawn with compare on that are put in a signature mode instead
+   * - ``+unmasked=P``
+     - 35
+     - percent of those groups in signature unmasked mode
+   * - ``+sign=P``
+     - 30
+     - percent of steps followed by a SIGN to some groups, mostly those in a signature mode, and
+       now and then to a group id that no endpoint holds
+   * - ``+sign_check=P``
+     - 80
+     - percent of drawn SIGN packets with CHECK set
+   * - ``+sign_report=P``
+     - 60
+     - percent of SIGN packets with REPORT set
+   * - ``+sign_domain=P``
+     - 40
+     - percent of clock stops, core resets and link events with a SIGN to an affected group sent
+       just ahead, so that it is queued or in flight when the event hits
+   * - ``+sign_pause=P``
+     - 5
+     - percent of drawn SIGN packets with a tester clock pause
+   * - ``+sign_crc=P``
+     - 5
+     - percent of drawn SIGN packets with a CRC error
+   * - ``+sign_error=P``
+     - 2
+     - percent of drawn SIGN packets with a length or type error
+   * - ``+noise=P``
+     - 50
+     - percent of programs that put noise on the masked scan-out bits of a random half of the
+       endpoints
    * - ``+reset_sweep``
      - off
      - the reset sweep of ``tb_top_hunt_reset_cut`` in place of the drawn program, with
        ``wait ns=N`` between the LAUNCH and ``event net_reset`` and N from ``+sweep_from=N`` to
        ``+sweep_to=N`` (180 to 270)
 
+Every signature choice is drawn from a second generator, so the groups, patterns and events of a
+seed are those of the compare-mode program, with some groups in a signature mode and SIGN packets
+placed between them. With ``+signature=0 +sign=0 +sign_domain=0 +noise=0`` a seed draws the
+program of the release without signature compaction. A group in a signature mode gets a SIGN with
+CHECK clear right after its first LAUNCH since it was drawn, and that LAUNCH never carries a CRC
+error, so its first interval is opened as the interface specification requires. Later draws make no
+such effort. A SIGN can land in the middle of a pattern, behind a SHIFT packet with a CRC error,
+while a domain is down, or before an unload, and the reference model gives the verdict of each
+check, void included. At the end every opened signature group gets a SIGN with CHECK and REPORT set
+before the last status query.
+
 ``make hunt`` runs ``tb_top_hunt`` outside CI on seeds 1 to 200 in its default configuration and
-in that of ``tb_top_hunt_weighted``, 400 runs in all. It builds the simulator once without coverage
+in those of ``tb_top_hunt_weighted`` and ``tb_top_hunt_signature``, 600 runs in all, with any
+``+seed`` of a folder's ``args`` left out. It builds the simulator once without coverage
 in ``build/hunt`` and runs ``HUNT_JOBS`` at a time (4 by default). Each run writes its own log in
 ``build/hunt/logs``, named by configuration and seed, and is judged as ``make test`` judges a test,
 by its exit status and its closing line. The target names every failing run and closes with
@@ -852,6 +1027,18 @@ patterns alone) and ``targets_cores.tam`` (one core pattern of 1980 cycles on th
 are kept for this, to tell the stalls of the tiles from those of the cores. No make target runs
 them.
 
+After the compare-mode set, the same testbench runs the set again with the 128 tiles in signature
+mode and the four cores in compare mode, ``targets_sig_ci.tam`` by default and
+``targets_sig_full.tam`` with ``+full``. ``+sign_program=FILE`` replaces it and ``+no_signature``
+leaves it out. Each program starts with a CLEAR, so that its stall counts start from zero, and
+sends a SIGN after every tile LAUNCH, the first with CHECK clear and the rest with CHECK set, the
+last also with REPORT. The testbench restarts the window and the stall census for it, and reports
+its payload efficiency, its tester words against those of the compare-mode window and its largest
+stall count, which must be zero. The efficiency has no target. The three targets of the interface
+specification stay measured on the compare-mode set alone. In the CI run the core loads are cut to
+412 cycles, as in ``targets_ci.tam``, and six tile patterns give five checked intervals, so the CI
+figures show the lane at both rates but not over whole core patterns.
+
 Figures
 ~~~~~~~
 
@@ -886,7 +1073,9 @@ included. The serial time runs from the start of the program to the last CFG_DON
 has no target.
 
 Payload efficiency counts all words that the driver presents in the measured window, SYNC and idle
-words included, against the stimulus, expected and mask bits it carries. Stalls are read from the
+words included, against the stimulus, expected and mask bits it carries. In the signature run the
+32 bits of each expected signature count as expected bits, and the rest of a SIGN packet counts as
+overhead. Stalls are read from the
 final status of each endpoint and must all be zero.
 
 MISR cancelling distance
@@ -1005,6 +1194,29 @@ testbenches that must hit them, and ``make coverage`` fails when an event is not
      - ``tb_top_wrap``
    * - WRAP to a down domain and its domain-down answer
      - ``tb_top_wrap``
+   * - a load in each response mode (off, compare, signature, signature unmasked)
+     - the four ``tb_top_hunt`` folders with a drawn program
+   * - each outcome of a check (pass, fail, void, missed)
+     - the four ``tb_top_hunt`` folders with a drawn program, and ``tb_top_targets`` for pass
+   * - a SIGN with REPORT answered in each code (0 to 4)
+     - the four ``tb_top_hunt`` folders with a drawn program
+   * - a SIGN with both flags clear
+     - the four ``tb_top_hunt`` folders with a drawn program, ``tb_top_targets``
+   * - the void flag set by an abort with no pattern open, by a bad END, by a signature load that
+       starts with chain-valid clear and by a flush
+     - the four ``tb_top_hunt`` folders with a drawn program
+
+The reference model counts the pass, fail and void outcomes and the SIGN with both flags clear.
+``tb_top_hunt`` counts the other signature points itself from the model's state around each
+program line: the response mode of each group whose pattern a SHIFT opened, the code of each
+SIGN_RSP that the model predicts for a SIGN, a SIGN with CHECK set that selects a down domain
+(missed), and each void flag that a line sets while it was clear and known. A SIGN_RSP code is
+counted when it is predicted, and the scoreboard then checks the answer against it. A void flag is
+put down to the first class in this order that fits the line: a flush (a network reset or NET_SRST,
+also as a cut, or a clock stop), a core reset, a bad END (a SHIFT with an injected error), an
+abort with or without a pattern open (any other packet with an injected error), a cut packet, a
+signature load with chain-valid clear (a SHIFT) and a group register write. The classes outside
+the table are counted too but not required.
 
 Design assertions
 -----------------
@@ -2313,3 +2525,130 @@ failure in the abort and unchecked counts or the open flag of a status answer.
 ``tb_misr`` and ``make misr-distance`` are not part of the ``.ci/run`` above. ``tb_misr`` was run
 alone on ``ctm_ep_misr`` with ``SEED`` 1, 2 and 3 and closed with ``70 passed, 0 failed`` each time.
 ``make misr-distance`` closed with ``242 passed, 0 failed`` in 1.2 s.
+The signature additions to the environment were run with ``CTM_COVERAGE=0`` and seed 1, first on
+the design of release 1.0 and then on the design with the signature RTL of the endpoint core side,
+the endpoint network side and the sequencer merged. On both, ``tb_top_smoke`` closed with
+``230 passed, 0 failed``, ``tb_top_errors`` with ``727 passed, 0 failed``, ``tb_top_bcast`` with
+``305 passed, 0 failed`` and ``tb_mem_shift`` with ``437 passed, 0 failed``, each one check more
+than before for the MISR's worked example. On the merged design, with the void flag checked in
+every status answer, ``tb_top_resets`` closed with ``419 passed, 0 failed``, ``tb_top_shift`` with
+``241 passed, 0 failed``, ``tb_top_hunt`` with ``1490 passed, 0 failed``, ``tb_top_held_reset`` with
+``130 passed, 0 failed``, ``tb_top_egress_reset`` with ``377 passed, 0 failed``, ``tb_top_wrap`` with
+``579 passed, 0 failed``, ``tb_top_unload_pause`` with ``1738 passed, 0 failed``, ``tb_mem_errors``
+with ``2531 passed, 0 failed`` and ``tb_mem_bcast`` with ``778 passed, 0 failed``, and
+``tb_top_sign_smoke`` closed with ``167 passed, 0 failed`` on seeds 1 to 4. On the release design
+``tb_top_sign_smoke`` failed, because that design discards every SIGN packet.
+
+The noise path of the tile models was run with ``shift.tam`` and ``noise on ep=all`` added after its
+capture faults, in ``tb_top_shift`` on the release design. With the noise on masked bits the run
+passed, and with a copy of the model that put the noise on chain 0 whatever the mask, 28 checks
+failed. The same copy of the model failed 16 checks of ``tb_top_sign_smoke`` on the merged design,
+every one a SIGN_RSP of a tile.
+
+The signature compaction tests were run alone with ``scripts/run_test.sh`` and coverage on, on
+the RTL of commit 26c34bf, which holds the sequencer, both endpoint sides and the reference model of
+signature compaction. With seed 1 they closed as below, each simulation within 9 s of wall time.
+Seeds 2 and 3 passed too, with the same lines but for ``tb_mem_sign``, whose noise draws change its
+count (``774 passed, 0 failed`` and ``769 passed, 0 failed``). ``tb_top_sign_resets`` gained its
+network reset with a SIGN queued after those runs and was run again on seeds 1 to 4, closing
+with the line below on each. The simulators of ``tb_top_resets`` and ``tb_mem_host`` took 205 s
+and 232 s to build with ``BUILD_JOBS=2``. All six closed with the same lines on seed 1 again on
+commit 690f019, whose RTL is that of 26c34bf and whose model checks the void flag in every status
+answer.
+The signature draws of ``tb_top_hunt`` were run on the design with signature compaction in the
+sequencer and the endpoint, on commit fdd631c. Each folder was built with coverage and run with
+seed 1, as ``make test`` runs it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - testbench
+     - closing line
+   * - ``tb_mem_sign``
+     - 773 passed, 0 failed
+   * - ``tb_top_sign_bcast``
+     - 383 passed, 0 failed
+   * - ``tb_top_sign_missed``
+     - 399 passed, 0 failed
+   * - ``tb_top_sign_queue``
+     - 306 passed, 0 failed
+   * - ``tb_top_sign_resets``
+     - 594 passed, 0 failed
+   * - ``tb_top_sign_void``
+     - 571 passed, 0 failed
+
+The model was then changed in two ways. After a core reset behind shift data or a launch that no
+answer has confirmed, it checks the scan pulse and capture counts against a range, and a signature
+load that starts with chain-valid clear makes its void flag known. ``sign_missed.tam`` gained a core
+reset of tile 1 with 24 shift cycles at divider 16 queued ahead of a SIGN, and ``sign_resets.tam``
+lost the CLEAR ahead of its clean interval. On commit 4b8ec04, whose RTL is that of f63ccd1, the runs
+below were made with ``CTM_COVERAGE=0`` and ``BUILD_JOBS=2``. In each run of ``tb_top_sign_missed``
+tile 1 fired one of its 24 queued cycles before the reset (241 scan pulses against the model's 264).
+The model of f63ccd1 failed the new case of ``sign_missed.tam`` on these pulse counts
+(``506 passed, 3 failed`` on seed 1), and the model of 2e96f66 failed the new ``sign_resets.tam``
+in six ``check failing`` lines at tile 1 and core 4, where it left the first failure open
+(``607 passed, 6 failed`` on seed 1). ``tb_top_wrap``, ``tb_top_sign_bcast``,
+``tb_top_sign_queue`` and ``tb_mem_errors`` were run later, on the same model with one comment
+reworded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - testbench
+     - seeds
+     - closing line on each seed
+   * - ``tb_top_sign_missed``
+     - 1, 2 and 3
+     - 509 passed, 0 failed
+   * - ``tb_top_sign_resets``
+     - 1, 2 and 3
+     - 613 passed, 0 failed
+   * - ``tb_top_sign_void``
+     - 1, 2 and 3
+     - 574 passed, 0 failed
+   * - ``tb_top_sign_smoke``
+     - 1, 2 and 3
+     - 167 passed, 0 failed
+   * - ``tb_top_resets``
+     - 1
+     - 419 passed, 0 failed
+   * - ``tb_top_errors``
+     - 1
+     - 727 passed, 0 failed
+   * - ``tb_top_wrap``
+     - 1
+     - 579 passed, 0 failed
+   * - ``tb_top_sign_bcast``
+     - 1
+     - 383 passed, 0 failed
+   * - ``tb_top_sign_queue``
+     - 1
+     - 306 passed, 0 failed
+   * - ``tb_mem_errors``
+     - 1
+     - 2531 passed, 0 failed
+   * - ``tb_mem_sign``
+     - 1
+     - 773 passed, 0 failed
+   * - ``tb_top_hunt``
+     - 1752 passed, 0 failed
+   * - ``tb_top_hunt_reset_cut``
+     - 1050 passed, 0 failed
+   * - ``tb_top_hunt_seed3``
+     - 1790 passed, 0 failed
+   * - ``tb_top_hunt_signature``
+     - 2039 passed, 0 failed
+   * - ``tb_top_hunt_weighted``
+     - 2603 passed, 0 failed
+
+The four drawn programs hit every signature cover point of Cover points, the fewest being 5
+SIGN_RSP answers with code 1 and 6 failed checks. ``scripts/run_hunt.sh`` with ``HUNT_FIRST=1``,
+``HUNT_LAST=20`` and ``HUNT_JOBS=2`` closed with ``58 passed, 2 failed``, and with
+``HUNT_FIRST=21`` and ``HUNT_LAST=100`` with ``234 passed, 6 failed``. Seeds 19, 24, 65 and 92 fail
+in the default configuration and seeds 19, 24 and 65 in the signature configuration, each on the
+missed check count of a STATUS answer with a CLEAR right behind it. Seed 93 fails in the weighted
+configuration on the abort and unchecked counts of endpoint 4. Known issues (Weaknesses) gives
+both cases. With ``+signature=0 +sign=0 +sign_domain=0
++noise=0`` seed 1 sent the same 283 program lines as ``tb_top_hunt`` before signature compaction.
+``tb_top_targets`` with its signature run passed ``make lint-tb-targets`` but was neither built nor
+run, so the signature figures of the targets run have not been measured.

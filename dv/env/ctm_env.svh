@@ -128,6 +128,21 @@ class ctm_env;
     for (int e = 0; e < cfg.num_ep; e++) begin
       model.ep[e].chain_known = 0;
     end
+    model.noise_seed ^= seed;
+
+    // Stop at once when the MISR steps differ from the specification's example, because every
+    // signature prediction would be wrong
+    begin
+      string error;
+      error = misr_example_error();
+      if (error != "") begin
+        $error("MISR does not match the worked example: %s", error);
+        check(0, {"MISR matches the worked example: ", error});
+        finish();
+      end
+      check(1, "MISR matches the worked example");
+      $display("[env] MISR steps match the worked example of the specification");
+    end
   endfunction
 
   function void check(bit ok, string what);
@@ -308,7 +323,7 @@ class ctm_env;
       if (vif.tp_out_valid === 1'b1) begin
         if (cut_header_due) begin
           check(header_ok(vif.tp_out_data[31:0]) && vif.tp_out_data[31:28] >= RspCfgDone &&
-                  vif.tp_out_data[31:28] <= RspError, $sformatf(
+                  vif.tp_out_data[31:28] <= RspSign, $sformatf(
                 "first word after the network reset heads a response (%016h)", vif.tp_out_data));
           cut_header_due = 0;
         end
@@ -421,8 +436,9 @@ class ctm_env;
             "%s: source word %08h of chunk %0d before the %s", expected.what, rx_q[1],
             expected.chunks_seen, cause));
     end else begin
-      check(length == expected.data.size() + 1 &&
-              rx_q[1] == {expected.sequence_number, expected.code, expected.source}, $sformatf(
+      check(length == expected.data.size() + 1 && expected.code_ok(rx_q[1][15:8]) &&
+              rx_q[1][31:16] == expected.sequence_number && rx_q[1][7:0] == expected.source,
+            $sformatf(
             "%s: header %08h and source word %08h before the %s", expected.what, header, rx_q[1],
             cause));
     end
@@ -436,7 +452,8 @@ class ctm_env;
       if (k >= expected.data.size()) begin
         check(0, $sformatf("%s: data word %0d is beyond the model's %0d", expected.what, k,
                            expected.data.size()));
-      end else if (!(first == 0 && expected.range_word == i)) begin
+      end else if (!(first == 0 && expected.range_word == i) &&
+                   !(expected.sign_answer && rx_q[1][15:8] == SignVoid)) begin
         check(((rx_q[2+i] ^ expected.data[k]) & expected.care[k]) == 0, $sformatf(
               "%s: data word %0d %08h before the %s, model %08h/%08h", expected.what, k,
               rx_q[2+i], cause, expected.data[k], expected.care[k]));
@@ -462,7 +479,7 @@ class ctm_env;
       length = header[15:0];
       if (!header_ok(
               header
-          ) || header[31:28] < RspCfgDone || header[31:28] > RspError || length < 1 ||
+          ) || header[31:28] < RspCfgDone || header[31:28] > RspSign || length < 1 ||
               length > 6) begin
         check(0, $sformatf("bad response header %08h", header));
         void'(rx_q.pop_front());
@@ -659,7 +676,8 @@ class ctm_env;
       wrap_scan_before[e].delete();
       wrap_wrck_count[e].delete();
       wrap_order_epoch[e]++;
-      wrap_order_hold[e] = model.ep[e].down || model.ep[e].maybe_down || !model.ep[e].pulses_known;
+      wrap_order_hold[e] = model.ep[e].down || model.ep[e].maybe_down ||
+          !model.ep[e].pulses_known || model.ep[e].pulses_slack != 0;
     end
   endtask
 
@@ -903,9 +921,15 @@ class ctm_env;
     for (int e = 0; e < cfg.num_ep; e++) begin
       ctm_ep_model s;
       s = model.ep[e];
-      if (s.pulses_known) begin
+      if (s.pulses_known && s.pulses_slack == 0) begin
         check(vif.shift_pulses[e] == s.pulses, $sformatf(
               "endpoint %0d fired %0d scan pulses, model %0d", e, vif.shift_pulses[e], s.pulses));
+      end else if (s.pulses_known) begin
+        check(vif.shift_pulses[e] <= s.pulses && vif.shift_pulses[e] + s.pulses_slack >= s.pulses,
+              $sformatf("endpoint %0d fired %0d scan pulses, model %0d less up to %0d flushed", e,
+                        vif.shift_pulses[e], s.pulses, s.pulses_slack));
+        say($sformatf("endpoint %0d fired %0d scan pulses, model %0d less up to %0d flushed", e,
+                      vif.shift_pulses[e], s.pulses, s.pulses_slack));
       end
       check(vif.captures[e] <= s.captures && vif.captures[e] + s.captures_slack >= s.captures,
             $sformatf("endpoint %0d ran %0d captures, model %0d less up to %0d dropped by resets",
@@ -1242,7 +1266,18 @@ class ctm_env;
         parse_ep_list(option(tokens, "ep", "all"), cfg.num_ep, eps);
         ate.group(tokens[1].substr(1, tokens[1].len() - 1).atoi(), eps, option(tokens, "chans", "1"
                   ).atoi(), option(tokens, "len", "1").atoi(), option(tokens, "div", "1").atoi(),
-                  option(tokens, "cmp", "on") == "on", packets);
+                  response_mode(option(tokens, "cmp", "on")), packets);
+      end
+      "sign": begin
+        string value;
+        group_list(tokens[1], ids);
+        value = option(tokens, "exp", "");
+        ate.sign(ids, flag(tokens, "check"), flag(tokens, "report"), option(tokens, "id", "0").atoi(
+                 ), value != "", parse_number(value), packets);
+      end
+      "noise": begin
+        parse_ep_list(option(tokens, "ep", "all"), cfg.num_ep, eps);
+        foreach (eps[i]) model.set_noise(eps[i], tokens[1] == "on");
       end
       "shift": begin
         string name;
@@ -1370,6 +1405,7 @@ class ctm_env;
           "stopped": check_stopped(option(tokens, "ns", "2000").atoi());
           "ctl_pulses": check_ctl_pulses(tokens);
           "cfg_time": check_cfg_time();
+          "failing": check_failing(tokens);
           default: check(0, {"unknown check ", tokens[1]});
         endcase
       end
@@ -1379,6 +1415,38 @@ class ctm_env;
     endcase
     if (packets.size() != 0) send_packets(packets, tokens);
   endtask
+
+  function bit [1:0] response_mode(string name);
+    case (name)
+      "on": return ModeCompare;
+      "off": return ModeOff;
+      "sig": return ModeSign;
+      "sig_nomask": return ModeSignUnmasked;
+      default: begin
+        check(0, {"unknown response mode cmp=", name});
+        return ModeOff;
+      end
+    endcase
+  endfunction
+
+  // The model predicts a fail for exactly the listed endpoints among those that are up
+  function void check_failing(const ref string tokens[$]);
+    int eps[$];
+    bit listed[MaxEp];
+    parse_ep_list(option(tokens, "ep", ""), cfg.num_ep, eps);
+    foreach (listed[e]) listed[e] = 0;
+    foreach (eps[i]) listed[eps[i]] = 1;
+    for (int e = 0; e < cfg.num_ep; e++) begin
+      ctm_ep_model s;
+      s = model.ep[e];
+      if (s.down) continue;
+      check(s.results_known && s.first_known && s.fail == listed[e], $sformatf(
+            "endpoint %0d: model predicts %s, the program %s", e,
+            !(s.results_known && s.first_known) ? "an unknown result" : (s.fail ? "a fail" : "no fail"),
+            listed[e] ? "a fail" : "no fail"));
+    end
+    say($sformatf("model predicts a fail at endpoints %s only", option(tokens, "ep", "none")));
+  endfunction
 
   // -----------------------------------------------------------------------------------------------
   // Tester output paused under an unload
@@ -1558,9 +1626,10 @@ class ctm_env;
         check(0, $sformatf("endpoint %0d: pulses ahead of the TILE_CTL write unknown", eps[i]));
         continue;
       end
-      check(vif.pulses_at_ctl[eps[i]] == s.pulses_at_ctl, $sformatf(
-            "endpoint %0d: TILE_CTL changed after %0d scan pulses, model %0d", eps[i],
-            vif.pulses_at_ctl[eps[i]], s.pulses_at_ctl));
+      check(vif.pulses_at_ctl[eps[i]] <= s.pulses_at_ctl &&
+                vif.pulses_at_ctl[eps[i]] + s.pulses_at_ctl_slack >= s.pulses_at_ctl, $sformatf(
+            "endpoint %0d: TILE_CTL changed after %0d scan pulses, model %0d less up to %0d",
+            eps[i], vif.pulses_at_ctl[eps[i]], s.pulses_at_ctl, s.pulses_at_ctl_slack));
       say($sformatf("endpoint %0d: TILE_CTL changed after %0d scan pulses, model %0d", eps[i],
                     vif.pulses_at_ctl[eps[i]], s.pulses_at_ctl));
     end

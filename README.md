@@ -4,8 +4,8 @@ Cretonne-TAM is a packetized scan-test access network for up to 136 embedded cor
 clock. A tester drives packets into a 64-bit port. The network clock carries them through a framer
 with a CRC-32 check and a sequencer onto a fabric of eight branches of 17 hops. Every endpoint
 takes its group's bits from each bus word, crosses into its core's clock, pulses the core's scan
-chains, compares the scan-out stream with expected values under a mask, and writes the core's
-common registers. One CFG packet writes a common register in every clock domain at once, and the
+chains, compares the scan-out stream with expected values under a mask or compacts it into a
+signature, and writes the core's common registers. One CFG packet writes a common register in every clock domain at once, and the
 block reports whether every domain took it. WRAP packets drive the IEEE 1500 wrapper that you place
 around each core. A second build takes the same packets from memory over AXI4, under APB4 control.
 
@@ -47,6 +47,14 @@ internal formats in [Microarchitecture](doc/microarchitecture.rst), and the test
   and count stalls rather than pulsing stale data.
 - Response compare with pending and committed results, sticky fail, fail count, first failing
   pattern, cycle and channel, aborts on a bad CRC and a chain-valid flag.
+- Signature compaction: in either signature mode of EP_SHAPE an endpoint compacts its scan-out into
+  a 32-bit MISR (polynomial `32'h0040_0007`, chain k at bits k and 31 - k), so identical tiles in
+  broadcast share one expected signature and their loads carry stimulus and mask bits, or stimulus
+  only. A SIGN packet closes an interval in command order, checks it against the expected
+  signature and can answer with a SIGN_RSP. A void flag turns every interval that an abort, a
+  reset, a lost domain or an unload has touched into a void verdict rather than a false pass or
+  fail, and the network side counts a missed check for every SIGN that a down domain could not
+  execute.
 - Broadcast configuration of four 16-bit common registers per core domain, completed or reported
   incomplete with the missed count and first missed endpoint. Stopped or reset domains are detected
   by a heartbeat and skipped.
@@ -110,7 +118,7 @@ design does not yet have.
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets (the memory-fed build with two hops per branch) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy, with the equivalence proofs of `dv/mutants/proofs` for the survivors marked proved |
 | `make targets-full` | `tb_top_targets` with `+full`: the mixed pattern set at full size and the serial writes, on the seed in `SEED` (1 by default) |
-| `make hunt` | `tb_top_hunt` built once without coverage and run on seeds 1 to 200 in its default configuration and in that of `tb_top_hunt_weighted`, `HUNT_JOBS` runs at a time (4 by default), with one log per run in `build/hunt/logs` and every failing run named |
+| `make hunt` | `tb_top_hunt` built once without coverage and run on seeds 1 to 200 in its default configuration and in those of `tb_top_hunt_weighted` and `tb_top_hunt_signature`, `HUNT_JOBS` runs at a time (4 by default), with one log per run in `build/hunt/logs` and every failing run named |
 | `make mutants-ci` | the mutants that CI runs, which are every row of `dv/mutants/mutants.tsv` |
 | `make model` | the Murphi models of `model/` (installs the Debian package rumur) |
 | `make synth` | full-size synthesis of the pin-fed build on ASAP7 in three parts, timed at the slow and fast corners (`build/synth/cells.txt`, `build/synth/timing.txt`) |
