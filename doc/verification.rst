@@ -2630,6 +2630,16 @@ reworded.
    * - ``tb_mem_sign``
      - 1
      - 773 passed, 0 failed
+
+The signature draws of ``tb_top_hunt`` were run on the design with signature compaction in the
+sequencer and the endpoint, on commit fdd631c. Each folder was built with coverage and run with
+seed 1, as ``make test`` runs it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - testbench
+     - closing line
    * - ``tb_top_hunt``
      - 1752 passed, 0 failed
    * - ``tb_top_hunt_reset_cut``
