@@ -105,6 +105,15 @@ model's by the number of captures that such resets could have dropped. When an e
 an unconfirmed launch or an unanswered WRAP or UNLOAD, the pattern starts and END markers queued
 behind it may also have been dropped, so its unchecked count and its results become unknown too.
 
+The first-pulse hold can keep markers waiting in the same way. An endpoint holds the first pulse of
+an incomplete pattern until the rest of it arrives or its queue has not grown for 64 pulse slots,
+so the abort of that pattern and a pattern start behind it can still be queued when a network reset
+drops the queue. The endpoint then counts one abort for the pattern that its core side still has
+open, where the packets show an abort for the cut pattern and an unchecked load and an abort for
+the next one. The model takes such a marker as executed only once an answer from the same endpoint
+to a later command has arrived, and at a network reset it marks the abort and unchecked counts of
+an endpoint with an unconfirmed marker unknown until the next CLEAR.
+
 A core reset flushes the endpoint's queue in the same way. The model takes shift cycles as executed
 only once an answer from the same endpoint to a later command has arrived, and no port shows how
 many of the cycles queued at a core reset had pulsed. From such a reset on, the scan pulse count of
@@ -639,7 +648,9 @@ Testbenches
      - tester clock paused mid-packet, tester reset, TRST and TAM disable during shift, network
        reset by pin and by NET_SRST during shift, core reset mid-pattern, a status query while a core
        reset is held, a tile clock stopped in mid-pattern while the others finish, regrouping
-       between and during patterns, and an access right after each reset ends
+       between and during patterns, an access right after each reset ends, and NET_SRST while a
+       pattern start waits behind the held first pulse of a pattern cut by a tester reset, after
+       which a CLEAR must make the abort and unchecked counts exact again
    * - ``tb_top_egress_reset``
      - 2 x 3
      - the simulator of ``tb_top_resets`` on ``egress_reset.tam``: STATUS answers and UNLOAD_DATA

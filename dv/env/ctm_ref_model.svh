@@ -84,6 +84,11 @@ class ctm_ep_model;
   int answers_sent;
   int answers_seen;
   int misses_after[$];
+
+  // A pattern start or abort that may wait in the queue behind the held first pulse of an
+  // incomplete pattern, and the answers that were owed ahead of it
+  bit marker_held;
+  int marker_answers;
   bit noise;
 
   // Last causes of a cleared chain-valid and of a down domain, for the cover points
@@ -178,6 +183,7 @@ class ctm_ep_model;
     missed_high = 0;
     answers_seen = answers_sent;
     misses_after.delete();
+    marker_held = 0;
   endfunction
 
   function void reset_core();
@@ -493,10 +499,20 @@ class ctm_ref_model;
     end
   endfunction
 
+  // Note a pattern start or abort that enters the queue behind an incomplete pattern. The endpoint
+  // holds that pattern's first pulse until the rest arrives or the queue stops growing for 64 pulse
+  // slots, so an answer to a later command is the first sign that the marker has run.
+  function void hold_marker(ctm_ep_model s);
+    if (s.state != PatLoading) return;
+    s.marker_held = 1;
+    s.marker_answers = s.answers_sent;
+  endfunction
+
   function void abort(int e);
     ctm_ep_model s;
     s = ep[e];
     if (s.down) return;
+    hold_marker(s);
     s.chain_valid = 0;
     s.invalid_cause = "an abort";
     s.void_flag = 1;
@@ -775,6 +791,7 @@ class ctm_ref_model;
     if (rsp.pulses_ahead > s.pulses_confirmed) s.pulses_confirmed = rsp.pulses_ahead;
 
     s.answers_seen++;
+    if (s.marker_held && s.answers_seen > s.marker_answers) s.marker_held = 0;
     while (s.misses_after.size() != 0 && s.misses_after[0] <= s.answers_seen) begin
       void'(s.misses_after.pop_front());
     end
@@ -1353,6 +1370,7 @@ class ctm_ref_model;
     bit void_set;
     s = ep[e];
     if (start) begin
+      hold_marker(s);
       if (s.is_open()) begin
         note($sformatf("endpoint %0d started a pattern while one was open", e));
         s.results_known = 0;
@@ -1533,6 +1551,15 @@ class ctm_ref_model;
         s.captures_slack += s.captures - s.captures_confirmed;
       end
 
+      // A network reset drops a pattern start or abort still queued behind a held first pulse, so
+      // the abort and unchecked counts of those markers may be missing. How long the hold keeps
+      // them is left open, so the model accepts the counts with or without them.
+      if (!s.down && s.marker_held) begin
+        hit("network reset behind a held first pulse");
+        s.aborts_known = 0;
+        s.unchecked_known = 0;
+      end
+
       // Commands queued behind a launch, a WRAP or an unload that was still running may have been
       // dropped with the queue, so the pattern starts and END verdicts among them may not have run
       if (!s.down && (s.launches != s.launches_confirmed || s.wrap.outstanding > 0 ||
@@ -1591,6 +1618,7 @@ class ctm_ref_model;
     s.clear_pending();
     s.chain_valid = 0;
     s.chain_known = 0;
+    s.marker_held = 0;
     retire_open(e, 1);
     s.void_flag = 1;
     s.void_known = 1;
