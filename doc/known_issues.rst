@@ -368,14 +368,16 @@ Weaknesses
        specification must leave it open and the model accept both. ``make hunt`` fails on seeds 19,
        24, 65 and 92 of the default configuration and 19, 24 and 65 of the signature configuration
        for this reason.
-   * - abort and unchecked counts after a regroup in the weighted hunt
-     - on seed 93 of ``tb_top_hunt_weighted``, endpoint 4 answers the ``status all`` at 27.1 us with
-       2 aborts and 4 unchecked loads, where the reference model expects 3 and 5 (its last exact
-       check was at 18.0 us). In between, its group of compare mode saw a discarded LAUNCH, a
-       SHIFT with a corrupted descriptor, a SHIFT cut by a tester reset, a SHIFT cut by NET_SRST
-       after 4 words, a regroup and a second SHIFT with a corrupted descriptor. The event that the
-       design and the model count apart has not been found. A SHIFT cut by NET_SRST after 4 words
-       alone gives the model's counts in ``tb_top_sign_smoke``'s harness.
+   * - abort and unchecked counts after a network reset behind a held first pulse
+     - an endpoint holds the first pulse of an incomplete pattern until the rest arrives or its
+       queue has not grown for 64 pulse slots. The abort of a pattern cut by a tester reset and the
+       start of the next pattern then wait in the queue behind its data, and a network reset in
+       that time drops them before the core side counts them. The endpoint reports one abort and
+       one unchecked load fewer than the packets give (seed 93 of ``tb_top_hunt_weighted``, and
+       the last case of ``resets.tam``). The interface specification does not say whether such
+       queued markers count, so the reference model stops checking the endpoint's abort and
+       unchecked counts from that reset until the next CLEAR, unless an answer to a later command
+       has confirmed the markers first.
    * - signature cover points of the hunt
      - ``tb_top_hunt`` counts the response mode at a load, the SIGN_RSP codes, the missed checks and
        the events that set a void flag from the reference model's state around each program line.
