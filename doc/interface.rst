@@ -1303,6 +1303,8 @@ Where requests meet
      - that response is lost and counted, and output restarts with a whole response
    * - a network reset while an endpoint still holds shift data or a LAUNCH in its queue
      - the queued commands are dropped, and the open pattern is aborted, counted and not captured.
+       An abort or a pattern start that is still queued, for example behind the held first pulse
+       of a pattern that was cut, is dropped with the queue and counts nothing.
        An answer from that endpoint to a command sent after the LAUNCH tells you that the launch
        has executed. A capture handshake under way when the reset reaches the core side is cut off,
        and its pulses may or may not have fired.
