@@ -79,7 +79,8 @@ Weaknesses
      - no proof covers the MISR or SIGN execution on the core side. ``tb_misr`` tests the MISR
        against its own model, and ``tb_ep_core``, ``tb_endpoint`` and the top-level signature tests
        check every verdict against a model. The top-level signature tests run on the CI fabric
-       (four tiles and two cores), not on 128 tiles.
+       (four tiles and two cores), not on 128 tiles. The mutant table holds 24 rows on the
+       signature logic, and M083 survives its test (owned SIGN behind a stalled slicer).
    * - environment of the SIGN ownership proof
      - the proof has no WRAP queries and offers no core word while the domain is down. After a
        heartbeat time-out the core side's response queue can still hold words until the flush
@@ -217,8 +218,17 @@ Weaknesses
        flop makes the proof fail until it is updated. The M027 and M028 miters assume that flops
        without a reset power up alike in both copies and that the network side never sends a SHIFT
        request, and their invariant names every slicer flop in the same way. The M045 invariant
-       names every flop of the ring writer. The four proofs are SymbiYosys miters written for their
-       rows, not eqy or mcy runs, so each rests on its own miter and invariant.
+       names every flop of the ring writer, the M074 invariant every flop and latch of the core
+       side and the M090 invariant every flop of the sequencer. The M090 invariant also reads the
+       sequencer's state, step and kind by their encodings. The six proofs are SymbiYosys miters
+       written for their rows, not eqy or mcy runs, so each rests on its own miter and invariant.
+   * - owned SIGN behind a stalled slicer
+     - mutant M083 survives ``tb_endpoint``. In it the network side enters an owned SIGN (CHECK or
+       REPORT set) in the outstanding list in every cycle in which the slicer does not take its
+       entries, for example while fewer than two command queue entries are free. On seed 1 no owned
+       SIGN meets such a stall, because the directed case that fills the command queue sends SIGNs
+       without CHECK or REPORT. The first duplicate entry would fire the assertion
+       ``sign_query_with_command`` of ``ctm_ep_net``.
    * - mutants in the top level
      - no row of the mutant table lies in ``rtl/top``. These modules mostly connect the units, and
        the only line there that ``scripts/draw_mutants.sh`` can fault is the network reset gate of
@@ -357,14 +367,16 @@ Weaknesses
        fail or void, and the first failure then stays unknown until a CLEAR, although the answer to
        the first SIGN, when it has REPORT set, shows whether it was dropped. The model predicts
        both before either answer arrives. No test sends two SIGNs in that order.
-   * - abort and unchecked counts after a regroup in the weighted hunt
-     - on seed 93 of ``tb_top_hunt_weighted``, endpoint 4 answers the ``status all`` at 27.1 us with
-       2 aborts and 4 unchecked loads, where the reference model expects 3 and 5 (its last exact
-       check was at 18.0 us). In between, its group of compare mode saw a discarded LAUNCH, a
-       SHIFT with a corrupted descriptor, a SHIFT cut by a tester reset, a SHIFT cut by NET_SRST
-       after 4 words, a regroup and a second SHIFT with a corrupted descriptor. The event that the
-       design and the model count apart has not been found. A SHIFT cut by NET_SRST after 4 words
-       alone gives the model's counts in ``tb_top_sign_smoke``'s harness.
+   * - abort and unchecked counts after a network reset behind a held first pulse
+     - an endpoint holds the first pulse of an incomplete pattern until the rest arrives or its
+       queue has not grown for 64 pulse slots. The abort of a pattern cut by a tester reset and the
+       start of the next pattern then wait in the queue behind its data, and a network reset in
+       that time drops them before the core side counts them. The endpoint reports one abort and
+       one unchecked load fewer than the packets give (seed 93 of ``tb_top_hunt_weighted``, and
+       the last case of ``resets.tam``). The interface specification does not say whether such
+       queued markers count, so the reference model stops checking the endpoint's abort and
+       unchecked counts from that reset until the next CLEAR, unless an answer to a later command
+       has confirmed the markers first.
    * - signature cover points of the hunt
      - ``tb_top_hunt`` counts the response mode at a load, the SIGN_RSP codes, the missed checks and
        the events that set a void flag from the reference model's state around each program line.
