@@ -410,10 +410,13 @@ entry at the head of the list is retired locally once the slicer is idle. It cou
 when CHECK is set and is answered with code 3 and data word 0 when REPORT is set. The lane waits at
 a SIGN only while the list is full, which the local answers drain while the domain is down.
 
-The missed check count is held in ``ctm_ep_rsp`` and goes into bits 31:16 of status word 4, in
-local and core answers alike. ``ctm_ep_net`` flags a CLEAR that selects the endpoint while the
-domain is up as the write passes, and a check missed in the same network cycle counts after the
-clear. Core answers keep every core-held bit of word 0 and get only the down and missed flags
+The missed check count is held in ``ctm_ep_rsp``. ``ctm_ep_net`` flags a CLEAR that selects the
+endpoint while the domain is up as the write passes, and a check missed in the same network cycle
+counts after the clear. Each entry of the outstanding list also keeps a count of its own, loaded
+with the count as it stands after the cycle that takes the entry and stepped with every later
+missed check, which only a SIGN ahead of it can cause. A CLEAR leaves these counts alone, so a
+status answer reports in bits 31:16 of word 4 the count of its entry, in local and core answers
+alike, which is the count in command order. Core answers keep every core-held bit of word 0 and get only the down and missed flags
 patched in.
 
 ``ctm_ep_rsp`` copies every answer into its assembly buffer before it offers the response. The
