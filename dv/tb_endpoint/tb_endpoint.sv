@@ -263,6 +263,9 @@ module tb_endpoint;
   bit sign_pushed = 0;
   int signs_pushed = 0;
   int one_free_waits = 0;
+  bit sign_waited_full = 0;
+  bit sign_waited_one_free = 0;
+  int signs_held_twice = 0;
 
   always @(posedge net_clk) begin
     if (!net_rst_n) begin
@@ -289,6 +292,19 @@ module tb_endpoint;
       if (dut.ep_up && dut.req_valid && dut.req.cmd == CMD_SIGN && dut.queue_free == 1) begin
         one_free_waits <= one_free_waits + 1;
         if (dut.req_ready) check(0, "SIGN taken with one entry free");
+      end
+
+      // Count the SIGNs held first by a full queue and then with one entry free
+      if (dut.ep_up && dut.req_valid && dut.req.cmd == CMD_SIGN) begin
+        if (dut.req_ready) begin
+          if (sign_waited_full && sign_waited_one_free) signs_held_twice <= signs_held_twice + 1;
+          sign_waited_full <= 0;
+          sign_waited_one_free <= 0;
+        end else if (dut.queue_free == 0) begin
+          sign_waited_full <= 1;
+        end else if (dut.queue_free == 1) begin
+          sign_waited_one_free <= 1;
+        end
       end
     end
   end
@@ -1639,6 +1655,63 @@ module tb_endpoint;
     wait_responses("open start");
   endtask
 
+  // Owned SIGNs of every flag combination held behind a full command queue
+  task automatic phase_sign_owned_queue();
+    logic [15:0] own_mask = 16'h0010;
+    word_t stream[$];
+    int answers_before;
+    int pushed_before;
+    int missed_before;
+    $display("[%0d] owned SIGNs behind a full command queue", cycle);
+    set_group_mode(1'b1, 4'd4, 16, MODE_SIGN, 64, 40, "owned sign queue");
+    wait_quiet("owned sign queue setup");
+    wait_responses("owned sign queue setup");
+    answers_before = sign_answers;
+    pushed_before = signs_pushed;
+    missed_before = model.missed_checks;
+    signs_held_twice = 0;
+    sign_waited_full = 0;
+    sign_waited_one_free = 0;
+
+    // Load and launch a slow pattern, so the next load starts with chain-valid set
+    for (int i = 0; i < 40; i++) stream.push_back($urandom());
+    send_shift(1, 0, 4'd4, 1, 16'h4501, stream, 1);
+    send_launch(own_mask, 2'd1);
+    send_sign(own_mask, 1'b1, 1'b1, 16'h4601, $urandom());
+    expect_sign_code(SIGN_VOID, "owned sign queue: interval opened by the shape write");
+
+    // Compact the next slow load, with every flag combination queued behind it
+    stream.delete();
+    for (int i = 0; i < 40; i++) stream.push_back($urandom());
+    send_shift(1, 0, 4'd4, 1, 16'h4502, stream, 1);
+    send_sign(own_mask, 1'b1, 1'b1, 16'h4602, model.misr);
+    expect_sign_code(SIGN_PASS, "owned sign queue: compacted load");
+    send_sign(own_mask, 1'b1, 1'b0, 16'h4603, 32'h0000_0001);
+    send_sign(own_mask, 1'b0, 1'b1, 16'h4604, $urandom());
+    expect_sign_code(SIGN_UNCHECKED, "owned sign queue: SIGN without CHECK");
+    wait_quiet("owned sign queue");
+    wait_responses("owned sign queue");
+    $display("[%0d] %0d SIGNs pushed, %0d held by a full queue and then with one entry free", cycle,
+             signs_pushed - pushed_before, signs_held_twice);
+    check(signs_pushed - pushed_before == 4, "owned sign queue: four SIGNs pushed");
+    check(signs_held_twice == 4, $sformatf(
+          "owned sign queue: %0d of 4 SIGNs held full and with one entry free", signs_held_twice));
+    check(sign_answers - answers_before == 3, $sformatf(
+          "owned sign queue: %0d SIGN_RSP answers, expected 3", sign_answers - answers_before));
+    check(model.missed_checks == missed_before, $sformatf(
+          "owned sign queue: model counts %0d new missed checks",
+          model.missed_checks - missed_before));
+
+    // Read the failed check and the missed count back
+    status_missed_seen = -1;
+    send_status(8'h46);
+    wait_quiet("owned sign queue: status");
+    wait_responses("owned sign queue: status");
+    check(status_missed_seen == model.missed_checks, $sformatf(
+          "owned sign queue: STATUS reports %0d missed checks, model %0d", status_missed_seen,
+          model.missed_checks));
+  endtask
+
   initial begin
     fwd_valid = 1'b0;
     rsp_ready = 1'b0;
@@ -1676,6 +1749,7 @@ module tb_endpoint;
     $display("[%0d] random patterns with owned SIGNs", cycle);
     random_patterns(60, "random signatures", 1);
     phase_sign_open_start();
+    phase_sign_owned_queue();
     $display("[%0d] %0d SIGN_RSP answers, %0d with the code and %0d with the MISR value checked",
              cycle, sign_answers, sign_codes_checked, sign_values_checked);
     $display("[%0d] %0d commands and %0d responses checked", cycle, commands_seen, responses_seen);
