@@ -80,7 +80,7 @@ Weaknesses
        against its own model, and ``tb_ep_core``, ``tb_endpoint`` and the top-level signature tests
        check every verdict against a model. The top-level signature tests run on the CI fabric
        (four tiles and two cores), not on 128 tiles. The mutant table holds 24 rows on the
-       signature logic, and M083 survives its test (owned SIGN behind a stalled slicer).
+       signature logic.
    * - environment of the SIGN ownership proof
      - the proof has no WRAP queries and offers no core word while the domain is down. After a
        heartbeat time-out the core side's response queue can still hold words until the flush
@@ -222,13 +222,6 @@ Weaknesses
        side and the M090 invariant every flop of the sequencer. The M090 invariant also reads the
        sequencer's state, step and kind by their encodings. The six proofs are SymbiYosys miters
        written for their rows, not eqy or mcy runs, so each rests on its own miter and invariant.
-   * - owned SIGN behind a stalled slicer
-     - mutant M083 survives ``tb_endpoint``. In it the network side enters an owned SIGN (CHECK or
-       REPORT set) in the outstanding list in every cycle in which the slicer does not take its
-       entries, for example while fewer than two command queue entries are free. On seed 1 no owned
-       SIGN meets such a stall, because the directed case that fills the command queue sends SIGNs
-       without CHECK or REPORT. The first duplicate entry would fire the assertion
-       ``sign_query_with_command`` of ``ctm_ep_net``.
    * - mutants in the top level
      - no row of the mutant table lies in ``rtl/top``. These modules mostly connect the units, and
        the only line there that ``scripts/draw_mutants.sh`` can fault is the network reset gate of

@@ -507,7 +507,11 @@ Testbenches
        endpoint while the STATUS was outstanding), and signature intervals with the verdict and
        MISR value of the unit model (void after a shape write, an unchecked load, a failing packet of another group
        and an abort, pass, fail, not checked, unmasked mode and a SIGN between two packets of a
-       pattern)
+       pattern). As the last phase, four owned SIGNs (CHECK and REPORT, CHECK alone and REPORT
+       alone) wait behind two slow loads at a divider of 64, and each must be held first by a full
+       queue and then with one entry free. The phase fails unless the three SIGNs with REPORT are
+       answered once each with the code of the unit model (void, pass and not checked), no missed
+       check is counted and the next STATUS reports the failed check
    * - ``tb_ep_core``
      - unit
      - chains of length 1 to 3, dividers 1, 2 and 5, stalls, the first-pulse hold (also across a
@@ -2216,12 +2220,15 @@ run once on a fault that changes behavior, and both runs failed in the induction
 miter with the completion's own clear of the flag set to 1 (line 602), and the M090 miter with the
 endpoint selection of UNLOAD inverted (line 235), which took 1236 s.
 
-The table holds 88 rows, 63 of them in control logic. Their tests kill 79 rows, six survive and
+The table holds 88 rows, 63 of them in control logic. Their tests kill 80 rows, six survive and
 are proved equivalent (M014, M027, M028, M045, M074 and M090), two survive and are waived (M003 and
-M010), and one survives as an open known issue (M083). These figures are those of
-``MUTANT_JOBS=2 BUILD_JOBS=2 make mutants-ci`` on the current design, which closed with
-``87 passed, 0 failed`` and one survivor listed as a known issue. It took 1175 s on a shared
-machine, and its six proofs took between 5 s (M014) and 285 s (M045). The 64 rows drawn before
+M010), and none is open. ``MUTANT_JOBS=2 BUILD_JOBS=2 make mutants-ci`` on the current design
+closed with ``87 passed, 0 failed`` and M083 listed as a known issue. It took 1175 s on a shared
+machine, and its six proofs took between 5 s (M014) and 285 s (M045). The last phase of
+``tb_endpoint`` was then added, and ``scripts/run_mutants.sh`` with a table holding only row M083
+(``MUTANT_TABLE``) closed with ``1 passed, 0 failed``, M083 killed. The other 18 rows that name
+``tb_endpoint`` were run again in the same way and closed with ``18 passed, 0 failed``: 16 killed,
+and M027 and M028 proved equivalent. The 64 rows drawn before
 signature compaction had closed with ``64 passed, 0 failed`` in the CI run of What was run. The six
 fabric rows M063 to M068 had first been run alone with
 ``make mutants-ci MUTANT_UNITS="fabric top" MUTANT_JOBS=2``, which closed with
@@ -2352,7 +2359,7 @@ with control lines, and 22 of the 24 rows are in control logic. The rows end as 
    * - M083
      - ``ctm_ep_net.sv`` 317
      - an owned SIGN enters the outstanding list in a cycle in which the slicer does not take it
-     - survives, open (Known issues, owned SIGN behind a stalled slicer)
+     - killed by assertion ``query_with_command`` of ``ctm_ep_net`` in ``tb_endpoint``
    * - M084
      - ``ctm_ep_slicer.sv`` 268
      - the slicer issues a pattern start or a shift only when both are due
