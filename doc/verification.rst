@@ -1587,8 +1587,59 @@ twelve units together (``12 passed, 0 failed``).
 The endpoint was laid out once more with ``make pnr-endpoint`` on commit 1973fae, whose RTL and
 constraints are those of f63cd35, with only small simulations beside it, and the summary script
 judged it alone (``1 passed, 0 failed``). It gave the cell count, area, slacks and router result of
-the table exactly, in 67.1 minutes and at most 8.1 GB. The endpoint with the slicer that opens a
-pattern at its group's first word (design review row 53) has not been laid out.
+the table exactly, in 67.1 minutes and at most 8.1 GB.
+
+The endpoint was then laid out twice with ``make pnr-endpoint`` after release 1.0, each time alone
+beside small simulations and judged alone by the summary script (``1 passed, 0 failed`` each): on
+commit 08f5a37, with the slicer that opens a pattern at its group's first word (design review row
+53), and on commit 7b7753b, with signature compaction. The RTL of 7b7753b differs from the later
+commits in ``ctm_ep_rsp`` only, where each outstanding query now keeps its own missed check count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - endpoint RTL
+     - cells
+     - core area (um2)
+     - utilization
+     - setup WC
+     - setup BC
+     - hold WC
+     - hold BC
+     - crossings WC
+     - router DRC
+     - minutes
+     - peak GB
+     - result
+   * - 08f5a37, new slicer
+     - 21,698
+     - 7,284.1
+     - 48.0 %
+     - +40.5
+     - +272.6
+     - +30.3
+     - +17.0
+     - +808.4
+     - 0
+     - 52.3
+     - 8.5
+     - pass
+   * - 7b7753b, signature compaction
+     - 23,598
+     - 7,910.0
+     - 47.8 %
+     - +80.4
+     - +291.1
+     - +33.3
+     - +20.0
+     - +723.0
+     - 0
+     - 57.3
+     - 8.6
+     - pass
+
+In both runs the smallest setup slack is that of a core clock, and the network clock keeps more
+than 460 ps at the slow corner.
 
 .. list-table::
    :header-rows: 1
