@@ -71,10 +71,11 @@ Weaknesses
        full, and counts no stall. The stall target of the interface specification is measured
        without SIGNs inside patterns.
    * - signature logic timing
-     - the MISR step, the SIGN stages and the SIGN logic of the network side (the slicer's second
-       entry and its split by response mode, the SIGN entries of ``ctm_ep_rsp``) and the SIGN issue
-       of the sequencer have been through no ``make synth`` or ``make pnr`` run. The one-stage claims
-       of Microarchitecture (Signature register) rest on the logic as written.
+     - the endpoint with signature compaction (commit 7b7753b) and the sequencer with SIGN (commit
+       e97e79f) pass ``make pnr`` of their units (Verification, Sign-off runs). The later change of
+       ``ctm_ep_rsp``, in which each outstanding query keeps its own missed check count, has not
+       been laid out, and the design with signature compaction has been through no ``make synth``
+       or ``make timing`` run.
    * - signature tests
      - no proof covers the MISR or SIGN execution on the core side. ``tb_misr`` tests the MISR
        against its own model, and ``tb_ep_core``, ``tb_endpoint`` and the top-level signature tests

@@ -1641,6 +1641,11 @@ commits in ``ctm_ep_rsp`` only, where each outstanding query now keeps its own m
 In both runs the smallest setup slack is that of a core clock, and the network clock keeps more
 than 460 ps at the slow corner.
 
+The sequencer with SIGN was laid out with ``make pnr-sequencer`` on commit e97e79f, whose sequencer
+RTL is that of the later commits, alone on the machine, and judged alone (``1 passed, 0 failed``):
+9,275 cells, 4,611.1 um2 of core at 36.6 % utilization, setup +477.2 ps (WC) and +884.8 ps (BC),
+hold +25.9 ps (WC) and +13.5 ps (BC), no router DRC, in 19.2 minutes and at most 4.9 GB.
+
 .. list-table::
    :header-rows: 1
 
