@@ -74,8 +74,8 @@ Weaknesses
      - the endpoint with signature compaction (commit 7b7753b) and the sequencer with SIGN (commit
        e97e79f) pass ``make pnr`` of their units (Verification, Sign-off runs). The later change of
        ``ctm_ep_rsp``, in which each outstanding query keeps its own missed check count, has not
-       been laid out, and the design with signature compaction has been through no ``make synth``
-       or ``make timing`` run.
+       been laid out. Of ``make synth`` only the endpoint part (``make synth-time-endpoint``) has
+       run on the design with signature compaction, and ``make timing`` has not.
    * - signature tests
      - no proof covers the MISR or SIGN execution on the core side. ``tb_misr`` tests the MISR
        against its own model, and ``tb_ep_core``, ``tb_endpoint`` and the top-level signature tests

@@ -1829,8 +1829,15 @@ The flat endpoint alone was synthesized and timed again with ``make synth-time-e
 It has 22,264 cells against 22,178 on f63cd35. Its worst setup slack is +769.7 ps on the network
 clock and +474.9 ps on the core clocks at the slow corner, its worst hold slack between flops is
 +67.2 ps at the slow corner and +30.8 ps at the fast corner, and its 339 crossings have a worst slack
-of +966.3 ps. Only the endpoint part of ``make synth`` was run on this RTL, so the table below and the
-other parts are those of f63cd35.
+of +966.3 ps.
+
+With signature compaction the flat endpoint was synthesized and timed with
+``make synth-time-endpoint`` on commit 92a3b4a, whose endpoint RTL is that of the later commits. It
+has 24,581 cells. Its worst setup slack is +688.5 ps on the network clock and +487.2 ps on the core
+clocks at the slow corner, its worst hold slack between flops is +67.2 ps at the slow corner and
++30.8 ps at the fast corner, and its 375 crossings have a worst slack of +992.5 ps. Only the
+endpoint part of ``make synth`` was run on these two designs, so the table below and the other parts
+are those of f63cd35.
 
 ``make synth`` gives the worst slack per clock over the three parts below, in picoseconds and over
 every path, ports included, and the worst slack between flops. No path fails setup at either
