@@ -819,7 +819,7 @@ Testbenches
 A test folder holds either a module of its own name that sets the parameters of ``ctm_tb_top`` or
 ``ctm_tb_top_mem``, or a file ``build`` that names the folder whose simulator it runs, with its
 program given in ``args``. ``tb_top_errors``, ``tb_top_egress_reset``, ``tb_top_held_reset``,
-``tb_top_unload_pause`` and the five ``tb_top_sign_*`` folders but ``tb_top_sign_smoke`` run the
+``tb_top_unload_pause`` and the six ``tb_top_sign_*`` folders run the
 simulator of ``tb_top_resets``, ``tb_top_wrap_order`` runs that of
 ``tb_top_wrap``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3``, ``tb_top_hunt_signature`` and
 ``tb_top_hunt_reset_cut`` run that of ``tb_top_hunt``, ``tb_mem_errors``, ``tb_mem_sign``,

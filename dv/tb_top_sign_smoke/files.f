@@ -1,4 +1,0 @@
--f ${CTM_ROOT}/rtl/ctm_top_pin.f
--f ${CTM_ROOT}/dv/env/env.f
-${CTM_BUILD}/test/tb_top_sign_smoke/gen/ctm_tile_logic_gates.v
-${CTM_ROOT}/dv/tb_top_sign_smoke/tb_top_sign_smoke.sv
