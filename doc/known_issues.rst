@@ -35,12 +35,15 @@ Targets not met
      - missed under the first reading. Eight outstanding bursts of 256 bytes hold 512 words, and
        each burst keeps its slot for its latency plus its 16 beats, so no reader with eight
        outstanding bursts can reach full rate at 500 cycles (design review row 27).
-   * - ``.ci/run`` within half an hour
-     - 1382 s from a clean clone with an empty HOME on this machine's 8 cores, every check passing,
-       with 10,223 s of user and system CPU time (Verification, What was run)
-     - met on 8 cores. On a machine with two cores the CPU time alone needs at least 5,110 s, which
-       is within the CI limit of 7,200 s but not within half an hour. The landing run of release
-       1.0 on the CI machine took 2708 s.
+   * - ``.ci/run`` within half an hour, and within the CPU time of two cores with margin
+     - 1742 s from a clean clone with an empty HOME on this machine's 8 cores, every check passing,
+       with 13,453 s of user and system CPU time (Verification, What was run)
+     - met on 8 cores. Two cores give 14,400 s of CPU time in the CI limit of 7,200 s, so the margin
+       is 7 %, not the margin asked for, and the run before it, whose only difference was one more
+       top-level simulator build, used 15,905 s and would not finish on two cores. The top-level
+       simulators grew with the signature model, and signature compaction added tests, mutant rows
+       and proofs. On two cores the run would take at least 6,727 s, not half an hour. The landing
+       run of release 1.0 on the CI machine took 2708 s.
 
 The other three targets of the interface specification (Performance) are met by
 ``make targets-full`` on seeds 1, 2 and 3 (README, Results). The stall margin of the cores rests on

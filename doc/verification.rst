@@ -1468,7 +1468,7 @@ that they reuse the compiled files of the tests from the compiler cache.
 
 ``make coverage`` needs ``lcov`` (Debian package ``lcov``) besides Verilator.
 
-On the current design ``make coverage`` passed in the ``.ci/run`` of What was run (commit 128adb7)
+On the current design ``make coverage`` passed in the ``.ci/run`` of What was run (commit 066b29a)
 on the data of that run's ``make test``, with seed 1 and ``tb_top_targets`` left out as stated
 above:
 
@@ -1480,13 +1480,13 @@ above:
      - reached
    * - lines of ``rtl/``
      - 90 %
-     - 99.3 % (3040 of 3062)
+     - 99.5 % (3282 of 3300)
    * - branches of ``rtl/``
      - 90 %
-     - 98.5 % (1174 of 1192)
+     - 98.8 % (1260 of 1275)
    * - cover points of the test plan
      - every one
-     - 55 of 55
+     - 73 of 73
 
 Memory macro models
 -------------------
@@ -2476,12 +2476,17 @@ proofs do, and M045 remains the longest of them.
 What was run
 ------------
 
-``.ci/run`` passed from a clean clone with an empty HOME in 1382 s, on commit 128adb7, whose RTL and
-tests are those of the current design. Its processes used 9706 s of user and 517 s of system CPU
-time on the 8 cores of this machine, 10,223 s in all, against the 14,400 s of CPU time that two
-cores give in the CI limit of 7,200 s. Its ``make test`` built and ran every testbench with seed 1 and random initial state, and
+``.ci/run`` passed from a clean clone with an empty HOME in 1742 s, on commit 066b29a, whose RTL and
+tests are those of the current design. Its processes used 12,810 s of user and 643 s of system CPU
+time on the 8 cores of this machine, 13,453 s in all, against the 14,400 s of CPU time that two
+cores give in the CI limit of 7,200 s. An earlier run on commit bfe4229, whose only difference is
+that ``tb_top_sign_smoke`` built a simulator of its own, passed in 2049 s with 15,905 s of CPU
+time. Its ``make test`` built and ran every testbench with seed 1 and random initial state, and
 every one passed but the two rate tests listed in Known issues (Failing tests), which do not fail
-the run. The closing lines below are those of that run.
+the run. ``make formal`` closed with ``36 passed, 0 failed``, ``make mutants-ci`` with
+``88 passed, 0 failed``, ``make misr-distance`` with ``242 passed, 0 failed`` and
+``make coverage`` with ``127 passed, 0 failed``. The closing lines of the tests below are those of
+that run.
 
 .. list-table::
    :header-rows: 1
@@ -2501,9 +2506,9 @@ the run. The closing lines below are those of that run.
    * - ``tb_axi_rate_burst``
      - 1 passed, 0 failed
    * - ``tb_endpoint``
-     - 14092 passed, 0 failed
+     - 19983 passed, 0 failed
    * - ``tb_ep_core``
-     - 49 passed, 0 failed
+     - 64 passed, 0 failed
    * - ``tb_fabric``
      - 120 passed, 0 failed
    * - ``tb_fabric_ep``
@@ -2511,71 +2516,90 @@ the run. The closing lines below are those of that run.
    * - ``tb_framer``
      - 18 passed, 0 failed
    * - ``tb_mem_bcast``
-     - 777 passed, 0 failed
+     - 778 passed, 0 failed
    * - ``tb_mem_errors``
-     - 2530 passed, 0 failed
+     - 2531 passed, 0 failed
    * - ``tb_mem_host``
-     - 2999 passed, 0 failed
+     - 3000 passed, 0 failed
    * - ``tb_mem_host_macro``
-     - 436 passed, 0 failed
+     - 437 passed, 0 failed
    * - ``tb_mem_rate``
-     - 2206 passed, 1 failed
+     - 2207 passed, 1 failed
    * - ``tb_mem_rate_burst``
-     - 1001 passed, 0 failed
+     - 1002 passed, 0 failed
    * - ``tb_mem_ring_rate``
-     - 9849 passed, 0 failed
+     - 9850 passed, 0 failed
    * - ``tb_mem_shift``
-     - 436 passed, 0 failed
+     - 437 passed, 0 failed
+   * - ``tb_mem_sign``
+     - 773 passed, 0 failed
    * - ``tb_mem_wrap``
-     - 1795 passed, 0 failed
+     - 1796 passed, 0 failed
+   * - ``tb_misr``
+     - 70 passed, 0 failed
    * - ``tb_regfile``
      - 9 passed, 0 failed
    * - ``tb_sequencer``
-     - 273497 passed, 0 failed
+     - 274343 passed, 0 failed
    * - ``tb_tap``
      - 53 passed, 0 failed
    * - ``tb_tap_resets``
      - 12 passed, 0 failed
    * - ``tb_top_bcast``
-     - 304 passed, 0 failed
+     - 305 passed, 0 failed
    * - ``tb_top_egress_reset``
-     - 376 passed, 0 failed
+     - 377 passed, 0 failed
    * - ``tb_top_errors``
-     - 726 passed, 0 failed
+     - 727 passed, 0 failed
    * - ``tb_top_held_reset``
-     - 129 passed, 0 failed
+     - 130 passed, 0 failed
    * - ``tb_top_hunt``
-     - 1489 passed, 0 failed
+     - 1752 passed, 0 failed
    * - ``tb_top_hunt_reset_cut``
-     - 1049 passed, 0 failed
+     - 1050 passed, 0 failed
    * - ``tb_top_hunt_seed3``
-     - 1605 passed, 0 failed
+     - 1790 passed, 0 failed
+   * - ``tb_top_hunt_signature``
+     - 2039 passed, 0 failed
    * - ``tb_top_hunt_weighted``
-     - 2342 passed, 0 failed
+     - 2603 passed, 0 failed
    * - ``tb_top_lifo``
-     - 142 passed, 0 failed
+     - 143 passed, 0 failed
    * - ``tb_top_lifo_clock``
-     - 822 passed, 0 failed
+     - 823 passed, 0 failed
    * - ``tb_top_resets``
-     - 418 passed, 0 failed
+     - 469 passed, 0 failed
    * - ``tb_top_shift``
-     - 240 passed, 0 failed
+     - 241 passed, 0 failed
+   * - ``tb_top_sign_bcast``
+     - 383 passed, 0 failed
+   * - ``tb_top_sign_missed``
+     - 509 passed, 0 failed
+   * - ``tb_top_sign_queue``
+     - 306 passed, 0 failed
+   * - ``tb_top_sign_resets``
+     - 613 passed, 0 failed
+   * - ``tb_top_sign_smoke``
+     - 167 passed, 0 failed
+   * - ``tb_top_sign_void``
+     - 574 passed, 0 failed
    * - ``tb_top_smoke``
-     - 229 passed, 0 failed
+     - 230 passed, 0 failed
    * - ``tb_top_targets``
-     - 1545 passed, 0 failed
+     - 2112 passed, 0 failed
    * - ``tb_top_unload_pause``
-     - 1737 passed, 0 failed
+     - 1738 passed, 0 failed
    * - ``tb_top_wrap``
-     - 578 passed, 0 failed
+     - 579 passed, 0 failed
    * - ``tb_top_wrap_behind``
-     - 516 passed, 0 failed
+     - 517 passed, 0 failed
    * - ``tb_top_wrap_order``
-     - 252 passed, 0 failed
+     - 253 passed, 0 failed
    * - ``tb_tp_port``
      - 55 passed, 0 failed
    * - ``tb_wrapper``
      - 142 passed, 0 failed
+
 
 
 ``tb_mem_ring_rate`` measured 1.000 words per network cycle into the ring with the write response
@@ -2585,7 +2609,10 @@ each read burst returning its last beat 500 cycles after AR, beside the 0.990 of
 with the first beat 500 cycles after AR. The default ``tb_top_targets`` run measured a payload
 efficiency of 97.27 % (5562 of 5718 words), no shift stall at any endpoint, and at most 76.0
 network cycles (88.0 at the ports) for the broadcast write to 136 domains, against 94 %, 0 and 76.1
-cycles. ``tb_top_wrap_behind`` also passed with ``+seed=1`` to ``+seed=12``.
+cycles. Its signature run, with the tiles in signature mode and the cores in compare mode,
+measured a payload efficiency of 95.61 % with the expected signatures counted as expected bits,
+4530 tester words against the 5718 of the compare-mode run (79.2 %) and no shift stall at any
+endpoint. ``tb_top_wrap_behind`` also passed with ``+seed=1`` to ``+seed=12``.
 
 Before it joined ``.ci/run``, ``tb_top_unload_pause`` was built alone without coverage and closed
 with ``1737 passed, 0 failed`` with seeds 1 to 4, each given as ``SEED``, which draw the random

@@ -83,31 +83,36 @@ internal formats in [Microarchitecture](doc/microarchitecture.rst), and the test
 
 ## Release status
 
-This is release 1.0, whose RTL and constraints are those of commit f63cd35. The RTL of this commit
-differs from it in two ways. The endpoint slicer opens a pattern at its group's first word, so a
-SHIFT packet cut between a pattern start and that word, or a pattern start with no words for the
-group, no longer counts an abort or an unchecked load (design review row 53). And eight modules that
-had none now carry assertions, which synthesis does not read. The APB register offsets also moved
-from `ctm_apb_regs` into the package, with the same values. The sign-off runs below name the RTL
-they were made on.
+This is release 1.0, whose RTL and constraints are those of commit f63cd35, with signature
+compaction added. Signature compaction is built and tested in both builds, but it has not yet been
+through the sign-off runs of a release, so release 1.1 is not yet declared. Since f63cd35 the
+endpoint slicer also opens a pattern at its group's first word, so a SHIFT packet cut between a
+pattern start and that word, or a pattern start with no words for the group, no longer counts an
+abort or an unchecked load (design review row 53). Eight modules that had none now carry
+assertions, which synthesis does not read, and the APB register offsets moved from
+`ctm_apb_regs` into the package, with the same values. The runs below name the RTL they were made
+on.
 
 | run | RTL | result |
 |---|---|---|
-| `make lint`, `make elab`, `make formal`, `make mutants-ci`, `make test`, `make coverage` | this commit's, in one `.ci/run` from a clean clone with an empty HOME on 128adb7 | every check passes, 1382 s in all. The two rate tests listed as failing in the Known issues document do not fail `make test` |
-| `make hunt` | 5bd8247, whose RTL and `tb_top_hunt` equal this commit's but for the place of the APB offsets | `400 passed, 0 failed` |
-| `make synth`, endpoint part (`make synth-time-endpoint`) | 5bd8247, whose endpoint RTL equals this commit's | every clock meets setup at both corners, and hold between flops |
+| `make lint`, `make elab`, `make misr-distance`, `make formal`, `make mutants-ci`, `make test`, `make coverage` | this commit's, in one `.ci/run` from a clean clone with an empty HOME on 066b29a | every check passes, 1742 s in all with 13,453 s of CPU time. The two rate tests listed as failing in the Known issues document do not fail `make test` |
+| `make pnr-endpoint` | 7b7753b, whose RTL differs from this commit's in `ctm_ep_rsp` only | passes at both corners, smallest setup slack +80.4 ps (a core clock, slow corner) |
+| `make pnr-endpoint` | 08f5a37, the new slicer without signature compaction | passes, smallest setup slack +40.5 ps |
+| `make pnr-sequencer` | e97e79f, whose sequencer RTL is this commit's | passes, smallest setup slack +477.2 ps |
+| `make synth`, endpoint part (`make synth-time-endpoint`) | 92a3b4a, whose endpoint RTL is this commit's | every clock meets setup at both corners, and hold between flops (+487.2 ps on the core clocks at the slow corner) |
+| `make hunt` | 5bd8247, without signature compaction | `400 passed, 0 failed` |
 | `make synth`, all three parts | f63cd35 | every clock meets setup at both corners at full size |
 | `make timing` | f63cd35 | every clock meets setup at both corners in the layout configuration |
 | `make gate` | f63cd35 | `2 passed, 0 failed` |
-| `make pnr` | f63cd35 | every one of the twelve units passes, the host, the sequencer and the tester port ingress in one run (`3 passed, 0 failed`), the endpoint and the TAP in an earlier one (`2 passed, 0 failed`) and the other seven in the run before that (`12 passed, 0 failed`). The endpoint was laid out again on 1973fae, whose RTL is that of f63cd35, with the same figures (`1 passed, 0 failed`) |
+| `make pnr` | f63cd35 | every one of the twelve units passes, the host, the sequencer and the tester port ingress in one run (`3 passed, 0 failed`), the endpoint and the TAP in an earlier one (`2 passed, 0 failed`) and the other seven in the run before that (`12 passed, 0 failed`) |
 | `make targets-full`, seeds 1, 2 and 3 | f63cd35 | `2363 passed, 0 failed` on each seed |
 
-The slicer change has not been through `make timing`, `make gate`, `make pnr`, `make targets-full`
-or the fabric and root parts of `make synth`. The Known issues document lists this, the missed
-targets (the memory-fed reader at 500 cycles of read latency, and the CI time on two cores), the
-failing tests,
-the known weaknesses and signature compaction, which the interface specification describes and the
-design does not yet have.
+The design with signature compaction has not been through `make timing`, `make gate`,
+`make targets-full`, `make hunt` or the fabric and root parts of `make synth`, and of `make pnr`
+only the endpoint and the sequencer have been laid out. `make hunt` on a reduced seed range found the failures that are now
+fixed (Verification, What was run). The Known issues document lists this, the missed targets (the
+memory-fed reader at 500 cycles of read latency, and the CI time on two cores), the failing tests
+and the known weaknesses.
 
 ## Using the repository
 
@@ -117,7 +122,7 @@ design does not yet have.
 | `make test` | every testbench in `dv/tb_*`, closing with `N passed, N failed`. A test listed under Failing tests in the Known issues document is reported and does not fail the run |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets (the memory-fed build with two hops per branch) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy, with the equivalence proofs of `dv/mutants/proofs` for the survivors marked proved |
-| `make targets-full` | `tb_top_targets` with `+full`: the mixed pattern set at full size and the serial writes, on the seed in `SEED` (1 by default) |
+| `make targets-full` | `tb_top_targets` with `+full`: the mixed pattern set at full size, again with the tiles in signature mode, and the serial writes, on the seed in `SEED` (1 by default) |
 | `make hunt` | `tb_top_hunt` built once without coverage and run on seeds 1 to 200 in its default configuration and in those of `tb_top_hunt_weighted` and `tb_top_hunt_signature`, `HUNT_JOBS` runs at a time (4 by default), with one log per run in `build/hunt/logs` and every failing run named |
 | `make mutants-ci` | the mutants that CI runs, which are every row of `dv/mutants/mutants.tsv` |
 | `make model` | the Murphi models of `model/` (installs the Debian package rumur) |
@@ -129,7 +134,7 @@ design does not yet have.
 | `make gate` | `tb_top_smoke` on the synthesized netlist in Verilator, and a reset check of the netlist from unknown state in Icarus |
 
 The test command is `make test`. `.ci/run` installs zlib, ccache, lcov and kyupy,
-checks that Verilator, slang, Yosys and SymbiYosys are on the path, and runs `make lint`, `make elab`, `make formal`, `make mutants-ci` and `make test` side by side,
+checks that Verilator, slang, Yosys and SymbiYosys are on the path, and runs `make lint`, `make elab` with `make misr-distance`, `make formal`, `make mutants-ci` and `make test` side by side,
 then `make coverage` on the data of the tests, with a log of each in `build/ci/`. The build of
 `tb_top_targets`, the longest single job, starts first at normal priority, and lint, formal and the
 mutants run two nice steps below it, with two parts of lint at a time and four mutants at a time. It fails when any
@@ -187,13 +192,15 @@ synthesis, before placement, with ideal clocks and unbuffered resets.
 | clock crossings with a maximum delay, layout configuration | every crossing | 2910 endpoints, worst +912 ps | `make timing` |
 | cells of the layout configuration | | 206,614 | `make timing` |
 | layout of every unit of the layout configuration, routed at both corners | every net routed, no DRC, no negative slack | all 12 units pass. The smallest setup slack is +66.0 ps (the endpoint, slow corner) and the smallest hold slack +2.6 ps (the host, fast corner) | `make pnr` |
-| CI run: lint, elab, formal, mutants and tests side by side on 8 cores, then coverage, from a clean clone with an empty HOME | half an hour | 1382 s, every check passing, with 10,223 s of CPU time (at least 5,110 s on two cores) | `.ci/run` |
-| RTL lines and branches run by the tests | 90 % each | 99.3 % of 3,062 lines, 98.5 % of 1,192 branches, 55 of 55 cover points | `make coverage` |
-| formal proofs | every proof passes | 25 SymbiYosys tasks and 8 Verilator runs pass (`33 passed, 0 failed`), three of the tasks bounded (the hop at DEPTH 4, inside and at the end of a branch, and the broadcast root at eight branches) | `make formal` |
-| mutants | every one killed, proved equivalent or waived (at most two) | 64 rows: 58 killed, 4 proved equivalent, 2 waived (`64 passed, 0 failed` on the current design) | `make mutants-ci` |
+| CI run: lint, elab, formal, mutants and tests side by side on 8 cores, then coverage, from a clean clone with an empty HOME | half an hour, and within the 14,400 s of CPU time that two cores give in 7,200 s, with margin | 1742 s, every check passing, with 13,453 s of CPU time (at least 6,727 s on two cores, a margin of 7 %) | `.ci/run` |
+| RTL lines and branches run by the tests | 90 % each | 99.5 % of 3,300 lines, 98.8 % of 1,275 branches, 73 of 73 cover points | `make coverage` |
+| formal proofs | every proof passes | 27 SymbiYosys tasks and 9 Verilator runs pass (`36 passed, 0 failed`), three of the tasks bounded (the hop at DEPTH 4, inside and at the end of a branch, and the broadcast root at eight branches) | `make formal` |
+| mutants | every one killed, proved equivalent or waived (at most two) | 88 rows: 80 killed, 6 proved equivalent, 2 waived (`88 passed, 0 failed` on the current design) | `make mutants-ci` |
 | synthesized netlist of the `tb_top_smoke` size: smoke test, and every output known after reset from X | both pass | 160,651 cells, `2 passed, 0 failed` | `make gate` |
 | cells of the full-size block (136 endpoints, the fabric and the root) | | 3,229,873 | `make synth` |
 | worst slack at full size, every clock, both corners | 0 ps or more at the stated clocks, every crossing with a maximum delay | setup +460 ps (network clock, slow corner), hold between flops +31 ps, 46,302 crossing endpoints with a maximum delay, worst +980 ps | `make synth` |
+| signature mode, CI-sized mixed pattern set with the tiles in signature mode and the cores in compare mode | reported beside the compare-mode figures | payload efficiency 95.61 %, 4,530 tester words against 5,718 in compare mode (79.2 %), 0 stalls | `make test` (`tb_top_targets`) |
+| shortest distance at which two single-bit errors in two chains cancel in the MISR | reported for every chain pair | 3,281,448 cycles (chain 7, then chain 13), and 2^32 - 1 cycles within one chain | `make misr-distance` |
 | broadcast write model | no violation, under 5 minutes | 3.1 million states, 47 s on four threads | `make model` |
 | fabric credit model | no violation, under 5 minutes | 186,000 states, 53 s on four threads | `make model` |
 | payload efficiency, 128 tiles in broadcast and four cores | at least 94 % | 97.51 % on seeds 1, 2 and 3, 97.27 % in the CI-sized run | `make targets-full`, `make test` (`tb_top_targets`) |
