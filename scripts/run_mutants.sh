@@ -80,6 +80,9 @@ run_one() {
   echo "$result" >"$dir/result"
   echo "[$id] $class $file:$line by $test: $result"
 
+  # Drop the copy's build, because a CI machine has no room to keep one for every row
+  rm -rf "$dir/build"
+
   # Prove a survivor equivalent right away where the table says so, and keep the verdict
   [ "$result" = survived ] && [ "$(status_of "$id")" = proved ] || return 0
   if CTM_BUILD=$build "$root/scripts/prove_mutants.sh" "$id" >"$dir/proof.log" 2>&1; then

@@ -77,6 +77,12 @@ build_simulator() {
     return 1
   }
   echo "[$name] built $build in $((SECONDS - start)) s"
+
+  # Keep only the simulator where CTM_PRUNE_OBJECTS is set, as in CI, whose disk can't hold the
+  # objects of every testbench. The compiler cache still holds them.
+  if [ "${CTM_PRUNE_OBJECTS:-0}" = 1 ]; then
+    find "$build_out/obj" -mindepth 1 -maxdepth 1 ! -name "$build" -exec rm -rf {} +
+  fi
   if [ -n "$lock" ]; then
     [ -n "$first_build" ] && touch "$CCACHE_DIR/built/$variant"
     exec {lock}>&-
