@@ -56,8 +56,9 @@ Features not built or not passing
 
 Every feature of the interface specification is built, signature compaction included. Signature
 compaction has not yet been through the sign-off runs of a release (``make synth``, ``make timing``,
-``make gate``, ``make targets-full`` and ``make hunt`` on one commit, and ``make pnr`` of every
-changed unit), as the README's Release status gives.
+``make gate`` and ``make hunt`` on one commit, and ``make pnr`` of every changed unit), as the
+README's Release status gives. ``make targets-full`` passed on commit 8120ff2 with seeds 1, 2 and
+3 (Verification, Full-size targets).
 
 Weaknesses
 ----------
@@ -83,7 +84,8 @@ Weaknesses
      - no proof covers the MISR or SIGN execution on the core side. ``tb_misr`` tests the MISR
        against its own model, and ``tb_ep_core``, ``tb_endpoint`` and the top-level signature tests
        check every verdict against a model. The top-level signature tests run on the CI fabric
-       (four tiles and two cores), not on 128 tiles. The mutant table holds 24 rows on the
+       (four tiles and two cores), apart from the signature run of ``tb_top_targets`` (signature
+       mode at full size). The mutant table holds 24 rows on the
        signature logic.
    * - environment of the SIGN ownership proof
      - the proof has no WRAP queries and offers no core word while the domain is down. After a
@@ -261,10 +263,11 @@ Weaknesses
        not affected.
    * - sign-off runs on the changed slicer
      - the slicer that opens a pattern at its group's first word (design review row 53) has been
-       through the endpoint part of ``make synth`` only (Verification, Full-size synthesis), where
-       every clock meets setup at both corners and hold between flops. ``make timing``, ``make pnr``,
-       ``make gate``, ``make targets-full`` and the fabric and root parts of ``make synth`` were not
-       repeated on it, so those figures of the README are of the release design. The endpoint
+       through the endpoint part of ``make synth`` (Verification, Full-size synthesis), where
+       every clock meets setup at both corners and hold between flops, and through
+       ``make targets-full`` on commit 8120ff2 (Verification, Full-size targets). ``make timing``,
+       ``make pnr``, ``make gate`` and the fabric and root parts of ``make synth`` were not repeated
+       on it, so those figures of the README are of the release design. The endpoint
        layout was repeated on the release RTL and gave the same figures.
    * - testbench lint
      - the testbenches are linted with Verilator ``-Wall`` in ``make lint``, with the waivers and
@@ -347,9 +350,11 @@ Weaknesses
        its compares nor its signature use it. An unload right after such an event can return it,
        where the model leaves the unload data unknown in any case.
    * - signature mode at full size
-     - no test runs the 128 tiles in signature mode. ``tb_top_sign_bcast`` runs the broadcast case on
-       the four tiles of the CI fabric, because a second full-size simulator beside that of
-       ``tb_top_targets`` does not fit the CI time.
+     - only the signature run of ``tb_top_targets`` puts the 128 tiles in signature mode. Every tile
+       there has the good response and every check must pass, so no full-size test puts noise on
+       masked bits, a defect in a tile or a void or missed check on the 128 tiles.
+       ``tb_top_sign_bcast`` runs those cases on the four tiles of the CI fabric, because a second
+       full-size simulator beside that of ``tb_top_targets`` does not fit the CI time.
    * - core reset with shift data queued
      - no port shows how many of the shift cycles queued at a core reset pulsed before the flush.
        After a core reset behind shift data or a launch that no answer has confirmed, the model
@@ -386,10 +391,6 @@ Weaknesses
        regroup, a reset, an abort or a lost domain its SIGN packets fall where the draw puts them,
        so many later checks are void by design and the share of checks that pass or fail depends
        on the seed.
-   * - signature run of the targets testbench
-     - the signature run of ``tb_top_targets`` (``targets_sig_ci.tam`` in ``make test`` and
-       ``targets_sig_full.tam`` in ``make targets-full``) has passed ``make lint-tb-targets`` only.
-       Its stall check, its efficiency and its tester word count have not been measured.
    * - expected signatures in the efficiency
      - the ATE compiler counts no payload bits in a SIGN packet, so ``tb_top_targets`` adds 32
        expected bits for each SIGN line with CHECK set inside the window of its program. A SIGN

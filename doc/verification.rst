@@ -1949,10 +1949,17 @@ and root.
 Full-size targets
 ~~~~~~~~~~~~~~~~~
 
-``make targets-full`` runs ``tb_top_targets`` with ``+full`` on the seed in ``SEED``, and it was run
-on commit f63cd35 with seeds 1, 2 and 3. On each seed the broadcast write to 136 domains took at
-most 76.0 network cycles (88.0 at the ports) against the target of 76.1, with the crossings of the
-table under Figures taken off.
+``make targets-full`` runs ``tb_top_targets`` with ``+full`` on the seed in ``SEED``. For release
+1.1 it was run on commit 8120ff2 with seeds 1, 2 and 3. Seed 1 ran as ``SEED=1 make targets-full``,
+which also built the simulator in 1158 s. Seeds 2 and 3 ran that simulator with the arguments that
+``scripts/run_test.sh`` gives it. Each seed ran under ``nice -n 5`` and ``/usr/bin/time -v``, at
+most two at a time, on a machine shared with a layout run and other full-size simulations, so the
+wall times are longer than on a quiet machine. The peak memory of seed 1 is that of the build, and
+the simulator itself needs about 90 MB.
+
+On each seed the broadcast write to 136 domains took at most 76.0 network cycles (88.0 at the
+ports) against the target of 76.1, with the crossings of the table under Figures taken off. Every
+endpoint ended both runs with no stall.
 
 .. list-table::
    :header-rows: 1
@@ -1962,21 +1969,58 @@ table under Figures taken off.
      - payload efficiency
      - shift stalls
      - serial writes (network cycles)
+     - wall time
+     - peak memory
    * - 1
-     - 2363 passed, 0 failed
+     - 2930 passed, 0 failed
      - 97.51 %
      - 0
      - 8597.1
+     - 60 min 12 s, with the build
+     - 5.4 GB
    * - 2
-     - 2363 passed, 0 failed
+     - 2930 passed, 0 failed
      - 97.51 %
      - 0
      - 8583.1
+     - 42 min 30 s
+     - 90 MB
    * - 3
-     - 2363 passed, 0 failed
+     - 2930 passed, 0 failed
      - 97.51 %
      - 0
      - 8571.1
+     - 40 min 27 s
+     - 90 MB
+
+The compare-mode window carries 27,450 words of payload in 28,152 tester words on every seed. The
+signature run of ``targets_sig_full.tam`` follows in the same simulation, with the 128 tiles in
+signature mode and the four cores in compare mode. Each tile checks 29 signatures. The reference
+model expected all 3712 checks to pass, and the closing STATUS_RSP of every tile, with its failing,
+void and missed check counts, agreed with it on every seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - seed
+     - payload efficiency
+     - shift stalls
+     - tester words against compare mode
+   * - 1
+     - 96.41 %
+     - 0
+     - 22,092 against 28,152 (78.5 %)
+   * - 2
+     - 96.41 %
+     - 0
+     - 22,092 against 28,152 (78.5 %)
+   * - 3
+     - 96.41 %
+     - 0
+     - 22,092 against 28,152 (78.5 %)
+
+On commit f63cd35, the release 1.0 design, which had no signature run, the three seeds closed with
+``2363 passed, 0 failed`` and gave the same compare-mode figures.
 
 Formal
 ------
@@ -2779,4 +2823,5 @@ and 92 pass in all three configurations (``scripts/run_hunt.sh`` with ``HUNT_FIR
 With ``+signature=0 +sign=0 +sign_domain=0 +noise=0`` seed 1 sent the same 283 program lines as
 ``tb_top_hunt`` before signature compaction.
 ``tb_top_targets`` with its signature run passed ``make lint-tb-targets`` but was neither built nor
-run, so the signature figures of the targets run have not been measured.
+run, so the signature figures of the targets run have not been measured. ``make targets-full`` has
+since measured them at full size on commit 8120ff2 (Sign-off runs, Full-size targets).
