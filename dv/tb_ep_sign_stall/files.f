@@ -1,0 +1,9 @@
+-f ${CTM_ROOT}/rtl/pkg.f
+-f ${CTM_ROOT}/rtl/prim.f
+${CTM_ROOT}/rtl/endpoint/ctm_ep_cfg.sv
+${CTM_ROOT}/rtl/endpoint/ctm_ep_compare.sv
+${CTM_ROOT}/rtl/endpoint/ctm_ep_misr.sv
+${CTM_ROOT}/rtl/endpoint/ctm_ep_shift.sv
+${CTM_ROOT}/rtl/endpoint/ctm_ep_wrap.sv
+${CTM_ROOT}/rtl/endpoint/ctm_ep_core.sv
+${CTM_ROOT}/dv/tb_ep_sign_stall/tb_ep_sign_stall.sv
