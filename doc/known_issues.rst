@@ -85,8 +85,8 @@ Weaknesses
        queue. A STATUS or CFG in the same place counts none, because it leaves one entry. The
        interface specification (Scan shifting) counts a stall only where the data has not arrived,
        so the stall count of a core with SIGNs inside its patterns is one too high per SIGN.
-       ``tb_ep_sign_stall`` shows it, and the unit models of ``tb_ep_core`` and ``tb_endpoint``
-       accept a range of stalls around such a SIGN, so they pass. The fix, which would add
+       ``tb_ep_sign_stall`` shows it. The unit model of ``tb_ep_core`` accepts a range of stalls
+       around such a SIGN and ``tb_endpoint`` does not check the stall count, so both pass. The fix, which would add
        ``sign_busy`` to the head valid of the shift control, is not made because the RTL is frozen
        for the release.
    * - signature logic timing
