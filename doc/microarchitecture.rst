@@ -309,7 +309,7 @@ The network side of an endpoint pushes ``cmd_t`` entries into a 32-entry ``ctm_a
      - ``cmd_shift_t`` holding four shift cycles of a group of up to four chains, or two of a group
        of five to eight chains, one cycle per lane
    * - ``CMD_START``
-     - ``cmd_start_t``: pattern length in shift cycles, pattern id, divider, compare mode and chain
+     - ``cmd_start_t``: pattern length in shift cycles, pattern id, divider, response mode and chain
        count
    * - ``CMD_END``
      - bit 0 is the verdict of the packet (1 is good)
