@@ -530,6 +530,12 @@ Testbenches
        starts with chain-valid clear, a flush that meets an executing SIGN or one still queued and
        a core reset, SIGN against CLEAR, the 8-bit counts saturating after 260 failing and 260 void
        checks, and six rounds of random loads in every mode with SIGNs between and inside patterns
+   * - ``tb_ep_sign_stall``
+     - unit
+     - ``ctm_ep_core`` with a pattern of 20 shift cycles of 16 chains, every entry queued before its
+       first pulse, at dividers 1, 2, 4, 6 and 8, alone, with a STATUS after its tenth cycle and
+       with a SIGN there. Each case fails unless its 20 pulses fire and the stall count of the
+       STATUS answers stays as it was. The SIGN cases at dividers 1 to 6 fail (Known issues)
    * - ``tb_misr``
      - unit
      - ``ctm_ep_misr`` against the testbench's own model of the MISR step, from random initial
