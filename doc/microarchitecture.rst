@@ -475,9 +475,10 @@ the completion has been written.
 Because no command is dispatched during these steps, a commit of compare results never meets a
 merge, and a STATUS or CLEAR behind the SIGN sees its outcome. A SIGN in the middle of a pattern
 therefore delays the next pulse by the pipeline drain and the SIGN steps, without counting a stall.
-A flush after the take drops the completion, because the network side forgets its SIGNs in the same
-reset, but the check still counts in the committed results. SIGN entries still in the buffer are
-dropped with it.
+A flush after the take drops the completion, but the check still counts in the committed results.
+Nothing waits for the dropped completion, because a network reset clears the network side's list of
+SIGNs with the rest of its state, and a loss of domain has already unbound them there, so they are
+answered as domain down. SIGN entries still in the buffer are dropped with the flush.
 
 Wrapper controller
 ------------------
