@@ -15,8 +15,9 @@ form ``:tb_name: reason`` are read by ``make test``.
    the first read beat 500 cycles after its request (Targets not met).
 :tb_axi_rate: the same measurement on the reader alone misses one word per cycle in the same way
    (Targets not met).
-:tb_ep_sign_stall: a SIGN in the middle of a pattern counts one stall at dividers 1 to 6,
-   although every shift entry of the pattern is queued (Weaknesses, SIGN in mid-pattern).
+:tb_ep_sign_stall: a SIGN in the middle of a pattern counts one stall at dividers 1, 2, 4 and 6,
+   although every shift entry of the pattern is queued (Weaknesses, stall counted after a SIGN in
+   mid-pattern).
 
 Targets not met
 ---------------
@@ -77,18 +78,19 @@ Weaknesses
        patterns.
    * - stall counted after a SIGN in mid-pattern
      - the take of a SIGN pops both of its entries from the two-entry command buffer of
-       ``ctm_ep_core`` at once (``consume_pair``), so the buffer is empty in the next core cycle.
-       ``ctm_ep_shift`` counts a stall at a pulse slot where ``head_valid_i`` is low, and
-       ``head_valid_i`` covers a running wrapper operation but not ``sign_busy``. When the slot after
-       the take is a pulse slot, which it is at dividers up to 6 because the take waits for the
-       pipelines to drain, one stall is counted although the next shift entry is already in the
-       queue. A STATUS or CFG in the same place counts none, because it leaves one entry. The
-       interface specification (Scan shifting) counts a stall only where the data has not arrived,
-       so the stall count of a core with SIGNs inside its patterns is one too high per SIGN.
-       ``tb_ep_sign_stall`` shows it. The unit model of ``tb_ep_core`` accepts a range of stalls
-       around such a SIGN and ``tb_endpoint`` does not check the stall count, so both pass. The fix, which would add
-       ``sign_busy`` to the head valid of the shift control, is not made because the RTL is frozen
-       for the release.
+       ``ctm_ep_core`` at once (``consume_pair``), and the buffer takes no entry in that cycle
+       because it is full, so it is empty in the next core cycle. ``ctm_ep_shift`` counts a stall at
+       a pulse slot where ``head_valid_i`` is low, and ``head_valid_i`` covers a running wrapper
+       operation but not ``sign_busy``. The take waits for the shift and compare pipelines to drain,
+       so at dividers up to 6 the cycle after it is a pulse slot, and one stall is counted although
+       the next shift entry is already in the queue. ``tb_ep_sign_stall`` finds one such stall at
+       dividers 1, 2, 4 and 6 and none at 8, and none for a STATUS in the same place, whose take
+       leaves an entry in the buffer. The interface specification (Scan shifting) counts a stall
+       only where the data has not arrived, so the stall count of a core with SIGNs inside its
+       patterns is one too high per SIGN. The unit model of ``tb_ep_core`` accepts a range of stalls
+       around such a SIGN and ``tb_endpoint`` does not check the stall count, so both pass. A fix,
+       such as treating ``sign_busy`` like a running wrapper operation in ``head_valid_i``, is not
+       made because the RTL is frozen for the release.
    * - signature logic timing
      - the endpoint with signature compaction (commit 7b7753b) and the sequencer with SIGN (commit
        e97e79f) pass ``make pnr`` of their units (Verification, Sign-off runs). The later change of
