@@ -91,12 +91,30 @@ Weaknesses
        around such a SIGN and ``tb_endpoint`` does not check the stall count, so both pass. A fix,
        such as treating ``sign_busy`` like a running wrapper operation in ``head_valid_i``, is not
        made because the RTL is frozen for the release.
+   * - UNLOAD inside a compacted load
+     - the interface specification does not say what an UNLOAD does to an open pattern, and
+       ``ctm_ep_shift`` accepts one in the middle of a load. The unload clears chain-valid but
+       leaves the pattern open, so the rest of the load still pulses, and ``compact_q`` of
+       ``ctm_ep_core`` stays set from the pattern start, so the MISR steps on scan-out that the
+       unload has replaced with its zeros and the pattern's own stimulus. Nothing sets the void flag,
+       so the check of that interval fails on a good core, where the specification (Signature
+       compaction) promises a void verdict for an unload inside an interval rather than a false
+       fail. A load in compare mode compares the same scan-out and counts failing bits. Send an
+       UNLOAD only between a LAUNCH and the next pattern start of its endpoint's group.
    * - signature logic timing
      - the endpoint with signature compaction (commit 7b7753b) and the sequencer with SIGN (commit
        e97e79f) pass ``make pnr`` of their units (Verification, Sign-off runs). The later change of
        ``ctm_ep_rsp``, in which each outstanding query keeps its own missed check count, has not
        been laid out. Of ``make synth`` only the endpoint part (``make synth-time-endpoint``) has
        run on the design with signature compaction, and ``make timing`` has not.
+   * - formatting and assertions of the signature RTL
+     - ``verible-verilog-format`` with its default options would change 28 lines of
+       ``ctm_ep_misr.sv``, 36 of ``ctm_ep_core.sv`` (4 before signature compaction) and 25 of
+       ``ctm_sequencer.sv`` (15 before), mostly the port list of ``ctm_ep_misr`` and wrapped
+       assertions, while the other endpoint files that gained SIGN logic are unchanged by it. No
+       assertion states that the dispatcher of ``ctm_ep_core`` takes no command from the take of a
+       SIGN until its completion has been written, which the Microarchitecture document (Signature
+       register) relies on. The RTL is frozen for the release, so neither is changed.
    * - signature tests
      - no proof covers the MISR or SIGN execution on the core side. ``tb_misr`` tests the MISR
        against its own model, and ``tb_ep_core``, ``tb_endpoint`` and the top-level signature tests
