@@ -21,7 +21,7 @@ module tb_ep_sign_stall;
   localparam string MIDDLE_NAMES[3] = '{"plain", "status_in_middle", "sign_in_middle"};
 
   logic                                     clk = 1'b0;
-  logic                                     rst_n = 1'b0;
+  logic                                     rst_n = 1'b1;
   logic                                     cmd_valid = 1'b0;
   cmd_t                                     cmd = '0;
   logic                                     cmd_ready;
@@ -232,6 +232,7 @@ module tb_ep_sign_stall;
   endtask
 
   initial begin
+    #1 rst_n = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
