@@ -20,40 +20,40 @@ module tb_ep_sign_stall;
 
   localparam string MIDDLE_NAMES[3] = '{"plain", "status_in_middle", "sign_in_middle"};
 
-  logic                                     clk = 1'b0;
-  logic                                     rst_n = 1'b1;
-  logic                                     cmd_valid = 1'b0;
-  cmd_t                                     cmd = '0;
-  logic                                     cmd_ready;
-  logic      [$clog2(QUEUE_DEPTH):0]        cmd_fill = '0;
-  logic                                     rsp_valid;
-  rsp_t                                     rsp;
-  logic                                     scan_en;
-  logic                                     scan_clk;
-  logic      [CHANS-1:0]                    scan_in;
-  logic                                     cc_req;
-  logic      [           1:0]               cc_pulses;
-  logic                                     cc_ack = 1'b0;
-  logic      [NUM_COMMON-1:0][COMMON_W-1:0] common;
-  logic                                     ack_toggle;
-  logic                                     heartbeat;
-  logic                                     wrck;
-  logic                                     wrstn;
-  logic                                     select_wir;
-  logic                                     shift_wr;
-  logic                                     capture_wr;
-  logic                                     update_wr;
-  logic                                     transfer_dr;
-  logic                                     wsi;
+  logic                                       clk = 1'b0;
+  logic                                       rst_n = 1'b1;
+  logic                                       cmd_valid = 1'b0;
+  cmd_t                                       cmd = '0;
+  logic                                       cmd_ready;
+  logic [$clog2(QUEUE_DEPTH):0]               cmd_fill = '0;
+  logic                                       rsp_valid;
+  rsp_t                                       rsp;
+  logic                                       scan_en;
+  logic                                       scan_clk;
+  logic [            CHANS-1:0]               scan_in;
+  logic                                       cc_req;
+  logic [                  1:0]               cc_pulses;
+  logic                                       cc_ack = 1'b0;
+  logic [       NUM_COMMON-1:0][COMMON_W-1:0] common;
+  logic                                       ack_toggle;
+  logic                                       heartbeat;
+  logic                                       wrck;
+  logic                                       wrstn;
+  logic                                       select_wir;
+  logic                                       shift_wr;
+  logic                                       capture_wr;
+  logic                                       update_wr;
+  logic                                       transfer_dr;
+  logic                                       wsi;
 
-  cmd_t                                     queue[$];
-  rsp_t                                     answers[$];
-  int                                       stall_events = 0;
-  int                                       pulses = 0;
-  int                                       tests_passed = 0;
-  int                                       tests_failed = 0;
-  int                                       pattern_id = 1;
-  int                                       tag = 1;
+  cmd_t                                       queue            [$];
+  rsp_t                                       answers          [$];
+  int                                         stall_events = 0;
+  int                                         pulses = 0;
+  int                                         tests_passed = 0;
+  int                                         tests_failed = 0;
+  int                                         pattern_id = 1;
+  int                                         tag = 1;
 
   always #(PERIOD / 2) clk = ~clk;
 
@@ -170,7 +170,7 @@ module tb_ep_sign_stall;
       header = core_rsp_hdr_t'(answers[i].data);
       if (header.ptype == PKT_STATUS_RSP) begin
         sts_word2_t word2;
-        word2 = sts_word2_t'(answers[i+3].data);
+        word2  = sts_word2_t'(answers[i+3].data);
         stalls = int'(word2.stalls);
       end
     end
