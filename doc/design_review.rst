@@ -10,7 +10,9 @@ reading of the RTL against the specification, the full-size target run and the m
 Rows 29 to 53 were found in the sign-off work on known weaknesses, in the design and its tests.
 Rows from 54 on come from the review of signature compaction, held before its design work by a
 reviewer who had only the requirements, the plan and the interface specification of the block as
-built. The last column names the test or run that was written to cover the case.
+built. Rows from 59 on come from a review of the signature compaction RTL against the interface
+specification and the Microarchitecture document, before the release sign-off, with the RTL frozen.
+The last column names the test or run that was written to cover the case.
 
 .. list-table::
    :header-rows: 1
@@ -577,3 +579,23 @@ built. The last column names the test or run that was written to cover the case.
        as they are. Where requests meet gains the SIGN rows.
      - ``tb_top_sign_bcast`` (noise on every masked scan-out bit, every check passes),
        ``tb_top_sign_void`` (a CLEAR inside an interval), ``tb_misr``
+   * - 59
+     - A SIGN sits between the shift cycles of a pattern whose entries are all queued, at a divider
+       of 1 to 6. Its take pops both of its entries from the full two-entry command buffer, which
+       takes no entry in that cycle, so the buffer is empty in the next one. That cycle is a pulse
+       slot of the open pattern, and the shift control counts a stall because it sees no head
+       entry, although the data has arrived. The stall count is one too high for every such SIGN.
+     - minor
+     - None, because the RTL is frozen for the release. The fault is listed in the known issues,
+       with a fix that treats the SIGN execution like a running wrapper operation in the head
+       valid of the shift control.
+     - ``tb_ep_sign_stall`` (fails at dividers 1, 2, 4 and 6)
+   * - 60
+     - An UNLOAD reaches an endpoint in the middle of a load in a signature mode. It clears
+       chain-valid but leaves the pattern open, and the rest of the load is still compacted, now
+       from chains that the unload has filled with zeros. Nothing sets the void flag, so the check
+       of the interval fails on a good core instead of being void.
+     - minor
+     - None in the design. The interface specification gives no outcome for an UNLOAD during an
+       open pattern, so the known issues list the case and the rule that avoids it.
+     - none
