@@ -108,9 +108,9 @@ Weaknesses
        been laid out. Of ``make synth`` only the endpoint part (``make synth-time-endpoint``) has
        run on the design with signature compaction, and ``make timing`` has not.
    * - formatting and assertions of the signature RTL
-     - ``verible-verilog-format`` with its default options would change 28 lines of
-       ``ctm_ep_misr.sv``, 36 of ``ctm_ep_core.sv`` (4 before signature compaction) and 25 of
-       ``ctm_sequencer.sv`` (15 before), mostly the port list of ``ctm_ep_misr`` and wrapped
+     - ``verible-verilog-format`` with its default options would rewrite 14 lines of
+       ``ctm_ep_misr.sv``, 18 of ``ctm_ep_core.sv`` (2 before signature compaction) and 11 of
+       ``ctm_sequencer.sv`` (6 before), mostly the port list of ``ctm_ep_misr`` and wrapped
        assertions, while the other endpoint files that gained SIGN logic are unchanged by it. No
        assertion states that the dispatcher of ``ctm_ep_core`` takes no command from the take of a
        SIGN until its completion has been written, which the Microarchitecture document (Signature
