@@ -111,7 +111,8 @@ Weaknesses
      - ``verible-verilog-format`` with its default options would rewrite 14 lines of
        ``ctm_ep_misr.sv``, 18 of ``ctm_ep_core.sv`` (2 before signature compaction) and 11 of
        ``ctm_sequencer.sv`` (6 before), mostly the port list of ``ctm_ep_misr`` and wrapped
-       assertions, while the other endpoint files that gained SIGN logic are unchanged by it. No
+       assertions, while ``ctm_ep_compare.sv``, ``ctm_ep_slicer.sv``, ``ctm_ep_net.sv`` and ``ctm_ep_rsp.sv`` are
+       unchanged by it. ``ctm_ep_shift.sv`` differed from it before signature compaction as well. No
        assertion states that the dispatcher of ``ctm_ep_core`` takes no command from the take of a
        SIGN until its completion has been written, which the Microarchitecture document (Signature
        register) relies on. The RTL is frozen for the release, so neither is changed.
