@@ -623,6 +623,10 @@ class ctm_ate;
         p.words[0] = make_header(PktUnused, p.words[0][19:16], p.words[0][15:0]);
         p.words[length+1] = ~packet_crc(p.words, length + 1);
       end
+      "aux": begin
+        p.words[0] = make_header(p.words[0][31:28], 4'hA, p.words[0][15:0]);
+        p.words[length+1] = packet_crc(p.words, length + 1);
+      end
       "fit": begin
         p.words.insert(length + 1, random_word());
         p.words[0] = make_header(p.words[0][31:28], p.words[0][19:16], 16'(length + 1));
