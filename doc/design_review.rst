@@ -576,4 +576,6 @@ built. The last column names the test or run that was written to cover the case.
      - A chain's bit enters only where its mask bit is 1. CLEAR leaves the MISR and the void flag
        as they are. Where requests meet gains the SIGN rows.
      - ``tb_top_sign_bcast`` (noise on every masked scan-out bit, every check passes),
-       ``tb_top_sign_void`` (a CLEAR inside an interval), ``tb_misr``
+       ``tb_top_sign_void`` (a CLEAR inside an interval), ``tb_top_sign_meet`` (the SIGN rows of
+       Where requests meet against group register writes, UNLOADs and discarded packets),
+       ``tb_misr``

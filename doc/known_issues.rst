@@ -350,6 +350,14 @@ Weaknesses
      - no test runs the 128 tiles in signature mode. ``tb_top_sign_bcast`` runs the broadcast case on
        the four tiles of the CI fabric, because a second full-size simulator beside that of
        ``tb_top_targets`` does not fit the CI time.
+   * - SIGN behind a response mode change
+     - ``tb_top_sign_meet`` changes the response mode of the tiles while a SIGN waits behind 24
+       shift cycles at divider 32, and relies on timing for the SIGN to be still queued when the
+       write lands, because no port shows the queue. A design that stepped the queued cycles in the
+       mode that EP_SHAPE holds after the write would be caught only while those cycles wait.
+   * - unlisted bits of a SIGN
+     - the interface specification (SIGN) gives no rule for bits 29:16 of word 0 and bits 31:16
+       of word 1, and no top-level test sets them. ``tb_sequencer`` sends them random.
    * - core reset with shift data queued
      - no port shows how many of the shift cycles queued at a core reset pulsed before the flush.
        After a core reset behind shift data or a launch that no answer has confirmed, the model

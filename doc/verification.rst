@@ -334,9 +334,10 @@ Program commands
        closes a pattern that has been sent only in part
    * - ``status [all|root|fails|ep=LIST]``, ``unload ep=E cycles=M``, ``wrap ep=E words=W``
      - control packets
-   * - ``inject=crc|desc|len|type|typecrc|fit[@n]``
+   * - ``inject=crc|desc|len|type|typecrc|fit|aux[@n]``
      - option on any packet command that corrupts its n-th packet and sends a SYNC after it
-       (``typecrc`` sets an unknown type and a bad CRC)
+       (``typecrc`` sets an unknown type and a bad CRC, and ``aux`` sets aux to 'hA with a good
+       header check and CRC)
    * - ``cut=trst|tp_reset|disable|net_reset|srst[@n][:k]``
      - option that sends k words of the n-th packet, waits and applies the event
    * - ``pause=NS[@n][:k]``
@@ -628,6 +629,26 @@ Testbenches
        unanswered and uncounted and void the next check. After a network reset and after NET_SRST
        the group registers are 0, so the SIGN reaches no endpoint and nothing answers or counts
        it. Each is followed by a status query and a clean interval
+   * - ``tb_top_sign_meet``
+     - 2 x 3
+     - the simulator of ``tb_top_resets`` on ``sign_modes.tam``, ``sign_flags.tam``,
+       ``sign_fields.tam`` and ``sign_commands.tam`` in that order, the SIGN cases of the interface
+       specification (Where requests meet) that the tests above do not reach. A write that changes
+       the tiles' response mode from signature to unmasked and from unmasked to compare while a SIGN
+       still waits behind 24 shift cycles at divider 32, where that SIGN must pass and the next one
+       be void. One SIGN packet that selects groups in signature mode, compare mode and mode off,
+       first over an empty interval, where every check passes on 0, and then with a wrong expected
+       signature, where every check fails and tile 2 keeps its earlier compare failure as the first
+       failure. A compare failure after a failing check must not replace it. SIGNs to a group with
+       no endpoint, to a tile that has left its group with MEMBER clear and to one moved to another
+       group while a SIGN taken under the old group still waits in its queue. REPORT alone (code 4
+       and the MISR value, or code 2 when void), CHECK alone, and neither flag after a discarded
+       packet, which clears the void flag. An UNLOAD between the last load and the SIGN, and a WRAP
+       packet, an UNLOAD of zero cycles and a TILE_CTL write inside an interval, none of which may
+       void the check. A second LAUNCH, a LAUNCH of a pattern sent in part, SIGNs discarded for a
+       CRC or a length error, a SIGN in the middle of a pattern ahead of a bad SHIFT packet and a
+       SIGN with aux set. Groups 8 and 15, 16-bit signature ids, and SIGN answers queued while the
+       tester clock pauses
    * - ``tb_top_bcast``
      - 2 x 3
      - five domains written with 'h26e one at a time and with 'h34d in one broadcast, both times
@@ -2780,3 +2801,15 @@ With ``+signature=0 +sign=0 +sign_domain=0 +noise=0`` seed 1 sent the same 283 p
 ``tb_top_hunt`` before signature compaction.
 ``tb_top_targets`` with its signature run passed ``make lint-tb-targets`` but was neither built nor
 run, so the signature figures of the targets run have not been measured.
+
+``tb_top_sign_meet`` was run alone with ``scripts/run_test.sh``, ``BUILD_JOBS=2`` and coverage on,
+on the RTL of commit 8120ff2, which is the RTL of the ``.ci/run`` above. It closed with
+``2088 passed, 0 failed`` on seeds 1, 2 and 3, so the design agreed with the model in every case
+of its four programs and no fault was found. On the same simulator, with the ``aux`` injection
+added to the environment, ``tb_top_sign_smoke`` closed with ``167 passed, 0 failed``,
+``tb_top_sign_void`` with ``574 passed, 0 failed`` and ``tb_top_errors`` with
+``727 passed, 0 failed`` on seed 1. The environment with that change passed Verilator ``-Wall``
+on ``tb_top_smoke`` as ``make lint-tb-small`` runs it. The mode change cases depend on timing,
+because no port shows that the SIGN is still queued when the write lands. The CFG packets leave
+the tester right behind the SIGN, while the 24 shift cycles ahead of it take 3.84 us with the
+5 ns core clock of the harness.
