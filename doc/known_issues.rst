@@ -280,12 +280,6 @@ Weaknesses
    * - clock checks between edges
      - the assertions of ``ctm_sync``, ``ctm_clock_gate`` and ``ctm_clock_merge`` sample at the edges
        of their own clock, so a glitch that starts and ends within one phase is not seen.
-   * - reset of the wrapper proof's testbench
-     - ``tb_fv_wrapper`` holds its reset low from time 0, so the asynchronous resets see no falling
-       edge and the wrapper starts from random state. ``level_after_close`` of ``ctm_wbr_cell2``
-       then fires at the first functional clock edge on seeds 4, 6, 7, 9 and 10 of seeds 1 to 10,
-       on the release design as on this one. ``make formal`` runs seed 1, which passes. The helper
-       flags of the clock and synchronizer checks are two-state, so they start clear in this case.
    * - gate-level smoke test
      - ``gate_smoke`` replaces each cell but the clock gate by its Liberty function, because
        Verilator did not finish on the platform's Verilog cell models at this size. Only the Icarus

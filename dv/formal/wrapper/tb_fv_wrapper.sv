@@ -11,7 +11,7 @@ module tb_fv_wrapper;
   logic        check_clk = 1'b0;
   logic        wrck = 1'b0;
   logic        func_clk = 1'b0;
-  logic        rst_n = 1'b0;
+  logic        rst_n = 1'b1;
   logic        select_wir = 1'b0;
   logic        shift_wr = 1'b0;
   logic        capture_wr = 1'b0;
@@ -136,7 +136,14 @@ module tb_fv_wrapper;
   endtask
 
   initial begin
-    #12 rst_n = 1'b1;
+    // Assert the reset with a falling edge
+    // A reset held low from time 0 has no edge, so the flops on the stopped functional clock would
+    // keep their random start. The harness assumes reset up to the first WRCK edge, so the checks
+    // are off until the reset has fallen.
+    $assertoff;
+    #1 rst_n = 1'b0;
+    $asserton;
+    #11 rst_n = 1'b1;
 
     // Run a fast, a slow and a stopping functional clock
     run_round("fast clock", 1'b1, 3);
