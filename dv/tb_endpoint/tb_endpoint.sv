@@ -720,6 +720,19 @@ module tb_endpoint;
     model.set_up(up);
   endtask
 
+  // Take the domain down or bring it back, by the core reset or by the core clock
+  task automatic move_domain(bit by_reset, bit up);
+    if (!by_reset) begin
+      core_run = up;
+    end else if (up) begin
+      @(negedge net_clk);
+      core_rst_n = 1'b1;
+    end else begin
+      @(negedge core_clk);
+      core_rst_n = 1'b0;
+    end
+  endtask
+
   // Send a SIGN with random flags to a random group mask, which holds the own group as given
   task automatic send_sign_random(logic [3:0] own_group, bit take, bit owned);
     logic [15:0] groups = 16'($urandom());
@@ -1059,12 +1072,7 @@ module tb_endpoint;
     check(model.responses.size() == 1 && responses_before == 0, {what, ": query still outstanding"
           });
 
-    if (by_reset) begin
-      @(negedge core_clk);
-      core_rst_n = 1'b0;
-    end else begin
-      core_run = 0;
-    end
+    move_domain(by_reset, 0);
     model.missed = 1;
     wait_domain(0, what);
     beats_while_down = 0;
@@ -1092,14 +1100,9 @@ module tb_endpoint;
     wait_quiet({what, " traffic while down"});
     wait_responses({what, " query while down"});
 
-    if (by_reset) begin
-      @(negedge net_clk);
-      core_rst_n = 1'b1;
-      // Access in the first network cycle after the core reset ends
-      cfg(REG_TILE_CTL, 32'h2222, 1, {what, " write right after release"});
-    end else begin
-      core_run = 1;
-    end
+    // Access in the first network cycle after the core reset ends
+    move_domain(by_reset, 1);
+    if (by_reset) cfg(REG_TILE_CTL, 32'h2222, 1, {what, " write right after release"});
     wait_domain(1, what);
     check(by_reset ? common[1] == 16'h0 : 1'b1, $sformatf(
           "%s: missed write never lands (%h)", what, common[1]));
@@ -1337,12 +1340,7 @@ module tb_endpoint;
     repeat (60) @(posedge net_clk);
     check(responses_seen == seen + 1, {what, ": one chunk out before the domain goes down"});
 
-    if (by_reset) begin
-      @(negedge core_clk);
-      core_rst_n = 1'b0;
-    end else begin
-      core_run = 0;
-    end
+    move_domain(by_reset, 0);
     #1;
     if (by_reset) check(!wrstn && !wrck, {what, ": WRSTN low at once"});
     wait_domain(0, what);
@@ -1357,13 +1355,8 @@ module tb_endpoint;
     // A WRAP while down, and one in the first network cycle after the release
     add_wrap_op(body, WOP_WDR, 20);
     send_wrap(body);
-    if (by_reset) begin
-      @(negedge net_clk);
-      core_rst_n = 1'b1;
-      send_wrap(body);
-    end else begin
-      core_run = 1;
-    end
+    move_domain(by_reset, 1);
+    if (by_reset) send_wrap(body);
     wait_domain(1, what);
     body.delete();
     add_wrap_op(body, WOP_WDR, WRAP_DR_LEN);
@@ -1454,22 +1447,12 @@ module tb_endpoint;
     wait_quiet({what, " queued"});
     check(responses_seen == seen && answers_owed() == 3, {what, ": nothing answered yet"});
 
-    if (by_reset) begin
-      @(negedge core_clk);
-      core_rst_n = 1'b0;
-    end else begin
-      core_run = 0;
-    end
+    move_domain(by_reset, 0);
     wait_domain(0, what);
     wait_responses({what, ": retired"});
     check(model.missed_checks == 2, $sformatf(
           "%s: model counts %0d missed checks", what, model.missed_checks));
-    if (by_reset) begin
-      @(negedge net_clk);
-      core_rst_n = 1'b1;
-    end else begin
-      core_run = 1;
-    end
+    move_domain(by_reset, 1);
     wait_domain(1, what);
     send_status(8'hE1);
     wait_quiet({what, " return"});

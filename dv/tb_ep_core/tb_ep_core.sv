@@ -1359,6 +1359,20 @@ module tb_ep_core;
     model.launch(1);
   endfunction
 
+  // Load and launch one pattern in a signature mode
+  function automatic void build_sign_launch(int length, int divider, resp_mode_e mode,
+                                            int chain_count, int packet_cycles = 0,
+                                            int sign_at = -1, int pulses = 1);
+    build_sign_load(length, divider, mode, chain_count, packet_cycles, sign_at);
+    model.launch(pulses);
+  endfunction
+
+  // Open a signature interval behind a compare pattern
+  function automatic void build_opening();
+    build_warm_up();
+    check_sign(0, 0, "opening interval");
+  endfunction
+
   // Packed narrow groups take the same MISR steps one lane at a time
   function automatic void build_packed_sign_load(int chain_count, resp_mode_e mode);
     int lanes;
@@ -1384,25 +1398,19 @@ module tb_ep_core;
   task automatic test_sign_modes();
     begin_test("sign_modes");
     set_chain_length(3);
-    build_warm_up();
-    check_sign(0, 0, "opening interval");
+    build_opening();
 
     // Masked, unmasked and mixed chain counts in one interval
-    build_sign_load(12, 1, MODE_SIGN, 3);
-    model.launch(1);
-    build_sign_load(9, 2, MODE_SIGN_UNMASKED, 16, 4);
-    model.launch(2);
-    build_sign_load(20, 1, MODE_SIGN, 11, 7);
-    model.launch(1);
+    build_sign_launch(12, 1, MODE_SIGN, 3);
+    build_sign_launch(9, 2, MODE_SIGN_UNMASKED, 16, 4, -1, 2);
+    build_sign_launch(20, 1, MODE_SIGN, 11, 7);
     check_sign(1, 1, "passing");
     build_status();
 
     // A failing check, then a report without a check
-    build_sign_load(10, 3, MODE_SIGN, 16);
-    model.launch(1);
+    build_sign_launch(10, 3, MODE_SIGN, 16);
     check_sign(1, 0, "failing", 0);
-    build_sign_load(10, 1, MODE_SIGN_UNMASKED, 5);
-    model.launch(1);
+    build_sign_launch(10, 1, MODE_SIGN_UNMASKED, 5);
     check_sign(0, 1, "reported only");
     build_status();
 
@@ -1416,11 +1424,9 @@ module tb_ep_core;
     check_sign(1, 1, "packed lanes");
 
     // A SIGN in mid-pattern, and a SIGN whose expected entry arrives late
-    build_sign_load(14, 2, MODE_SIGN, 16, 0, 6);
-    model.launch(1);
+    build_sign_launch(14, 2, MODE_SIGN, 16, 0, 6);
     check_sign(1, 1, "late expected entry", 1, 9);
-    build_sign_load(6, 1, MODE_SIGN, 8);
-    model.launch(1);
+    build_sign_launch(6, 1, MODE_SIGN, 8);
     check_sign(1, 1, "closing", 0);
 
     // Compare and off loads leave the signature alone, and an empty interval ends at 0
@@ -1438,10 +1444,8 @@ module tb_ep_core;
     int takes_before;
     begin_test("void_abort_open_pattern");
     set_chain_length(4);
-    build_warm_up();
-    check_sign(0, 0, "opening interval");
-    build_sign_load(10, 1, MODE_SIGN, 16);
-    model.launch(1);
+    build_opening();
+    build_sign_launch(10, 1, MODE_SIGN, 16);
     model.start_mode(12, pattern_id++, 1, MODE_SIGN, 16);
     for (int i = 0; i < 5; i++) model.shift();
     model.abort_command();
@@ -1454,25 +1458,20 @@ module tb_ep_core;
     end_test();
 
     begin_test("void_abort_no_pattern");
-    build_warm_up();
-    check_sign(0, 0, "opening interval");
-    build_sign_load(10, 1, MODE_SIGN, 16);
-    model.launch(1);
+    build_opening();
+    build_sign_launch(10, 1, MODE_SIGN, 16);
     model.abort_command();
     check_sign(1, 1, "after an abort with no pattern open");
-    build_sign_load(10, 1, MODE_SIGN, 16);
-    model.launch(1);
+    build_sign_launch(10, 1, MODE_SIGN, 16);
     check_sign(1, 1, "after a load that started with chain-valid clear");
-    build_sign_load(10, 1, MODE_SIGN, 16);
-    model.launch(1);
+    build_sign_launch(10, 1, MODE_SIGN, 16);
     check_sign(1, 1, "recovered");
     build_status();
     run_until_drained();
     end_test();
 
     begin_test("void_bad_end");
-    build_warm_up();
-    check_sign(0, 0, "opening interval");
+    build_opening();
     model.start_mode(12, pattern_id++, 2, MODE_SIGN_UNMASKED, 9);
     for (int i = 0; i < 6; i++) model.shift();
     model.end_packet(0);
@@ -1482,8 +1481,7 @@ module tb_ep_core;
     check_sign(1, 1, "after a bad END in mid-pattern");
     build_warm_up();
     check_sign(0, 1, "interval with a compare load");
-    build_sign_load(10, 1, MODE_SIGN, 16);
-    model.launch(1);
+    build_sign_launch(10, 1, MODE_SIGN, 16);
     model.end_packet(0);
     check_sign(1, 0, "after a bad END with no pattern open");
     build_status();
@@ -1491,14 +1489,11 @@ module tb_ep_core;
     end_test();
 
     begin_test("void_load_without_chain_valid");
-    build_warm_up();
-    check_sign(0, 0, "opening interval");
+    build_opening();
     model.unload(5, 16, 1);
-    build_sign_load(10, 1, MODE_SIGN, 16);
-    model.launch(1);
+    build_sign_launch(10, 1, MODE_SIGN, 16);
     check_sign(1, 1, "after an unload and a load with chain-valid clear");
-    build_sign_load(10, 1, MODE_SIGN_UNMASKED, 16);
-    model.launch(1);
+    build_sign_launch(10, 1, MODE_SIGN_UNMASKED, 16);
     build_sign_load(10, 1, MODE_SIGN, 6);
     model.start_mode(10, pattern_id++, 1, MODE_SIGN, 16);
     for (int i = 0; i < 10; i++) model.shift();
@@ -1512,10 +1507,8 @@ module tb_ep_core;
     // The flush meets the SIGN as it executes, and later with the SIGN still queued
     begin_test("void_flush_meets_sign");
     takes_before = signs_taken;
-    build_warm_up();
-    check_sign(0, 0, "opening interval");
-    build_sign_load(10, 1, MODE_SIGN, 16);
-    model.launch(1);
+    build_opening();
+    build_sign_launch(10, 1, MODE_SIGN, 16);
     check_sign(0, 1, "met by the flush");
     producing = 1;
     wait (signs_taken == takes_before + 2);
@@ -1545,10 +1538,8 @@ module tb_ep_core;
   task automatic test_sign_and_clear();
     begin_test("sign_and_clear");
     set_chain_length(3);
-    build_warm_up();
-    check_sign(0, 0, "opening interval");
-    build_sign_load(10, 1, MODE_SIGN, 16);
-    model.launch(1);
+    build_opening();
+    build_sign_launch(10, 1, MODE_SIGN, 16);
     check_sign(1, 1, "failing before the CLEAR", 0);
     model.abort_command();
     check_sign(1, 1, "void before the CLEAR");
@@ -1557,11 +1548,9 @@ module tb_ep_core;
     build_status();
     build_warm_up();
     check_sign(0, 0, "reopening");
-    build_sign_load(10, 1, MODE_SIGN, 16);
-    model.launch(1);
+    build_sign_launch(10, 1, MODE_SIGN, 16);
     model.cfg(REG_CLEAR, 0);
-    build_sign_load(10, 2, MODE_SIGN_UNMASKED, 16);
-    model.launch(1);
+    build_sign_launch(10, 2, MODE_SIGN_UNMASKED, 16);
     check_sign(1, 1, "across a CLEAR");
     model.abort_command();
     model.cfg(REG_CLEAR, 0);
