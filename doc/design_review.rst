@@ -578,7 +578,9 @@ The last column names the test or run that was written to cover the case.
      - A chain's bit enters only where its mask bit is 1. CLEAR leaves the MISR and the void flag
        as they are. Where requests meet gains the SIGN rows.
      - ``tb_top_sign_bcast`` (noise on every masked scan-out bit, every check passes),
-       ``tb_top_sign_void`` (a CLEAR inside an interval), ``tb_misr``
+       ``tb_top_sign_void`` (a CLEAR inside an interval), ``tb_top_sign_meet`` (the SIGN rows of
+       Where requests meet against group register writes, UNLOADs and discarded packets),
+       ``tb_misr``
    * - 59
      - A SIGN sits between the shift cycles of a pattern whose entries are all queued, at a divider
        of 1 to 6. Its take pops both of its entries from the full two-entry command buffer, which

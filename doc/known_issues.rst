@@ -317,12 +317,6 @@ Weaknesses
    * - clock checks between edges
      - the assertions of ``ctm_sync``, ``ctm_clock_gate`` and ``ctm_clock_merge`` sample at the edges
        of their own clock, so a glitch that starts and ends within one phase is not seen.
-   * - reset of the wrapper proof's testbench
-     - ``tb_fv_wrapper`` holds its reset low from time 0, so the asynchronous resets see no falling
-       edge and the wrapper starts from random state. ``level_after_close`` of ``ctm_wbr_cell2``
-       then fires at the first functional clock edge on seeds 4, 6, 7, 9 and 10 of seeds 1 to 10,
-       on the release design as on this one. ``make formal`` runs seed 1, which passes. The helper
-       flags of the clock and synchronizer checks are two-state, so they start clear in this case.
    * - gate-level smoke test
      - ``gate_smoke`` replaces each cell but the clock gate by its Liberty function, because
        Verilator did not finish on the platform's Verilog cell models at this size. Only the Icarus
@@ -387,6 +381,14 @@ Weaknesses
      - no test runs the 128 tiles in signature mode. ``tb_top_sign_bcast`` runs the broadcast case on
        the four tiles of the CI fabric, because a second full-size simulator beside that of
        ``tb_top_targets`` does not fit the CI time.
+   * - SIGN behind a response mode change
+     - ``tb_top_sign_meet`` changes the response mode of the tiles while a SIGN waits behind 24
+       shift cycles at divider 32, and relies on timing for the SIGN to be still queued when the
+       write lands, because no port shows the queue. A design that stepped the queued cycles in the
+       mode that EP_SHAPE holds after the write would be caught only while those cycles wait.
+   * - unlisted bits of a SIGN
+     - the interface specification (SIGN) gives no rule for bits 29:16 of word 0 and bits 31:16
+       of word 1, and no top-level test sets them. ``tb_sequencer`` sends them random.
    * - core reset with shift data queued
      - no port shows how many of the shift cycles queued at a core reset pulsed before the flush.
        After a core reset behind shift data or a launch that no answer has confirmed, the model
