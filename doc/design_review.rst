@@ -598,6 +598,8 @@ The last column names the test or run that was written to cover the case.
        from chains that the unload has filled with zeros. Nothing sets the void flag, so the check
        of the interval fails on a good core instead of being void.
      - minor
-     - None in the design. The interface specification gives no outcome for an UNLOAD during an
-       open pattern, so the known issues list the case and the rule that avoids it.
+     - None in the design. An UNLOAD inside an open pattern disturbs the pattern's stimulus as well,
+       so no verdict of that load or the next one means anything. The interface specification
+       (Unload, Where requests meet) now gives the outcome and says to send an UNLOAD only between a
+       LAUNCH and the group's next pattern start.
      - none

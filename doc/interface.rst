@@ -966,8 +966,9 @@ side executed before it stopped, so do not compare the MISR value of a void answ
 An interval's signature covers the scan-out of the loads between its two SIGNs, and the scan-out of
 a load is the response that the LAUNCH before it captured. The first load of a program starts with
 chain-valid clear, so open the first interval with a SIGN that has CHECK clear, placed after the
-first LAUNCH. An abort, a reset or a lost domain inside an interval, and an unload followed by a
-load in the interval, then make its check void rather than a false pass or fail. To diagnose a
+first LAUNCH. An abort, a reset or a lost domain inside an interval, and an unload sent between
+patterns and followed by a load in the interval, then make its check void rather than a false pass
+or fail. An unload inside an open pattern does not (see `Unload`_). To diagnose a
 failing core, run its patterns again in compare mode.
 
 A core passes a signature test only when its STATUS_RSP after the last SIGN has code 0, fail clear
@@ -1003,6 +1004,15 @@ with zeros. The data returns in UNLOAD_DATA chunks. Every chunk except the last 
 words, and the last holds the remaining one to five. Unload shifting waits while the response path
 is full, so no bit is lost. An UNLOAD of zero cycles shifts nothing, leaves chain-valid as it is and
 returns no UNLOAD_DATA.
+
+Send an UNLOAD between a LAUNCH and the next pattern start of its endpoint's group. An UNLOAD that
+reaches an endpoint while a pattern is open runs at once, in queue order, and the pattern stays
+open, with no abort counted and the void flag left as it is. The pattern's later shift cycles then
+shift out what the unload left in the chains (its zeros and the stimulus shifted in before it) in
+place of the captured response, so a load in compare mode counts failing bits and a load in a
+signature mode steps the MISR with those bits, and the check of its interval fails on a good core.
+The LAUNCH that closes such a pattern sets chain-valid if the pattern was completely loaded, so the
+next load is compared or compacted as usual although its stimulus was disturbed.
 
 While the return path takes a word in every network cycle, the unload pulses on every slot of its
 divider, one pulse every ``divider`` core cycles, as long as a chunk takes at least 15 network
@@ -1295,6 +1305,9 @@ Where requests meet
      - skipped by that group's endpoints
    * - any other LAUNCH for a group with no pattern open or with a pattern not completely loaded
      - captures, closes a pattern not completely loaded, clears chain-valid and counts nothing
+   * - an UNLOAD while a pattern is open
+     - runs at once and leaves the pattern open, the void flag unchanged and no abort counted. The
+       rest of the load and the next load check scan-out that the unload changed (see `Unload`_)
    * - an UNLOAD while the tester output is paused
      - unload shifting waits, and once the endpoint's queue is full the stream stops too until the
        tester reads again. Nothing is lost. To keep the stream moving for the other endpoints, send

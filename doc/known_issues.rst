@@ -91,16 +91,16 @@ Weaknesses
        around such a SIGN and ``tb_endpoint`` does not check the stall count, so both pass. A fix,
        such as treating ``sign_busy`` like a running wrapper operation in ``head_valid_i``, is not
        made because the RTL is frozen for the release.
-   * - UNLOAD inside a compacted load
-     - the interface specification does not say what an UNLOAD does to an open pattern, and
-       ``ctm_ep_shift`` accepts one in the middle of a load. The unload clears chain-valid but
-       leaves the pattern open, so the rest of the load still pulses, and ``compact_q`` of
-       ``ctm_ep_core`` stays set from the pattern start, so the MISR steps on scan-out that the
-       unload has replaced with its zeros and the pattern's own stimulus. Nothing sets the void flag,
-       so the check of that interval fails on a good core, where the specification (Signature
-       compaction) promises a void verdict for an unload inside an interval rather than a false
-       fail. A load in compare mode compares the same scan-out and counts failing bits. Send an
-       UNLOAD only between a LAUNCH and the next pattern start of its endpoint's group.
+   * - UNLOAD inside an open pattern
+     - ``ctm_ep_shift`` accepts an UNLOAD in the middle of a load. The unload clears chain-valid but
+       leaves the pattern open, and ``compact_q`` of ``ctm_ep_core`` stays set from the pattern
+       start, so the rest of the load compares, or steps the MISR with, scan-out that the unload
+       replaced, and nothing sets the void flag. The check of that interval fails on a good core,
+       and a load in compare mode counts failing bits. The interface specification (Unload) now
+       gives this outcome and says to send an UNLOAD only between a LAUNCH and the group's next
+       pattern start, because the unload also disturbs the pattern's stimulus. Aborting the pattern
+       and setting the void flag would report such a program better. No test sends an UNLOAD
+       inside an open pattern.
    * - signature logic timing
      - the endpoint with signature compaction (commit 7b7753b) and the sequencer with SIGN (commit
        e97e79f) pass ``make pnr`` of their units (Verification, Sign-off runs). The later change of
