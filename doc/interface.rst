@@ -968,8 +968,8 @@ a load is the response that the LAUNCH before it captured. The first load of a p
 chain-valid clear, so open the first interval with a SIGN that has CHECK clear, placed after the
 first LAUNCH. An abort, a reset or a lost domain inside an interval, and an unload sent between
 patterns and followed by a load in the interval, then make its check void rather than a false pass
-or fail. An unload inside an open pattern does not (see Unload under Endpoint operation). To diagnose a
-failing core, run its patterns again in compare mode.
+or fail. An unload inside an open pattern does not (see Unload under Endpoint operation). To
+diagnose a failing core, run its patterns again in compare mode.
 
 A core passes a signature test only when its STATUS_RSP after the last SIGN has code 0, fail clear
 and the failing signature, void signature and missed check counts all zero. A SIGN that is lost
@@ -1307,7 +1307,8 @@ Where requests meet
      - captures, closes a pattern not completely loaded, clears chain-valid and counts nothing
    * - an UNLOAD while a pattern is open
      - runs at once and leaves the pattern open, the void flag unchanged and no abort counted. The
-       rest of the load and the next load check scan-out that the unload changed (see Unload under Endpoint operation)
+       rest of the load and the next load check scan-out that the unload changed (see Unload under
+       Endpoint operation)
    * - an UNLOAD while the tester output is paused
      - unload shifting waits, and once the endpoint's queue is full the stream stops too until the
        tester reads again. Nothing is lost. To keep the stream moving for the other endpoints, send
