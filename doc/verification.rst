@@ -1819,25 +1819,16 @@ that the constraints assume at the neighbours' inputs.
 Full-size synthesis
 ~~~~~~~~~~~~~~~~~~~
 
-The figures of this section were measured by ``make synth`` on commit f63cd35. The six Yosys runs
-took from 2 min 24 s (the endpoint with its hierarchy kept) to 15 min 25 s (the fabric with its
-hierarchy kept) and used at most 0.9 GB each, on a machine that was running two unit layouts and a
-full-size simulation at the same time. The whole target took 19 min 49 s and at most 1.3 GB.
+The figures of this section were measured by ``make synth SYNTH_JOBS=2`` on commit 8120ff2, the
+release 1.1 candidate. The six Yosys runs took from 44 s (the endpoint with its hierarchy kept) to
+8 min 7 s (the fabric with its hierarchy kept) and used at most 0.84 GB each (the flat fabric), on
+a machine that was running a layout, Verilator builds and simulations at the same time. The whole
+target took 11 min 16 s, and none of its processes used more than 1.2 GB.
 
-The flat endpoint alone was synthesized and timed again with ``make synth-time-endpoint`` on commit
-5bd8247, which has the slicer that opens a pattern at its group's first word (design review row 53).
-It has 22,264 cells against 22,178 on f63cd35. Its worst setup slack is +769.7 ps on the network
-clock and +474.9 ps on the core clocks at the slow corner, its worst hold slack between flops is
-+67.2 ps at the slow corner and +30.8 ps at the fast corner, and its 339 crossings have a worst slack
-of +966.3 ps.
-
-With signature compaction the flat endpoint was synthesized and timed with
-``make synth-time-endpoint`` on commit 92a3b4a, whose endpoint RTL is that of the later commits. It
-has 24,581 cells. Its worst setup slack is +688.5 ps on the network clock and +487.2 ps on the core
-clocks at the slow corner, its worst hold slack between flops is +67.2 ps at the slow corner and
-+30.8 ps at the fast corner, and its 375 crossings have a worst slack of +992.5 ps. Only the
-endpoint part of ``make synth`` was run on these two designs, so the table below and the other parts
-are those of f63cd35.
+The endpoint part gives the cell count and the slacks that ``make synth-time-endpoint`` gave on
+commit 92a3b4a, whose endpoint RTL is that of 8120ff2. With signature compaction the flat endpoint
+has 24,581 cells against 22,178 in release 1.0 (commit f63cd35), and the full-size block 3,556,296
+against 3,229,873.
 
 ``make synth`` gives the worst slack per clock over the three parts below, in picoseconds and over
 every path, ports included, and the worst slack between flops. No path fails setup at either
@@ -1855,23 +1846,23 @@ and no buffers are inserted, so a flop next to a port cannot meet the port's hol
      - hold, fast corner
      - setup between flops, slow and fast corner
    * - network, 600 MHz
-     - +460
+     - +440
      - +885
      - -8
      - -44
-     - +460, +1103
+     - +440, +1092
    * - core, 600 MHz
-     - +474
+     - +487
      - +494
      - -71
      - -77
-     - +474, +1122
+     - +560, +1128
    * - tester, 300 MHz
-     - +2447
+     - +2347
      - +2563
      - -3
      - -45
-     - +2474, +2930
+     - +2347, +2865
    * - TCK, 50 MHz
      - +5911
      - +5960
@@ -1879,8 +1870,12 @@ and no buffers are inserted, so a flop next to a port cannot meet the port's hol
      - +31
      - +9727, +9873
 
-The crossings carry 46,302 constrained endpoints at full size (339 in each endpoint and 198 in the
-root, none in the fabric). Their worst slack is +980 ps at the slow corner and +1338 ps at the fast
+The worst network path runs between two flops of the framer, in the root, and has 20 ps less
+than in release 1.0 (+460 ps). The worst core clock path runs in the endpoint from
+``core_clk_i`` to the output ``wrck_o``.
+
+The crossings carry 51,198 constrained endpoints at full size (375 in each endpoint and 198 in the
+root, none in the fabric). Their worst slack is +993 ps at the slow corner and +1344 ps at the fast
 corner, both in the endpoint. No path between two clocks is timed as a synchronous path, and no
 path fails within a clock domain, so no unit needed a further pipeline stage.
 
@@ -1894,27 +1889,27 @@ and root.
    * - unit
      - cells
    * - endpoint
-     - 21,768
+     - 24,361
    * - endpoint slicer
-     - 4,684
+     - 4,866
    * - endpoint network side
-     - 1,493
+     - 1,731
    * - endpoint response
-     - 1,563
+     - 2,698
    * - endpoint command queue (32 entries of 52 bits)
      - 4,528
    * - endpoint response queue
      - 582
-   * - endpoint core side, with shift, compare, cfg and wrapper control
-     - 8,863
+   * - endpoint core side, with shift, compare, MISR, cfg and wrapper control
+     - 9,901
    * - endpoint shift control
-     - 1,339
+     - 1,305
    * - endpoint response compare
-     - 1,310
+     - 1,420
    * - endpoint common registers (cfg)
      - 288
    * - endpoint wrapper control
-     - 2,188
+     - 2,239
    * - fabric
      - 216,672
    * - hop
@@ -1924,15 +1919,15 @@ and root.
    * - fabric root
      - 5,982
    * - root, without the endpoints and the fabric
-     - 21,746
+     - 21,730
    * - TAP
      - 739
    * - tester port ingress
      - 4,149
    * - framer
-     - 1,682
+     - 1,644
    * - sequencer
-     - 10,748
+     - 10,770
    * - broadcast root
      - 1,064
    * - egress
@@ -1940,11 +1935,11 @@ and root.
    * - tester port egress
      - 2,504
    * - endpoint, flat
-     - 22,178
+     - 24,581
    * - fabric, flat
      - 192,152
    * - root, flat
-     - 21,513
+     - 21,128
 
 Full-size targets
 ~~~~~~~~~~~~~~~~~
