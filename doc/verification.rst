@@ -1567,8 +1567,8 @@ Sign-off runs
 -------------
 
 ``make pnr``, ``make synth``, ``make timing`` and ``make targets-full`` run outside CI, like
-``make gate`` (Gate-level checks). The README's Results table gives their summary and the figures of
-``make timing``, and the figures of each unit, clock and seed of the others are given here.
+``make gate`` (Gate-level checks). The README's Results table gives their summary, and the figures of
+each unit, clock and seed are given here.
 
 Layout
 ~~~~~~
@@ -1875,8 +1875,8 @@ than in release 1.0 (+460 ps). The worst core clock path runs in the endpoint fr
 ``core_clk_i`` to the output ``wrck_o``.
 
 The crossings carry 51,198 constrained endpoints at full size (375 in each endpoint and 198 in the
-root, none in the fabric). Their worst slack is +993 ps at the slow corner and +1344 ps at the fast
-corner, both in the endpoint. No path between two clocks is timed as a synchronous path, and no
+root, none in the fabric). Their worst slack is +992.5 ps at the slow corner and +1343.8 ps at the
+fast corner, both in the endpoint. No path between two clocks is timed as a synchronous path, and no
 path fails within a clock domain, so no unit needed a further pipeline stage.
 
 The parts and their units have these cell counts. The unit rows come from the runs that keep the
@@ -1940,6 +1940,60 @@ and root.
      - 192,152
    * - root, flat
      - 21,128
+
+Layout-configuration timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make timing`` synthesizes the layout configuration (``ctm_top_pin`` with one branch of eight
+hops) as one flat netlist with ``make synth-layout`` and times it at both corners with the same
+script as ``make synth``. Because it is one netlist, it also times the paths between the endpoints,
+the fabric and the root that ``make synth`` cuts. It was run on commit 8120ff2 and took 12 min 0 s,
+7 min 45 s of it in Yosys, with at most 1.2 GB in one process, on the same shared machine as
+``make synth``.
+
+The netlist has 225,601 cells against 206,614 in release 1.0. Slacks are in picoseconds, over every
+path and between flops, as in the table of Full-size synthesis. No path fails setup at either corner,
+and every negative hold figure is on a port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - clock
+     - setup, slow corner
+     - setup, fast corner
+     - hold, slow corner
+     - hold, fast corner
+     - setup between flops, slow and fast corner
+   * - network, 600 MHz
+     - +417
+     - +1075
+     - +67
+     - +31
+     - +417, +1075
+   * - core, 600 MHz
+     - +302
+     - +482
+     - -47
+     - -65
+     - +302, +1038
+   * - tester, 300 MHz
+     - +2350
+     - +2563
+     - -3
+     - -45
+     - +2350, +2870
+   * - TCK, 50 MHz
+     - +5911
+     - +5960
+     - +67
+     - +31
+     - +9727, +9873
+
+The worst network path is the framer path that is also the worst at full size. The worst core clock
+path runs from the synchronizer of the domain flush to a flop of the response compare in endpoint
+0, and has 21 ps less than in release 1.0 (+323 ps). The crossings carry 3,198 constrained endpoints,
+none is timed as a synchronous path, and their worst slack is +903.6 ps at the slow corner and
++1304.5 ps at the fast corner.
 
 Full-size targets
 ~~~~~~~~~~~~~~~~~
