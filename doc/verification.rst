@@ -1542,10 +1542,13 @@ Both folders lie outside the ``dv/tb_*`` list, so ``make test`` leaves them out.
 ``gate_smoke`` alone with ``scripts/run_test.sh gate_smoke`` once ``CTM_GATE_NETLIST`` names a
 netlist. Without one, its preparation step fails.
 
-On commit f63cd35 the netlist has 160,651 cells, among them 8,978 flops with asynchronous
-reset, 25,883 flops without reset and 304 clock gates, most of them on the storage rows of
-``ctm_regfile``. ``make gate`` ran both checks on it with seed 1, on a shared machine beside two
-unit layouts and a full-size simulation, and closed with ``2 passed, 0 failed``. No output port was left unknown after reset.
+On commit 8120ff2 the netlist has 175,531 cells, among them 10,137 flops with asynchronous
+reset, 27,335 flops without reset and 304 clock gates, most of them on the storage rows of
+``ctm_regfile``. In release 1.0 (commit f63cd35) it had 160,651 cells. ``make gate`` ran both checks
+on it with seed 1, on a shared machine beside a layout and full-size simulations, and closed with
+``2 passed, 0 failed`` in 15 min 19 s, with at most 2.2 GB in one process. No
+output port was left unknown after reset. ``gate_smoke`` closes with the count of ``tb_top_smoke``
+on the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1555,13 +1558,13 @@ unit layouts and a full-size simulation, and closed with ``2 passed, 0 failed``.
      - wall time
    * - synthesis (``1_2_yosys.v``)
      -
-     - 12 min
+     - 6 min
    * - ``gate_smoke``, conversion, build and run
-     - 229 passed, 0 failed
-     - 16 min
+     - 230 passed, 0 failed
+     - 8 min
    * - ``gate_reset``, build and run
      - 19 passed, 0 failed
-     - 2 min
+     - 1 min
 
 Sign-off runs
 -------------
