@@ -602,4 +602,6 @@ The last column names the test or run that was written to cover the case.
        so no verdict of that load or the next one means anything. The interface specification
        (Unload, Where requests meet) now gives the outcome and says to send an UNLOAD only between a
        LAUNCH and the group's next pattern start.
-     - none
+     - ``tb_top_sign_meet`` (an UNLOAD in the middle of a load in compare, signature and signature
+       unmasked mode, each followed by the rest of the pattern, its LAUNCH, the next load, SIGNs
+       with CHECK and REPORT and a status query)

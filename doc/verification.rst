@@ -638,8 +638,9 @@ Testbenches
    * - ``tb_top_sign_meet``
      - 2 x 3
      - the simulator of ``tb_top_resets`` on ``sign_modes.tam``, ``sign_flags.tam``,
-       ``sign_fields.tam`` and ``sign_commands.tam`` in that order, the SIGN cases of the interface
-       specification (Where requests meet) that the tests above do not reach. A write that changes
+       ``sign_fields.tam``, ``sign_commands.tam`` and ``unload_open.tam`` in that order, the SIGN
+       cases of the interface specification (Where requests meet) that the tests above do not
+       reach. A write that changes
        the tiles' response mode from signature to unmasked and from unmasked to compare while a SIGN
        still waits behind 24 shift cycles at divider 32, where that SIGN must pass and the next one
        be void. One SIGN packet that selects groups in signature mode, compare mode and mode off,
@@ -654,7 +655,16 @@ Testbenches
        void the check. A second LAUNCH, a LAUNCH of a pattern sent in part, SIGNs discarded for a
        CRC or a length error, a SIGN in the middle of a pattern ahead of a bad SHIFT packet and a
        SIGN with aux set. Groups 8 and 15, 16-bit signature ids, and SIGN answers queued while the
-       tester clock pauses
+       tester clock pauses. Last, an UNLOAD of one tile and one core in the middle of a load, in
+       compare mode with fewer cycles than the response left in the chains, in signature mode with
+       more, and in signature unmasked mode with more cycles than the chain holds. A status query
+       while the pattern is open must show it open with chain-valid clear and the void flag clear.
+       The UNLOAD_DATA, the failing bits of the rest of the load, the failing checks and the
+       chain-valid set by its LAUNCH must match the model, and the other endpoints must pass. The
+       next load must be compared or compacted, not counted as unchecked, and its check must not be
+       void. The patterns hold no response for the moved stimulus that those two endpoints then
+       capture, so the model takes a pass or a fail for that check and leaves the failing bits of
+       that load open
    * - ``tb_top_bcast``
      - 2 x 3
      - five domains written with 'h26e one at a time and with 'h34d in one broadcast, both times
@@ -2819,3 +2829,14 @@ on ``tb_top_smoke`` as ``make lint-tb-small`` runs it. The mode change cases dep
 because no port shows that the SIGN is still queued when the write lands. The CFG packets leave
 the tester right behind the SIGN, while the 24 shift cycles ahead of it take 3.84 us with the
 5 ns core clock of the harness.
+
+With ``unload_open.tam`` added and the reference model changed to predict no capture once an unload
+has moved a pattern's stimulus, ``tb_top_sign_meet`` was run the same way on the RTL of commit
+372d645. It closed with ``2623 passed, 0 failed`` on seeds 1, 2 and 3, so the design gave the outcome
+of the interface specification (Unload) for an UNLOAD in the middle of a load in all three response
+modes. On the same simulator ``tb_top_sign_smoke`` closed with ``167 passed, 0 failed``,
+``tb_top_sign_void`` with ``574 passed, 0 failed`` and ``tb_top_errors`` with
+``727 passed, 0 failed`` on seed 1, and ``tb_top_hunt_signature`` closed with
+``2039 passed, 0 failed`` on seeds 1 and 2. The changed environment passed Verilator ``-Wall`` on
+``tb_top_smoke`` as ``make lint-tb-small`` runs it. Neither hunt run sent an UNLOAD inside an
+open pattern.
