@@ -101,9 +101,10 @@ Weaknesses
        pattern start, because the unload also disturbs the pattern's stimulus. Aborting the pattern
        and setting the void flag would report such a program better. ``tb_top_sign_meet``
        (``unload_open.tam``) sends one in the middle of a load in each of the three response modes,
-       and the design gave the outcome of the specification on seeds 1, 2 and 3. The patterns hold no response for
-       the moved stimulus that the LAUNCH captures, so the test checks the next load only for being
-       compared or compacted and for a check that is not void, and not for its failing bits.
+       and the design gave the outcome of the specification on seeds 1, 2 and 3. The patterns hold
+       no response for the moved stimulus that the LAUNCH captures, so the test checks the next
+       load only for being compared or compacted and for a check that is not void, and not for its
+       failing bits.
    * - signature logic timing
      - the endpoint with signature compaction (commit 7b7753b) and the sequencer with SIGN (commit
        e97e79f) pass ``make pnr`` of their units (Verification, Sign-off runs). The later change of

@@ -2830,13 +2830,13 @@ because no port shows that the SIGN is still queued when the write lands. The CF
 the tester right behind the SIGN, while the 24 shift cycles ahead of it take 3.84 us with the
 5 ns core clock of the harness.
 
-With ``unload_open.tam`` added and the reference model changed to predict no capture once an unload
-has moved a pattern's stimulus, ``tb_top_sign_meet`` was run the same way on the RTL of commit
-372d645. It closed with ``2623 passed, 0 failed`` on seeds 1, 2 and 3, so the design gave the outcome
-of the interface specification (Unload) for an UNLOAD in the middle of a load in all three response
-modes. On the same simulator ``tb_top_sign_smoke`` closed with ``167 passed, 0 failed``,
-``tb_top_sign_void`` with ``574 passed, 0 failed`` and ``tb_top_errors`` with
-``727 passed, 0 failed`` on seed 1, and ``tb_top_hunt_signature`` closed with
+With ``unload_open.tam`` added and the reference model changed to predict no capture once an
+unload has moved a pattern's stimulus, ``tb_top_sign_meet`` was run the same way on the RTL of
+commit 372d645. It closed with ``2623 passed, 0 failed`` on seeds 1, 2 and 3, so the design gave
+the outcome of the interface specification (Unload) for an UNLOAD in the middle of a load in all
+three response modes. On the same simulator ``tb_top_sign_smoke`` closed with
+``167 passed, 0 failed``, ``tb_top_sign_void`` with ``574 passed, 0 failed`` and
+``tb_top_errors`` with ``727 passed, 0 failed`` on seed 1, and ``tb_top_hunt_signature`` closed with
 ``2039 passed, 0 failed`` on seeds 1 and 2. The changed environment passed Verilator ``-Wall`` on
 ``tb_top_smoke`` as ``make lint-tb-small`` runs it. Neither hunt run sent an UNLOAD inside an
 open pattern.
