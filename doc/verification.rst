@@ -959,10 +959,39 @@ by its exit status and its closing line. The target names every failing run and 
 ``N passed, N failed``. ``HUNT_FIRST`` and ``HUNT_LAST`` set another range of seeds, and a run that
 takes more than ``HUNT_TIMEOUT`` seconds (1800 by default) fails.
 
-``make hunt HUNT_JOBS=6`` on commit 5bd8247, whose RTL and ``tb_top_hunt`` are those of the current
-design but for the place of the APB register offsets, which moved into the package with the same
-values, closed with ``400 passed, 0 failed`` in 740 s. A default run took 4
-to 16 s and a weighted one 8 to 24 s, and the first default run, which includes the build, 52 s.
+``make hunt HUNT_JOBS=3`` on commit 8120ff2, the release candidate with signature compaction,
+closed with ``598 passed, 2 failed`` in 3455 s of wall time and 6568 s of CPU time. It ran under
+``nice -n 5`` beside a layout run and other simulations, with a load of about 14 on the 8 cores. A
+default run took 5 to 33 s, a weighted one 11 to 48 s and a signature one 5 to 21 s (medians 13,
+24 and 11 s), and the first default run, which includes the build of 86 s, took 97 s. In both
+failing runs the design answered as the interface specification allows, and the reference model
+is at fault (Known issues, Weaknesses).
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - stimulus
+     - expected by the model
+     - seen
+   * - default, seed 129
+     - ``clock stop ep=2 busy``, then a CLEAR to every domain and later a SIGN with CHECK to the
+       group of endpoint 2
+     - missed check count 3 in the next domain-down STATUS_RSP of endpoint 2, because the model
+       takes the domain as down at the stop and so keeps the two misses counted before the CLEAR
+     - 1. The CLEAR was the fifth packet after the stop, so it can reach the endpoint before its
+       heartbeat timeout of 256 network cycles has run out. The domain is then still up, and the
+       endpoint clears its missed check count (Registers). All 14 failed checks are this difference
+       of 2 in the later answers of endpoint 2.
+   * - weighted, seed 167
+     - a SIGN with CHECK and REPORT clear to the group of endpoint 3, then
+       ``core_reset ep=3 hold after=24``
+     - dropped count 0 in the domain-down STATUS_RSP of endpoint 3, because the model executes the
+       SIGN at an up domain
+     - 1. The core reset asserted 24 ns after the SIGN had left the tester, so the SIGN can reach
+       the endpoint after it, and a SIGN with both flags clear that reaches a down domain counts one
+       dropped command (Domain down). The second failed check is the same count in the next answer.
+
 Before the slicer opened a pattern with its group's first word, seeds 3, 4, 6, 8, 9 and 10 of the
 default configuration and 115 of seeds 11 to 200 failed on that fault alone (status word 3).
 
