@@ -581,6 +581,7 @@ class ctm_env;
               rsp
           ))) begin
         check(1, expected.what);
+        if (!root) model.answer_seen(expected, rsp);
         pop(root, rsp.source);
         return;
       end
@@ -616,6 +617,7 @@ class ctm_env;
       end
       if (expected.wrap_before != null) model.hit("WRAP right after a reset answered domain-down");
       model.ep[rsp.source].dropped_known = 0;
+      model.ep[rsp.source].stop_window = 0;
 
       // The packet was dropped, so the wrapper is back where it was before it
       if (expected.wrap_before != null && expected.chunks_seen == 0) begin
@@ -1330,7 +1332,7 @@ class ctm_env;
         foreach (eps[i]) begin
           if (tokens[1] == "stop") begin
             core_clk_run[eps[i]] = 0;
-            model.domain_down(eps[i], !flag(tokens, "busy"));
+            model.clock_stop(eps[i], !flag(tokens, "busy"));
           end else begin
             core_clk_run[eps[i]] = 1;
             model.domain_up(eps[i]);

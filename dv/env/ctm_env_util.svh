@@ -257,6 +257,11 @@ class ctm_exp;
   bit optional;
   ctm_exp alternative;
 
+  // The alternative is the missed count after a CLEAR that may have run at a stopped domain, and
+  // the dropped count is a range while a SIGN may have been dropped after a core reset
+  bit clear_choice;
+  bit dropped_choice;
+
   // Data word checked against a range, the upper end set when the response arrives
   int range_word = -1;
   longint unsigned range_low;
@@ -336,6 +341,36 @@ class ctm_exp;
       value = (data[word] >> lsb) & limit;
       add_field(word, lsb, width, value, value + amount > limit ? limit : value + amount);
     end
+  endfunction
+
+  // Accept any value of a range field
+  function void open_field(int word, int lsb);
+    foreach (field_word[i]) begin
+      if (field_word[i] != word || field_lsb[i] != lsb) continue;
+      field_low[i]  = 0;
+      field_high[i] = (longint'(1) << field_width[i]) - 1;
+    end
+  endfunction
+
+  // Narrow a range field to one value
+  function void set_field(int word, int lsb, longint value);
+    foreach (field_word[i]) begin
+      if (field_word[i] != word || field_lsb[i] != lsb) continue;
+      field_low[i]  = value;
+      field_high[i] = value;
+    end
+  endfunction
+
+  // Check the alternative's data and fields from now on, keeping this answer's bookkeeping
+  function void take_alternative();
+    data = alternative.data;
+    care = alternative.care;
+    field_word = alternative.field_word;
+    field_lsb = alternative.field_lsb;
+    field_width = alternative.field_width;
+    field_low = alternative.field_low;
+    field_high = alternative.field_high;
+    alternative = null;
   endfunction
 
   function bit code_ok(bit [7:0] value);

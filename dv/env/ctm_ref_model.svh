@@ -9,11 +9,11 @@ typedef enum int {
   PatSkip
 } pat_state_e;
 
-// A SIGN with CHECK or REPORT that no later answer has confirmed yet, and the outcomes that its
-// check could have
+// A SIGN that no later answer has confirmed yet, and the outcomes that its check could have
 class ctm_sign_record;
   int serial;
   bit check;
+  bit report;
   bit counted;
   bit could_pass;
   bit could_fail;
@@ -45,6 +45,18 @@ class ctm_ep_model;
   bit dropped_known;
   bit missed;
   bit missed_known;
+
+  // Dropped commands that a SIGN without CHECK or REPORT may add when it reaches the endpoint
+  // after a core reset, until a status answer shows the count
+  int dropped_slack;
+
+  // A stopped clock is found only when the heartbeat timeout runs out, so a CLEAR sent in that
+  // window may still clear the missed checks counted before the stop (stop_low to stop_high).
+  // The window closes at the first domain-down answer, and the choice when an answer shows it.
+  bit stop_window;
+  bit clear_open;
+  int stop_low;
+  int stop_high;
 
   // Core side registers and committed results
   bit [15:0] common[NumCommon];
@@ -177,6 +189,9 @@ class ctm_ep_model;
     timeout = 256;
     dropped = 0;
     dropped_known = 1;
+    dropped_slack = 0;
+    stop_window = 0;
+    clear_open = 0;
     missed = 0;
     missed_known = 1;
     missed_low = 0;
@@ -483,10 +498,15 @@ class ctm_ref_model;
   // still owed may count commands dropped after its query
   function void drop_unknown(int e);
     ep[e].dropped_known = 0;
+    ep[e].dropped_slack = 0;
     foreach (ep_q[e][i]) begin
       if (ep_q[e][i].kind != RspStatus || ep_q[e][i].care.size() != 5) continue;
       ep_q[e][i].care[4][15:0] = '0;
-      if (ep_q[e][i].alternative != null) ep_q[e][i].alternative.care[4][15:0] = '0;
+      ep_q[e][i].open_field(4, 0);
+      if (ep_q[e][i].alternative != null) begin
+        ep_q[e][i].alternative.care[4][15:0] = '0;
+        ep_q[e][i].alternative.open_field(4, 0);
+      end
     end
   endfunction
 
@@ -566,10 +586,15 @@ class ctm_ref_model;
           if (first_missed == 8'hFF) first_missed = e;
           s.missed = 1;
           drop_unknown(e);
+          if (address == RegClear && s.stop_window) begin
+            hit("CLEAR while a stopped domain may be up");
+            s.clear_open = 1;
+          end
           continue;
         end
         if (address == RegClear) begin
           s.clear_results();
+          s.clear_open = 0;
 
           // A miss that the network side has not counted yet may land after the clear
           s.missed_low  = 0;
@@ -825,12 +850,36 @@ class ctm_ref_model;
     bit [31:0] care0;
     bit first_ok;
     s = ep[e];
+
+    // Predict the missed count with and without a CLEAR that may have cleared it
+    if (s.clear_open && !(s.maybe_down && !s.down)) begin
+      s.clear_open = 0;
+      rsp = ep_status(e, tag);
+      s.missed_low -= s.stop_low;
+      s.missed_high -= s.stop_high;
+      rsp.alternative = ep_status(e, tag);
+      s.missed_low += s.stop_low;
+      s.missed_high += s.stop_high;
+      s.clear_open = 1;
+      rsp.clear_choice = 1;
+      return rsp;
+    end
+
+    // The alternative already covers a domain coming up, so both missed counts go into one range
     if (s.maybe_down && !s.down) begin
+      bit clear_open;
+      int missed_low;
+      clear_open = s.clear_open;
+      missed_low = s.missed_low;
+      if (clear_open) s.missed_low -= s.stop_low;
+      s.clear_open = 0;
       s.maybe_down = 0;
       s.down = 1;
       rsp = ep_status(e, tag);
       s.down = 0;
       rsp.alternative = ep_status(e, tag);
+      s.clear_open = clear_open;
+      s.missed_low = missed_low;
       return rsp;
     end
     rsp = new(RspStatus, e, $sformatf("STATUS_RSP of endpoint %0d", e));
@@ -843,6 +892,7 @@ class ctm_ref_model;
       rsp.add(0);
       rsp.add(0);
       rsp.add({16'h0, 16'(s.dropped)}, {16'hFFFF, s.dropped_known ? 16'hFFFF : 16'h0});
+      add_dropped(rsp, s);
       add_count(rsp, 4, 16, 16, s.missed_low, s.missed_high);
       return rsp;
     end
@@ -882,8 +932,64 @@ class ctm_ref_model;
     rsp.add({16'(s.unchecked), 16'(s.aborts)}, {
             s.unchecked_known ? 16'hFFFF : 16'h0, s.aborts_known ? 16'hFFFF : 16'h0});
     rsp.add({16'h0, 16'(s.dropped)}, {16'hFFFF, s.dropped_known ? 16'hFFFF : 16'h0});
+    add_dropped(rsp, s);
     add_count(rsp, 4, 16, 16, s.missed_low, s.missed_high);
     return rsp;
+  endfunction
+
+  // Check the dropped count against its range while a SIGN may have been dropped after a reset
+  function void add_dropped(ctm_exp rsp, ctm_ep_model s);
+    if (!s.dropped_known || s.dropped_slack == 0) return;
+    rsp.add_field(4, 0, 16, s.dropped, saturate16(s.dropped + s.dropped_slack));
+    rsp.dropped_choice = 1;
+  endfunction
+
+  // Take what an endpoint answer that agreed with its prediction shows about the open choices
+  function void answer_seen(ctm_exp expected, ctm_rsp rsp);
+    ctm_ep_model s;
+    bit kept;
+    bit cleared;
+    int value;
+    s = ep[rsp.source];
+
+    // Close the window of a stopped clock at the first domain-down answer
+    if ((rsp.kind == RspStatus && rsp.code == 1) || (rsp.kind == RspSign && rsp.code == SignDown))
+      s.stop_window = 0;
+
+    // Settle a CLEAR that may have run at a stopped domain
+    if (expected.clear_choice && s.clear_open) begin
+      kept = expected.agrees(rsp);
+      cleared = expected.alternative.agrees(rsp);
+      if (kept != cleared) begin
+        hit(cleared ? "CLEAR ran at a stopped domain" : "CLEAR missed at a stopped domain");
+        s.clear_open = 0;
+        if (cleared) begin
+          s.missed_low -= s.stop_low;
+          s.missed_high -= s.stop_high;
+        end
+        foreach (ep_q[rsp.source][i]) begin
+          ctm_exp other;
+          other = ep_q[rsp.source][i];
+          if (!other.clear_choice) continue;
+          if (cleared) other.take_alternative();
+          else other.alternative = null;
+          other.clear_choice = 0;
+        end
+      end
+    end
+
+    // Settle the dropped count
+    if (expected.dropped_choice && s.dropped_known && s.dropped_slack != 0) begin
+      value = rsp.data[4][15:0];
+      if (value != s.dropped) hit("SIGN dropped after a core reset");
+      s.dropped = value;
+      s.dropped_slack = 0;
+      foreach (ep_q[rsp.source][i]) begin
+        if (ep_q[rsp.source][i].dropped_choice) ep_q[rsp.source][i].set_field(4, 0, value);
+        if (ep_q[rsp.source][i].alternative != null)
+          ep_q[rsp.source][i].alternative.set_field(4, 0, value);
+      end
+    end
   endfunction
 
   // A count field, exact when its range holds one value
@@ -1093,7 +1199,7 @@ class ctm_ref_model;
       if (s.maybe_down) begin
         hit("SIGN while the domain may be coming up");
         if (!check && !report) drop_unknown(e);
-        if (record != null) retire(e, record);
+        else retire(e, record);
         s.misr_known = 0;
         s.void_known = 0;
       end
@@ -1129,12 +1235,16 @@ class ctm_ref_model;
     s.misr_known = 1;
     s.void_flag = 0;
     s.void_known = 1;
-    if (!check && !report) return null;
 
     record = new();
     s.signs_sent++;
     record.serial = s.signs_sent;
     record.check = check;
+    record.report = report;
+    if (!check && !report) begin
+      s.signs_open.push_back(record);
+      return record;
+    end
     record.counted = check;
     record.fail_before = s.fail;
     if (check) begin
@@ -1193,6 +1303,7 @@ class ctm_ref_model;
     ctm_ep_model s;
     bit sure;
     s = ep[e];
+    if (!record.check && !record.report) return;
     sure = record.could_pass + record.could_fail + record.could_void == 1;
     if (record.counted) begin
       if (record.could_void && sure) s.void_low--;
@@ -1217,7 +1328,12 @@ class ctm_ref_model;
   function void retire_open(int e, bit network_alive);
     ctm_ep_model s;
     s = ep[e];
-    if (s.signs_open.size() != 0) hit("SIGN outstanding at a flush");
+    foreach (s.signs_open[i]) begin
+      if (s.signs_open[i].check || s.signs_open[i].report) begin
+        hit("SIGN outstanding at a flush");
+        break;
+      end
+    end
     foreach (s.signs_open[i]) retire(e, s.signs_open[i], network_alive);
     s.signs_open.delete();
   endfunction
@@ -1651,10 +1767,24 @@ class ctm_ref_model;
     foreach (ep_q[e][i]) if (ep_q[e][i].kind == RspWrap) ep_q[e][i].down_ok = 1;
   endfunction
 
+  // A stopped clock, which the endpoint finds only when its heartbeat timeout runs out
+  function void clock_stop(int e, bit quiet);
+    ctm_ep_model s;
+    s = ep[e];
+    if (s.down) return;
+    if (!s.clear_open) begin
+      s.stop_low  = s.missed_low;
+      s.stop_high = s.missed_high;
+      s.stop_window = 1;
+    end
+    domain_down(e, quiet);
+  endfunction
+
   function void domain_up(int e);
     ctm_ep_model s;
     s = ep[e];
     s.down = 0;
+    s.stop_window = 0;
     s.maybe_down = 1;
     s.come_up_pending = 1;
     s.state = PatSkip;
@@ -1678,6 +1808,27 @@ class ctm_ref_model;
       s.launches_confirmed = s.launches;
       s.captures_confirmed = s.captures;
     end
+    // A SIGN without CHECK or REPORT that no answer has confirmed may reach the endpoint after the
+    // reset has asserted and count one dropped command
+    if (!s.down) begin
+      foreach (s.signs_open[i]) begin
+        if (s.signs_open[i].check || s.signs_open[i].report || !s.dropped_known) continue;
+        hit("SIGN without flags ahead of a core reset");
+        s.dropped_slack++;
+
+        // Widen the status answers owed behind the SIGN, which take the count after it
+        foreach (ep_q[e][j]) begin
+          ctm_exp owed;
+          owed = ep_q[e][j];
+          if (owed.kind != RspStatus || owed.care.size() != 5) continue;
+          if (owed.signs_ahead < s.signs_open[i].serial) continue;
+          owed.widen(4, 0, 16, 1);
+          owed.dropped_choice = 1;
+          if (owed.alternative != null) owed.alternative.widen(4, 0, 16, 1);
+        end
+      end
+    end
+    s.stop_window = 0;
     domain_down(e, 1);
     if (s.common[RegTileCtl] != 0) begin
       s.captures_at_ctl = s.captures;
