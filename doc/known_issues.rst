@@ -19,11 +19,6 @@ form ``:tb_name: reason`` are read by ``make test``.
    although every shift entry of the pattern is queued (Weaknesses, stall counted after a SIGN in
    mid-pattern).
 
-``make hunt`` on commit 8120ff2 fails two of its 600 runs, seed 129 of the default configuration and
-seed 167 of the weighted one, on the two faults of the reference model given below (Weaknesses,
-CLEAR after a busy clock stop and SIGN without flags ahead of a core reset). ``make test`` runs
-neither seed.
-
 Targets not met
 ---------------
 
@@ -65,8 +60,8 @@ Features not built or not passing
 Every feature of the interface specification is built, signature compaction included. Signature
 compaction has not yet been through the sign-off runs of a release (``make synth``, ``make timing``,
 ``make gate`` and ``make targets-full`` on one commit, and ``make pnr`` of every changed unit), as
-the README's Release status gives. ``make hunt`` has run on commit 8120ff2, with the two failing
-runs listed under Failing tests.
+the README's Release status gives. ``make hunt`` has run on commit 8120ff2, and its two failing
+runs were faults of the reference model, now fixed (Verification, make hunt).
 
 Weaknesses
 ----------
@@ -423,21 +418,6 @@ Weaknesses
        queued markers count, so the reference model stops checking the endpoint's abort and
        unchecked counts from that reset until the next CLEAR, unless an answer to a later command
        has confirmed the markers first.
-   * - CLEAR after a busy clock stop
-     - the model takes a domain as down as soon as a program stops its clock with ``busy``, but the
-       endpoint finds the loss only when its heartbeat timeout has run out. A CLEAR that reaches the
-       endpoint in that time clears its missed check count (interface specification, Registers),
-       while the model keeps the count, so it expects the misses counted before the CLEAR in every
-       later answer (seed 129 of ``make hunt``, default configuration). The model should accept
-       either count until an answer shows the domain down.
-   * - SIGN without flags ahead of a core reset
-     - a SIGN with CHECK and REPORT clear that a program sends just before a core reset can reach
-       the endpoint after the reset has asserted, where it counts one dropped command (interface
-       specification, Domain down). The model tracks only SIGNs with CHECK or REPORT for this race,
-       executes the others at once and keeps the dropped count exact, so it fails on one dropped
-       command more (seed 167 of ``make hunt``, weighted configuration, with the reset 24 ns after
-       the SIGN). The model should leave the dropped count open when such a SIGN may still be on its
-       way.
    * - signature cover points of the hunt
      - ``tb_top_hunt`` counts the response mode at a load, the SIGN_RSP codes, the missed checks and
        the events that set a void flag from the reference model's state around each program line.

@@ -1001,8 +1001,11 @@ closed with ``598 passed, 2 failed`` in 3455 s of wall time and 6568 s of CPU ti
 ``nice -n 5`` beside a layout run and other simulations, with a load of about 14 on the 8 cores. A
 default run took 5 to 33 s, a weighted one 11 to 48 s and a signature one 5 to 21 s (medians 13,
 24 and 11 s), and the first default run, which includes the build of 86 s, took 97 s. In both
-failing runs the design answered as the interface specification allows, and the reference model
-is at fault (Known issues, Weaknesses).
+failing runs the design answered as the interface specification allows. Both failures were faults
+of the reference model and are fixed in the model. Until an answer of the endpoint shows which
+case happened, the model now accepts both missed check counts after a CLEAR sent before a stopped
+clock has been found, and up to one more dropped command for each SIGN without CHECK or REPORT that
+a core reset can overtake. The whole ``make hunt`` is rerun on the release commit.
 
 .. list-table::
    :header-rows: 1
