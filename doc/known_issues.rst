@@ -418,6 +418,12 @@ Weaknesses
        queued markers count, so the reference model stops checking the endpoint's abort and
        unchecked counts from that reset until the next CLEAR, unless an answer to a later command
        has confirmed the markers first.
+   * - CLEAR at a stopped clock left open
+     - the reference model accepts both missed check counts after a CLEAR sent before the endpoint
+       has found a stopped clock, and keeps the one that the first answer telling them apart shows.
+       A status answer that may come from a restarted domain still coming up is checked against one
+       range that spans both counts. A second clock stop before that answer opens no new window, so
+       the model takes a CLEAR sent behind it as missed.
    * - signature cover points of the hunt
      - ``tb_top_hunt`` counts the response mode at a load, the SIGN_RSP codes, the missed checks and
        the events that set a void flag from the reference model's state around each program line.
