@@ -683,11 +683,12 @@ Testbenches
        no overflow
    * - ``tb_top_lifo``
      - 2 x 3, wrapped
-     - the LIFO example of "Design of an IEEE 1500 wrapper for NoC resource nodes" (section 3.4):
-       WS_INTEST loaded and read back, 31h and then A8h pushed by update, transfer, update, then two
-       pops with capture that return A8h and then 31h in WRAP_DATA, once with one packet per
-       vector and once with the whole sequence in one line (``wir ep=131 WS_INTEST; wbr ep=131
-       load=v1; update; transfer; update; capture``)
+     - ``tb_top_wrap`` with ``lifo.tam``, the LIFO example of "Design of an IEEE 1500 wrapper for
+       NoC resource nodes" (section 3.4): WS_INTEST loaded and read back, 31h and then A8h pushed
+       by update, transfer, update, then two pops with capture that return A8h and then 31h in
+       WRAP_DATA, once with one packet per vector and once with the whole sequence in one line
+       (``wir ep=131 WS_INTEST; wbr ep=131 load=v1; update; transfer; update; capture``). The
+       program shifts no scan chain, so the chain lengths of ``tb_top_wrap`` do not change it
    * - ``tb_top_lifo_clock``
      - 2 x 3, wrapped
      - ``lifo.tam``, ``wrap.tam`` and ``lifo_clock.tam`` in turn with the LIFO's functional clock
@@ -820,7 +821,7 @@ A test folder holds either a module of its own name that sets the parameters of 
 ``ctm_tb_top_mem``, or a file ``build`` that names the folder whose simulator it runs, with its
 program given in ``args``. ``tb_top_errors``, ``tb_top_egress_reset``, ``tb_top_held_reset``,
 ``tb_top_unload_pause`` and the six ``tb_top_sign_*`` folders run the
-simulator of ``tb_top_resets``, ``tb_top_wrap_order`` runs that of
+simulator of ``tb_top_resets``, ``tb_top_wrap_order`` and ``tb_top_lifo`` run that of
 ``tb_top_wrap``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3``, ``tb_top_hunt_signature`` and
 ``tb_top_hunt_reset_cut`` run that of ``tb_top_hunt``, ``tb_mem_errors``, ``tb_mem_sign``,
 ``tb_mem_rate``, ``tb_mem_rate_burst`` and ``tb_mem_ring_rate`` run that of ``tb_mem_host``, and
