@@ -62,6 +62,9 @@ build_simulator() {
   # split. Verilator joins the split files into one compile unit per build job, so a copy of the
   # repository with one changed line recompiles only the units that hold a changed file, provided
   # it builds with the same number of jobs. A file list can set its own unit count instead.
+  # Verilator's slow-path files are compiled at -O0 and the rest at -O1. They hold the code that
+  # runs once, such as the constructors and the coverage point tables, so this halves the compile
+  # time of a top-level testbench without slowing its run.
   local csrc
   csrc=$(cd "$root" && find "dv/$build" dv/common -maxdepth 1 -name '*.c' 2>/dev/null | sort)
   echo "[$name] building $build${coverage_args:+ with coverage}"
@@ -69,7 +72,8 @@ build_simulator() {
   (cd "$root" && CTM_ROOT=. verilator --binary --timing --assert -j "${BUILD_JOBS:-4}" -O2 \
     --output-split 5000 --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style -Wno-SYNCASYNCNET "${coverage_args[@]}" \
-    -CFLAGS "-O1 -I$root/dv/common" -LDFLAGS "-lz" \
+    -CFLAGS "-I$root/dv/common" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+    -LDFLAGS "-lz" \
     -f "dv/$build/files.f" $csrc \
     --top-module "$build" --Mdir "$build_out/obj" -o "$build") >"$build_out/build.log" 2>&1 || {
     tail -n 30 "$build_out/build.log"
