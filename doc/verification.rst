@@ -829,6 +829,15 @@ simulator of ``tb_top_resets``, ``tb_top_wrap_order`` and ``tb_top_lifo`` run th
 that of ``tb_axi_host``. The ``args`` of a folder may give its own ``+seed``, which then draws the
 program in place of ``SEED``.
 
+``scripts/run_test.sh`` compiles the C++ that Verilator writes for code run only once, such as the
+constructors and the coverage point tables, at ``-O0`` and the rest at ``-O1``. Built with coverage
+at two build jobs and run on seed 1, ``tb_top_resets`` took 95 s of CPU time against 213 s with
+``-O1`` throughout, ``tb_top_smoke`` 88 s against 221 s and ``tb_top_wrap`` 116 s against 276 s
+(``make test-tb_top_resets``, ``make test-tb_top_smoke``, ``make test-tb_top_wrap``). The run logs
+and coverage data of these three, ``tb_top_wrap_order``, ``tb_top_lifo``, ``tb_top_unload_pause``
+and ``tb_endpoint`` were the same from both builds. A unit testbench has little such code, and
+``tb_endpoint`` and its mutant M020 took the same time either way.
+
 ``tb_top_hunt`` draws its program from its seed with the odds below, each set by a plusarg. At each
 step it first draws whether to launch some of the groups whose patterns are loaded, and otherwise
 draws a step kind in proportion to the weights. The defaults draw the program of ``make test``, so
