@@ -833,10 +833,12 @@ program in place of ``SEED``.
 constructors and the coverage point tables, at ``-O0`` and the rest at ``-O1``. Built with coverage
 at two build jobs and run on seed 1, ``tb_top_resets`` took 95 s of CPU time against 213 s with
 ``-O1`` throughout, ``tb_top_smoke`` 88 s against 221 s and ``tb_top_wrap`` 116 s against 276 s
-(``make test-tb_top_resets``, ``make test-tb_top_smoke``, ``make test-tb_top_wrap``). The run logs
-and coverage data of these three, ``tb_top_wrap_order``, ``tb_top_lifo``, ``tb_top_unload_pause``
-and ``tb_endpoint`` were the same from both builds. A unit testbench has little such code, and
-``tb_endpoint`` and its mutant M020 took the same time either way.
+(``make test-tb_top_resets``, ``make test-tb_top_smoke``, ``make test-tb_top_wrap``). The
+full-size ``tb_top_targets``, built without coverage, took 2037 s against 2388 s, of which its run
+took 570 s and 564 s (``make test-tb_top_targets``). The run logs of these four,
+``tb_top_wrap_order``, ``tb_top_lifo``, ``tb_top_unload_pause`` and ``tb_endpoint``, and the
+coverage data of all but ``tb_top_targets``, were the same from both builds. A unit testbench has little such code, and ``tb_endpoint`` and its mutant M020
+took about the same time either way.
 
 ``tb_top_hunt`` draws its program from its seed with the odds below, each set by a plusarg. At each
 step it first draws whether to launch some of the groups whose patterns are loaded, and otherwise

@@ -64,7 +64,7 @@ build_simulator() {
   # it builds with the same number of jobs. A file list can set its own unit count instead.
   # Verilator's slow-path files are compiled at -O0 and the rest at -O1. They hold the code that
   # runs once, such as the constructors and the coverage point tables, so this halves the compile
-  # time of a top-level testbench without slowing its run.
+  # time of a top-level testbench with coverage without slowing its run.
   local csrc
   csrc=$(cd "$root" && find "dv/$build" dv/common -maxdepth 1 -name '*.c' 2>/dev/null | sort)
   echo "[$name] building $build${coverage_args:+ with coverage}"

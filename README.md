@@ -141,7 +141,7 @@ mutants run two nice steps below it, with two parts of lint at a time and four m
 of them fails. Testbenches are built with Verilator's split C++ output through ccache, so a mutant's
 copy recompiles only the files that its changed line reaches. The C++ that runs only once, such as
 the constructors and the coverage point tables, is compiled at `-O0` and the rest at `-O1`, which
-halves the compile time of a top-level testbench. `.ci/run` sets `CTM_PRUNE_OBJECTS=1`,
+halves the compile time of a top-level testbench built with coverage. `.ci/run` sets `CTM_PRUNE_OBJECTS=1`,
 which keeps only each test's simulator once it is built, and each mutant's copy drops its build
 once judged, so the run needs a few GB of disk rather than the 27 GB of every object file. Every testbench but the full-size
 `tb_top_targets` is built with coverage unless `CTM_COVERAGE=0` is set.
