@@ -720,11 +720,12 @@ Testbenches
        no overflow
    * - ``tb_top_lifo``
      - 2 x 3, wrapped
-     - the LIFO example of "Design of an IEEE 1500 wrapper for NoC resource nodes" (section 3.4):
-       WS_INTEST loaded and read back, 31h and then A8h pushed by update, transfer, update, then two
-       pops with capture that return A8h and then 31h in WRAP_DATA, once with one packet per
-       vector and once with the whole sequence in one line (``wir ep=131 WS_INTEST; wbr ep=131
-       load=v1; update; transfer; update; capture``)
+     - ``tb_top_wrap`` with ``lifo.tam``, the LIFO example of "Design of an IEEE 1500 wrapper for
+       NoC resource nodes" (section 3.4): WS_INTEST loaded and read back, 31h and then A8h pushed
+       by update, transfer, update, then two pops with capture that return A8h and then 31h in
+       WRAP_DATA, once with one packet per vector and once with the whole sequence in one line
+       (``wir ep=131 WS_INTEST; wbr ep=131 load=v1; update; transfer; update; capture``). The
+       program shifts no scan chain, so the chain lengths of ``tb_top_wrap`` do not change it
    * - ``tb_top_lifo_clock``
      - 2 x 3, wrapped
      - ``lifo.tam``, ``wrap.tam`` and ``lifo_clock.tam`` in turn with the LIFO's functional clock
@@ -857,13 +858,24 @@ A test folder holds either a module of its own name that sets the parameters of 
 ``ctm_tb_top_mem``, or a file ``build`` that names the folder whose simulator it runs, with its
 program given in ``args``. ``tb_top_errors``, ``tb_top_egress_reset``, ``tb_top_held_reset``,
 ``tb_top_unload_pause`` and the six ``tb_top_sign_*`` folders run the
-simulator of ``tb_top_resets``, ``tb_top_wrap_order`` runs that of
+simulator of ``tb_top_resets``, ``tb_top_wrap_order`` and ``tb_top_lifo`` run that of
 ``tb_top_wrap``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3``, ``tb_top_hunt_signature`` and
 ``tb_top_hunt_reset_cut`` run that of ``tb_top_hunt``, ``tb_mem_errors``, ``tb_mem_sign``,
 ``tb_mem_rate``, ``tb_mem_rate_burst`` and ``tb_mem_ring_rate`` run that of ``tb_mem_host``, and
 ``tb_axi_rate`` and ``tb_axi_rate_burst`` run
 that of ``tb_axi_host``. The ``args`` of a folder may give its own ``+seed``, which then draws the
 program in place of ``SEED``.
+
+``scripts/run_test.sh`` compiles the C++ that Verilator writes for code run only once, such as the
+constructors and the coverage point tables, at ``-O0`` and the rest at ``-O1``. Built with coverage
+at two build jobs and run on seed 1, ``tb_top_resets`` took 95 s of CPU time against 213 s with
+``-O1`` throughout, ``tb_top_smoke`` 88 s against 221 s and ``tb_top_wrap`` 116 s against 276 s
+(``make test-tb_top_resets``, ``make test-tb_top_smoke``, ``make test-tb_top_wrap``). The
+full-size ``tb_top_targets``, built without coverage, took 2037 s against 2388 s, of which its run
+took 570 s and 564 s (``make test-tb_top_targets``). The run logs of these four,
+``tb_top_wrap_order``, ``tb_top_lifo``, ``tb_top_unload_pause`` and ``tb_endpoint``, and the
+coverage data of all but ``tb_top_targets``, were the same from both builds. A unit testbench has little such code, and ``tb_endpoint`` and its mutant M020
+took about the same time either way.
 
 ``tb_top_hunt`` draws its program from its seed with the odds below, each set by a plusarg. At each
 step it first draws whether to launch some of the groups whose patterns are loaded, and otherwise
