@@ -15,6 +15,9 @@ form ``:tb_name: reason`` are read by ``make test``.
    the first read beat 500 cycles after its request (Targets not met).
 :tb_axi_rate: the same measurement on the reader alone misses one word per cycle in the same way
    (Targets not met).
+:tb_ep_sign_stall: a SIGN in the middle of a pattern counts one stall at dividers 1, 2, 4 and 6,
+   although every shift entry of the pattern is queued (Weaknesses, stall counted after a SIGN in
+   mid-pattern).
 
 Targets not met
 ---------------
@@ -55,10 +58,11 @@ Features not built or not passing
 ---------------------------------
 
 Every feature of the interface specification is built, signature compaction included. Signature
-compaction has not yet been through the sign-off runs of a release (``make synth``, ``make timing``,
-``make gate`` and ``make hunt`` on one commit, and ``make pnr`` of every changed unit), as the
-README's Release status gives. ``make targets-full`` passed on commit 8120ff2 with seeds 1, 2 and
-3 (Verification, Full-size targets).
+compaction has not yet been through the sign-off runs of a release (``make synth``, ``make timing``
+and ``make gate`` on one commit, and ``make pnr`` of every changed unit), as the README's Release
+status gives. ``make hunt`` has run on commit 8120ff2, and its two failing runs were faults of the
+reference model, now fixed (Verification, make hunt). ``make targets-full`` passed on commit 8120ff2
+with seeds 1, 2 and 3 (Verification, Full-size targets).
 
 Weaknesses
 ----------
@@ -72,14 +76,52 @@ Weaknesses
      - a SIGN waits for the shift and compare pipelines to drain, and no command is dispatched from
        its take until its completion has been written. A SIGN between the shift cycles of a pattern
        therefore leaves at least six core cycles without a pulse, more while the response queue is
-       full, and counts no stall. The stall target of the interface specification is measured
-       without SIGNs inside patterns.
+       full. The stall target of the interface specification is measured without SIGNs inside
+       patterns.
+   * - stall counted after a SIGN in mid-pattern
+     - the take of a SIGN pops both of its entries from the two-entry command buffer of
+       ``ctm_ep_core`` at once (``consume_pair``), and the buffer takes no entry in that cycle
+       because it is full, so it is empty in the next core cycle. ``ctm_ep_shift`` counts a stall at
+       a pulse slot where ``head_valid_i`` is low, and ``head_valid_i`` covers a running wrapper
+       operation but not ``sign_busy``. The take waits for the shift and compare pipelines to drain,
+       so at dividers up to 6 the cycle after it is a pulse slot, and one stall is counted although
+       the next shift entry is already in the queue. ``tb_ep_sign_stall`` finds one such stall at
+       dividers 1, 2, 4 and 6 and none at 8, and none for a STATUS in the same place, whose take
+       leaves an entry in the buffer. The interface specification (Scan shifting) counts a stall
+       only where the data has not arrived, so the stall count of a core with SIGNs inside its
+       patterns is one too high per SIGN. The unit model of ``tb_ep_core`` accepts a range of stalls
+       around such a SIGN and ``tb_endpoint`` does not check the stall count, so both pass. A fix,
+       such as treating ``sign_busy`` like a running wrapper operation in ``head_valid_i``, is not
+       made because the RTL is frozen for the release.
+   * - UNLOAD inside an open pattern
+     - ``ctm_ep_shift`` accepts an UNLOAD in the middle of a load. The unload clears chain-valid but
+       leaves the pattern open, and ``compact_q`` of ``ctm_ep_core`` stays set from the pattern
+       start, so the rest of the load compares, or steps the MISR with, scan-out that the unload
+       replaced, and nothing sets the void flag. The check of that interval fails on a good core,
+       and a load in compare mode counts failing bits. The interface specification (Unload) now
+       gives this outcome and says to send an UNLOAD only between a LAUNCH and the group's next
+       pattern start, because the unload also disturbs the pattern's stimulus. Aborting the pattern
+       and setting the void flag would report such a program better. ``tb_top_sign_meet``
+       (``unload_open.tam``) sends one in the middle of a load in each of the three response modes,
+       and the design gave the outcome of the specification on seeds 1, 2 and 3. The patterns hold
+       no response for the moved stimulus that the LAUNCH captures, so the test checks the next
+       load only for being compared or compacted and for a check that is not void, and not for its
+       failing bits.
    * - signature logic timing
      - the endpoint with signature compaction (commit 7b7753b) and the sequencer with SIGN (commit
        e97e79f) pass ``make pnr`` of their units (Verification, Sign-off runs). The later change of
        ``ctm_ep_rsp``, in which each outstanding query keeps its own missed check count, has not
        been laid out. Of ``make synth`` only the endpoint part (``make synth-time-endpoint``) has
        run on the design with signature compaction, and ``make timing`` has not.
+   * - formatting and assertions of the signature RTL
+     - ``verible-verilog-format`` with its default options would rewrite 14 lines of
+       ``ctm_ep_misr.sv``, 18 of ``ctm_ep_core.sv`` (2 before signature compaction) and 11 of
+       ``ctm_sequencer.sv`` (6 before), mostly the port list of ``ctm_ep_misr`` and wrapped
+       assertions, while ``ctm_ep_compare.sv``, ``ctm_ep_slicer.sv``, ``ctm_ep_net.sv`` and ``ctm_ep_rsp.sv`` are
+       unchanged by it. ``ctm_ep_shift.sv`` differed from it before signature compaction as well. No
+       assertion states that the dispatcher of ``ctm_ep_core`` takes no command from the take of a
+       SIGN until its completion has been written, which the Microarchitecture document (Signature
+       register) relies on. The RTL is frozen for the release, so neither is changed.
    * - signature tests
      - no proof covers the MISR or SIGN execution on the core side. ``tb_misr`` tests the MISR
        against its own model, and ``tb_ep_core``, ``tb_endpoint`` and the top-level signature tests
@@ -283,12 +325,6 @@ Weaknesses
    * - clock checks between edges
      - the assertions of ``ctm_sync``, ``ctm_clock_gate`` and ``ctm_clock_merge`` sample at the edges
        of their own clock, so a glitch that starts and ends within one phase is not seen.
-   * - reset of the wrapper proof's testbench
-     - ``tb_fv_wrapper`` holds its reset low from time 0, so the asynchronous resets see no falling
-       edge and the wrapper starts from random state. ``level_after_close`` of ``ctm_wbr_cell2``
-       then fires at the first functional clock edge on seeds 4, 6, 7, 9 and 10 of seeds 1 to 10,
-       on the release design as on this one. ``make formal`` runs seed 1, which passes. The helper
-       flags of the clock and synchronizer checks are two-state, so they start clear in this case.
    * - gate-level smoke test
      - ``gate_smoke`` replaces each cell but the clock gate by its Liberty function, because
        Verilator did not finish on the platform's Verilog cell models at this size. Only the Icarus
@@ -355,6 +391,14 @@ Weaknesses
        masked bits, a defect in a tile or a void or missed check on the 128 tiles.
        ``tb_top_sign_bcast`` runs those cases on the four tiles of the CI fabric, because a second
        full-size simulator beside that of ``tb_top_targets`` does not fit the CI time.
+   * - SIGN behind a response mode change
+     - ``tb_top_sign_meet`` changes the response mode of the tiles while a SIGN waits behind 24
+       shift cycles at divider 32, and relies on timing for the SIGN to be still queued when the
+       write lands, because no port shows the queue. A design that stepped the queued cycles in the
+       mode that EP_SHAPE holds after the write would be caught only while those cycles wait.
+   * - unlisted bits of a SIGN
+     - the interface specification (SIGN) gives no rule for bits 29:16 of word 0 and bits 31:16
+       of word 1, and no top-level test sets them. ``tb_sequencer`` sends them random.
    * - core reset with shift data queued
      - no port shows how many of the shift cycles queued at a core reset pulsed before the flush.
        After a core reset behind shift data or a launch that no answer has confirmed, the model
@@ -379,6 +423,12 @@ Weaknesses
        queued markers count, so the reference model stops checking the endpoint's abort and
        unchecked counts from that reset until the next CLEAR, unless an answer to a later command
        has confirmed the markers first.
+   * - CLEAR at a stopped clock left open
+     - the reference model accepts both missed check counts after a CLEAR sent before the endpoint
+       has found a stopped clock, and keeps the one that the first answer telling them apart shows.
+       A status answer that may come from a restarted domain still coming up is checked against one
+       range that spans both counts. A second clock stop before that answer opens no new window, so
+       the model takes a CLEAR sent behind it as missed.
    * - signature cover points of the hunt
      - ``tb_top_hunt`` counts the response mode at a load, the SIGN_RSP codes, the missed checks and
        the events that set a void flag from the reference model's state around each program line.

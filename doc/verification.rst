@@ -334,9 +334,10 @@ Program commands
        closes a pattern that has been sent only in part
    * - ``status [all|root|fails|ep=LIST]``, ``unload ep=E cycles=M``, ``wrap ep=E words=W``
      - control packets
-   * - ``inject=crc|desc|len|type|typecrc|fit[@n]``
+   * - ``inject=crc|desc|len|type|typecrc|fit|aux[@n]``
      - option on any packet command that corrupts its n-th packet and sends a SYNC after it
-       (``typecrc`` sets an unknown type and a bad CRC)
+       (``typecrc`` sets an unknown type and a bad CRC, and ``aux`` sets aux to 'hA with a good
+       header check and CRC)
    * - ``cut=trst|tp_reset|disable|net_reset|srst[@n][:k]``
      - option that sends k words of the n-th packet, waits and applies the event
    * - ``pause=NS[@n][:k]``
@@ -530,6 +531,12 @@ Testbenches
        starts with chain-valid clear, a flush that meets an executing SIGN or one still queued and
        a core reset, SIGN against CLEAR, the 8-bit counts saturating after 260 failing and 260 void
        checks, and six rounds of random loads in every mode with SIGNs between and inside patterns
+   * - ``tb_ep_sign_stall``
+     - unit
+     - ``ctm_ep_core`` with a pattern of 20 shift cycles of 16 chains, every entry queued before its
+       first pulse, at dividers 1, 2, 4, 6 and 8, alone, with a STATUS after its tenth cycle and
+       with a SIGN there. Each case fails unless its 20 pulses fire and the stall count of the
+       STATUS answers stays as it was. The SIGN cases at dividers 1 to 6 fail (Known issues)
    * - ``tb_misr``
      - unit
      - ``ctm_ep_misr`` against the testbench's own model of the MISR step, from random initial
@@ -628,6 +635,36 @@ Testbenches
        unanswered and uncounted and void the next check. After a network reset and after NET_SRST
        the group registers are 0, so the SIGN reaches no endpoint and nothing answers or counts
        it. Each is followed by a status query and a clean interval
+   * - ``tb_top_sign_meet``
+     - 2 x 3
+     - the simulator of ``tb_top_resets`` on ``sign_modes.tam``, ``sign_flags.tam``,
+       ``sign_fields.tam``, ``sign_commands.tam`` and ``unload_open.tam`` in that order, the SIGN
+       cases of the interface specification (Where requests meet) that the tests above do not
+       reach. A write that changes
+       the tiles' response mode from signature to unmasked and from unmasked to compare while a SIGN
+       still waits behind 24 shift cycles at divider 32, where that SIGN must pass and the next one
+       be void. One SIGN packet that selects groups in signature mode, compare mode and mode off,
+       first over an empty interval, where every check passes on 0, and then with a wrong expected
+       signature, where every check fails and tile 2 keeps its earlier compare failure as the first
+       failure. A compare failure after a failing check must not replace it. SIGNs to a group with
+       no endpoint, to a tile that has left its group with MEMBER clear and to one moved to another
+       group while a SIGN taken under the old group still waits in its queue. REPORT alone (code 4
+       and the MISR value, or code 2 when void), CHECK alone, and neither flag after a discarded
+       packet, which clears the void flag. An UNLOAD between the last load and the SIGN, and a WRAP
+       packet, an UNLOAD of zero cycles and a TILE_CTL write inside an interval, none of which may
+       void the check. A second LAUNCH, a LAUNCH of a pattern sent in part, SIGNs discarded for a
+       CRC or a length error, a SIGN in the middle of a pattern ahead of a bad SHIFT packet and a
+       SIGN with aux set. Groups 8 and 15, 16-bit signature ids, and SIGN answers queued while the
+       tester clock pauses. Last, an UNLOAD of one tile and one core in the middle of a load, in
+       compare mode with fewer cycles than the response left in the chains, in signature mode with
+       more, and in signature unmasked mode with more cycles than the chain holds. A status query
+       while the pattern is open must show it open with chain-valid clear and the void flag clear.
+       The UNLOAD_DATA, the failing bits of the rest of the load, the failing checks and the
+       chain-valid set by its LAUNCH must match the model, and the other endpoints must pass. The
+       next load must be compared or compacted, not counted as unchecked, and its check must not be
+       void. The patterns hold no response for the moved stimulus that those two endpoints then
+       capture, so the model takes a pass or a fail for that check and leaves the failing bits of
+       that load open
    * - ``tb_top_bcast``
      - 2 x 3
      - five domains written with 'h26e one at a time and with 'h34d in one broadcast, both times
@@ -683,11 +720,12 @@ Testbenches
        no overflow
    * - ``tb_top_lifo``
      - 2 x 3, wrapped
-     - the LIFO example of "Design of an IEEE 1500 wrapper for NoC resource nodes" (section 3.4):
-       WS_INTEST loaded and read back, 31h and then A8h pushed by update, transfer, update, then two
-       pops with capture that return A8h and then 31h in WRAP_DATA, once with one packet per
-       vector and once with the whole sequence in one line (``wir ep=131 WS_INTEST; wbr ep=131
-       load=v1; update; transfer; update; capture``)
+     - ``tb_top_wrap`` with ``lifo.tam``, the LIFO example of "Design of an IEEE 1500 wrapper for
+       NoC resource nodes" (section 3.4): WS_INTEST loaded and read back, 31h and then A8h pushed
+       by update, transfer, update, then two pops with capture that return A8h and then 31h in
+       WRAP_DATA, once with one packet per vector and once with the whole sequence in one line
+       (``wir ep=131 WS_INTEST; wbr ep=131 load=v1; update; transfer; update; capture``). The
+       program shifts no scan chain, so the chain lengths of ``tb_top_wrap`` do not change it
    * - ``tb_top_lifo_clock``
      - 2 x 3, wrapped
      - ``lifo.tam``, ``wrap.tam`` and ``lifo_clock.tam`` in turn with the LIFO's functional clock
@@ -820,13 +858,24 @@ A test folder holds either a module of its own name that sets the parameters of 
 ``ctm_tb_top_mem``, or a file ``build`` that names the folder whose simulator it runs, with its
 program given in ``args``. ``tb_top_errors``, ``tb_top_egress_reset``, ``tb_top_held_reset``,
 ``tb_top_unload_pause`` and the six ``tb_top_sign_*`` folders run the
-simulator of ``tb_top_resets``, ``tb_top_wrap_order`` runs that of
+simulator of ``tb_top_resets``, ``tb_top_wrap_order`` and ``tb_top_lifo`` run that of
 ``tb_top_wrap``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3``, ``tb_top_hunt_signature`` and
 ``tb_top_hunt_reset_cut`` run that of ``tb_top_hunt``, ``tb_mem_errors``, ``tb_mem_sign``,
 ``tb_mem_rate``, ``tb_mem_rate_burst`` and ``tb_mem_ring_rate`` run that of ``tb_mem_host``, and
 ``tb_axi_rate`` and ``tb_axi_rate_burst`` run
 that of ``tb_axi_host``. The ``args`` of a folder may give its own ``+seed``, which then draws the
 program in place of ``SEED``.
+
+``scripts/run_test.sh`` compiles the C++ that Verilator writes for code run only once, such as the
+constructors and the coverage point tables, at ``-O0`` and the rest at ``-O1``. Built with coverage
+at two build jobs and run on seed 1, ``tb_top_resets`` took 95 s of CPU time against 213 s with
+``-O1`` throughout, ``tb_top_smoke`` 88 s against 221 s and ``tb_top_wrap`` 116 s against 276 s
+(``make test-tb_top_resets``, ``make test-tb_top_smoke``, ``make test-tb_top_wrap``). The
+full-size ``tb_top_targets``, built without coverage, took 2037 s against 2388 s, of which its run
+took 570 s and 564 s (``make test-tb_top_targets``). The run logs of these four,
+``tb_top_wrap_order``, ``tb_top_lifo``, ``tb_top_unload_pause`` and ``tb_endpoint``, and the
+coverage data of all but ``tb_top_targets``, were the same from both builds. A unit testbench has little such code, and ``tb_endpoint`` and its mutant M020
+took about the same time either way.
 
 ``tb_top_hunt`` draws its program from its seed with the odds below, each set by a plusarg. At each
 step it first draws whether to launch some of the groups whose patterns are loaded, and otherwise
@@ -959,10 +1008,42 @@ by its exit status and its closing line. The target names every failing run and 
 ``N passed, N failed``. ``HUNT_FIRST`` and ``HUNT_LAST`` set another range of seeds, and a run that
 takes more than ``HUNT_TIMEOUT`` seconds (1800 by default) fails.
 
-``make hunt HUNT_JOBS=6`` on commit 5bd8247, whose RTL and ``tb_top_hunt`` are those of the current
-design but for the place of the APB register offsets, which moved into the package with the same
-values, closed with ``400 passed, 0 failed`` in 740 s. A default run took 4
-to 16 s and a weighted one 8 to 24 s, and the first default run, which includes the build, 52 s.
+``make hunt HUNT_JOBS=3`` on commit 8120ff2, the release candidate with signature compaction,
+closed with ``598 passed, 2 failed`` in 3455 s of wall time and 6568 s of CPU time. It ran under
+``nice -n 5`` beside a layout run and other simulations, with a load of about 14 on the 8 cores. A
+default run took 5 to 33 s, a weighted one 11 to 48 s and a signature one 5 to 21 s (medians 13,
+24 and 11 s), and the first default run, which includes the build of 86 s, took 97 s. In both
+failing runs the design answered as the interface specification allows. Both failures were faults
+of the reference model and are fixed in the model. Until an answer of the endpoint shows which
+case happened, the model now accepts both missed check counts after a CLEAR sent before a stopped
+clock has been found, and up to one more dropped command for each SIGN without CHECK or REPORT that
+a core reset can overtake. The whole ``make hunt`` is rerun on the release commit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - stimulus
+     - expected by the model
+     - seen
+   * - default, seed 129
+     - ``clock stop ep=2 busy``, then a CLEAR to every domain and later a SIGN with CHECK to the
+       group of endpoint 2
+     - missed check count 3 in the next domain-down STATUS_RSP of endpoint 2, because the model
+       takes the domain as down at the stop and so keeps the two misses counted before the CLEAR
+     - 1. The CLEAR was the fifth packet after the stop, so it can reach the endpoint before its
+       heartbeat timeout of 256 network cycles has run out. The domain is then still up, and the
+       endpoint clears its missed check count (Registers). All 14 failed checks are this difference
+       of 2 in the later answers of endpoint 2.
+   * - weighted, seed 167
+     - a SIGN with CHECK and REPORT clear to the group of endpoint 3, then
+       ``core_reset ep=3 hold after=24``
+     - dropped count 0 in the domain-down STATUS_RSP of endpoint 3, because the model executes the
+       SIGN at an up domain
+     - 1. The core reset asserted 24 ns after the SIGN had left the tester, so the SIGN can reach
+       the endpoint after it, and a SIGN with both flags clear that reaches a down domain counts one
+       dropped command (Domain down). The second failed check is the same count in the next answer.
+
 Before the slicer opened a pattern with its group's first word, seeds 3, 4, 6, 8, 9 and 10 of the
 default configuration and 115 of seeds 11 to 200 failed on that fault alone (status word 3).
 
@@ -1542,10 +1623,13 @@ Both folders lie outside the ``dv/tb_*`` list, so ``make test`` leaves them out.
 ``gate_smoke`` alone with ``scripts/run_test.sh gate_smoke`` once ``CTM_GATE_NETLIST`` names a
 netlist. Without one, its preparation step fails.
 
-On commit f63cd35 the netlist has 160,651 cells, among them 8,978 flops with asynchronous
-reset, 25,883 flops without reset and 304 clock gates, most of them on the storage rows of
-``ctm_regfile``. ``make gate`` ran both checks on it with seed 1, on a shared machine beside two
-unit layouts and a full-size simulation, and closed with ``2 passed, 0 failed``. No output port was left unknown after reset.
+On commit 8120ff2 the netlist has 175,531 cells, among them 10,137 flops with asynchronous
+reset, 27,335 flops without reset and 304 clock gates, most of them on the storage rows of
+``ctm_regfile``. In release 1.0 (commit f63cd35) it had 160,651 cells. ``make gate`` ran both checks
+on it with seed 1, on a shared machine beside a layout and full-size simulations, and closed with
+``2 passed, 0 failed`` in 15 min 19 s, with at most 2.2 GB in one process. No
+output port was left unknown after reset. ``gate_smoke`` closes with the count of ``tb_top_smoke``
+on the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1555,20 +1639,20 @@ unit layouts and a full-size simulation, and closed with ``2 passed, 0 failed``.
      - wall time
    * - synthesis (``1_2_yosys.v``)
      -
-     - 12 min
+     - 6 min
    * - ``gate_smoke``, conversion, build and run
-     - 229 passed, 0 failed
-     - 16 min
+     - 230 passed, 0 failed
+     - 8 min
    * - ``gate_reset``, build and run
      - 19 passed, 0 failed
-     - 2 min
+     - 1 min
 
 Sign-off runs
 -------------
 
 ``make pnr``, ``make synth``, ``make timing`` and ``make targets-full`` run outside CI, like
-``make gate`` (Gate-level checks). The README's Results table gives their summary and the figures of
-``make timing``, and the figures of each unit, clock and seed of the others are given here.
+``make gate`` (Gate-level checks). The README's Results table gives their summary, and the figures of
+each unit, clock and seed are given here.
 
 Layout
 ~~~~~~
@@ -1819,25 +1903,16 @@ that the constraints assume at the neighbours' inputs.
 Full-size synthesis
 ~~~~~~~~~~~~~~~~~~~
 
-The figures of this section were measured by ``make synth`` on commit f63cd35. The six Yosys runs
-took from 2 min 24 s (the endpoint with its hierarchy kept) to 15 min 25 s (the fabric with its
-hierarchy kept) and used at most 0.9 GB each, on a machine that was running two unit layouts and a
-full-size simulation at the same time. The whole target took 19 min 49 s and at most 1.3 GB.
+The figures of this section were measured by ``make synth SYNTH_JOBS=2`` on commit 8120ff2, the
+release 1.1 candidate. The six Yosys runs took from 44 s (the endpoint with its hierarchy kept) to
+8 min 7 s (the fabric with its hierarchy kept) and used at most 0.84 GB each (the flat fabric), on
+a machine that was running a layout, Verilator builds and simulations at the same time. The whole
+target took 11 min 16 s, and none of its processes used more than 1.2 GB.
 
-The flat endpoint alone was synthesized and timed again with ``make synth-time-endpoint`` on commit
-5bd8247, which has the slicer that opens a pattern at its group's first word (design review row 53).
-It has 22,264 cells against 22,178 on f63cd35. Its worst setup slack is +769.7 ps on the network
-clock and +474.9 ps on the core clocks at the slow corner, its worst hold slack between flops is
-+67.2 ps at the slow corner and +30.8 ps at the fast corner, and its 339 crossings have a worst slack
-of +966.3 ps.
-
-With signature compaction the flat endpoint was synthesized and timed with
-``make synth-time-endpoint`` on commit 92a3b4a, whose endpoint RTL is that of the later commits. It
-has 24,581 cells. Its worst setup slack is +688.5 ps on the network clock and +487.2 ps on the core
-clocks at the slow corner, its worst hold slack between flops is +67.2 ps at the slow corner and
-+30.8 ps at the fast corner, and its 375 crossings have a worst slack of +992.5 ps. Only the
-endpoint part of ``make synth`` was run on these two designs, so the table below and the other parts
-are those of f63cd35.
+The endpoint part gives the cell count and the slacks that ``make synth-time-endpoint`` gave on
+commit 92a3b4a, whose endpoint RTL is that of 8120ff2. With signature compaction the flat endpoint
+has 24,581 cells against 22,178 in release 1.0 (commit f63cd35), and the full-size block 3,556,296
+against 3,229,873.
 
 ``make synth`` gives the worst slack per clock over the three parts below, in picoseconds and over
 every path, ports included, and the worst slack between flops. No path fails setup at either
@@ -1855,23 +1930,23 @@ and no buffers are inserted, so a flop next to a port cannot meet the port's hol
      - hold, fast corner
      - setup between flops, slow and fast corner
    * - network, 600 MHz
-     - +460
+     - +440
      - +885
      - -8
      - -44
-     - +460, +1103
+     - +440, +1092
    * - core, 600 MHz
-     - +474
+     - +487
      - +494
      - -71
      - -77
-     - +474, +1122
+     - +560, +1128
    * - tester, 300 MHz
-     - +2447
+     - +2347
      - +2563
      - -3
      - -45
-     - +2474, +2930
+     - +2347, +2865
    * - TCK, 50 MHz
      - +5911
      - +5960
@@ -1879,9 +1954,13 @@ and no buffers are inserted, so a flop next to a port cannot meet the port's hol
      - +31
      - +9727, +9873
 
-The crossings carry 46,302 constrained endpoints at full size (339 in each endpoint and 198 in the
-root, none in the fabric). Their worst slack is +980 ps at the slow corner and +1338 ps at the fast
-corner, both in the endpoint. No path between two clocks is timed as a synchronous path, and no
+The worst network path runs between two flops of the framer, in the root, and has 20 ps less
+than in release 1.0 (+460 ps). The worst core clock path runs in the endpoint from
+``core_clk_i`` to the output ``wrck_o``.
+
+The crossings carry 51,198 constrained endpoints at full size (375 in each endpoint and 198 in the
+root, none in the fabric). Their worst slack is +992.5 ps at the slow corner and +1343.8 ps at the
+fast corner, both in the endpoint. No path between two clocks is timed as a synchronous path, and no
 path fails within a clock domain, so no unit needed a further pipeline stage.
 
 The parts and their units have these cell counts. The unit rows come from the runs that keep the
@@ -1894,27 +1973,27 @@ and root.
    * - unit
      - cells
    * - endpoint
-     - 21,768
+     - 24,361
    * - endpoint slicer
-     - 4,684
+     - 4,866
    * - endpoint network side
-     - 1,493
+     - 1,731
    * - endpoint response
-     - 1,563
+     - 2,698
    * - endpoint command queue (32 entries of 52 bits)
      - 4,528
    * - endpoint response queue
      - 582
-   * - endpoint core side, with shift, compare, cfg and wrapper control
-     - 8,863
+   * - endpoint core side, with shift, compare, MISR, cfg and wrapper control
+     - 9,901
    * - endpoint shift control
-     - 1,339
+     - 1,305
    * - endpoint response compare
-     - 1,310
+     - 1,420
    * - endpoint common registers (cfg)
      - 288
    * - endpoint wrapper control
-     - 2,188
+     - 2,239
    * - fabric
      - 216,672
    * - hop
@@ -1924,15 +2003,15 @@ and root.
    * - fabric root
      - 5,982
    * - root, without the endpoints and the fabric
-     - 21,746
+     - 21,730
    * - TAP
      - 739
    * - tester port ingress
      - 4,149
    * - framer
-     - 1,682
+     - 1,644
    * - sequencer
-     - 10,748
+     - 10,770
    * - broadcast root
      - 1,064
    * - egress
@@ -1940,11 +2019,65 @@ and root.
    * - tester port egress
      - 2,504
    * - endpoint, flat
-     - 22,178
+     - 24,581
    * - fabric, flat
      - 192,152
    * - root, flat
-     - 21,513
+     - 21,128
+
+Layout-configuration timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make timing`` synthesizes the layout configuration (``ctm_top_pin`` with one branch of eight
+hops) as one flat netlist with ``make synth-layout`` and times it at both corners with the same
+script as ``make synth``. Because it is one netlist, it also times the paths between the endpoints,
+the fabric and the root that ``make synth`` cuts. It was run on commit 8120ff2 and took 12 min 0 s,
+7 min 45 s of it in Yosys, with at most 1.2 GB in one process, on the same shared machine as
+``make synth``.
+
+The netlist has 225,601 cells against 206,614 in release 1.0. Slacks are in picoseconds, over every
+path and between flops, as in the table of Full-size synthesis. No path fails setup at either corner,
+and every negative hold figure is on a port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - clock
+     - setup, slow corner
+     - setup, fast corner
+     - hold, slow corner
+     - hold, fast corner
+     - setup between flops, slow and fast corner
+   * - network, 600 MHz
+     - +417
+     - +1075
+     - +67
+     - +31
+     - +417, +1075
+   * - core, 600 MHz
+     - +302
+     - +482
+     - -47
+     - -65
+     - +302, +1038
+   * - tester, 300 MHz
+     - +2350
+     - +2563
+     - -3
+     - -45
+     - +2350, +2870
+   * - TCK, 50 MHz
+     - +5911
+     - +5960
+     - +67
+     - +31
+     - +9727, +9873
+
+The worst network path is the framer path that is also the worst at full size. The worst core clock
+path runs from the synchronizer of the domain flush to a flop of the response compare in endpoint
+0, and has 21 ps less than in release 1.0 (+323 ps). The crossings carry 3,198 constrained endpoints,
+none is timed as a synchronous path, and their worst slack is +903.6 ps at the slow corner and
++1304.5 ps at the fast corner.
 
 Full-size targets
 ~~~~~~~~~~~~~~~~~
@@ -2825,3 +2958,26 @@ With ``+signature=0 +sign=0 +sign_domain=0 +noise=0`` seed 1 sent the same 283 p
 ``tb_top_targets`` with its signature run passed ``make lint-tb-targets`` but was neither built nor
 run, so the signature figures of the targets run have not been measured. ``make targets-full`` has
 since measured them at full size on commit 8120ff2 (Sign-off runs, Full-size targets).
+
+``tb_top_sign_meet`` was run alone with ``scripts/run_test.sh``, ``BUILD_JOBS=2`` and coverage on,
+on the RTL of commit 8120ff2, which is the RTL of the ``.ci/run`` above. It closed with
+``2088 passed, 0 failed`` on seeds 1, 2 and 3, so the design agreed with the model in every case
+of its four programs and no fault was found. On the same simulator, with the ``aux`` injection
+added to the environment, ``tb_top_sign_smoke`` closed with ``167 passed, 0 failed``,
+``tb_top_sign_void`` with ``574 passed, 0 failed`` and ``tb_top_errors`` with
+``727 passed, 0 failed`` on seed 1. The environment with that change passed Verilator ``-Wall``
+on ``tb_top_smoke`` as ``make lint-tb-small`` runs it. The mode change cases depend on timing,
+because no port shows that the SIGN is still queued when the write lands. The CFG packets leave
+the tester right behind the SIGN, while the 24 shift cycles ahead of it take 3.84 us with the
+5 ns core clock of the harness.
+
+With ``unload_open.tam`` added and the reference model changed to predict no capture once an
+unload has moved a pattern's stimulus, ``tb_top_sign_meet`` was run the same way on the RTL of
+commit 372d645. It closed with ``2623 passed, 0 failed`` on seeds 1, 2 and 3, so the design gave
+the outcome of the interface specification (Unload) for an UNLOAD in the middle of a load in all
+three response modes. On the same simulator ``tb_top_sign_smoke`` closed with
+``167 passed, 0 failed``, ``tb_top_sign_void`` with ``574 passed, 0 failed`` and
+``tb_top_errors`` with ``727 passed, 0 failed`` on seed 1, and ``tb_top_hunt_signature`` closed with
+``2039 passed, 0 failed`` on seeds 1 and 2. The changed environment passed Verilator ``-Wall`` on
+``tb_top_smoke`` as ``make lint-tb-small`` runs it. Neither hunt run sent an UNLOAD inside an
+open pattern.
