@@ -11,7 +11,7 @@ Rows 29 to 53 were found in the sign-off work on known weaknesses, in the design
 Rows from 54 on come from the review of signature compaction, held before its design work by a
 reviewer who had only the requirements, the plan and the interface specification of the block as
 built. Rows from 59 on come from a review of the signature compaction RTL against the interface
-specification and the Microarchitecture document, before the release sign-off, with the RTL frozen.
+specification and the Microarchitecture document, during the release sign-off, with the RTL frozen.
 The last column names the test or run that was written to cover the case.
 
 .. list-table::
@@ -595,7 +595,8 @@ The last column names the test or run that was written to cover the case.
    * - 60
      - An UNLOAD reaches an endpoint in the middle of a load in a signature mode. It clears
        chain-valid but leaves the pattern open, and the rest of the load is still compacted, now
-       from chains that the unload has filled with zeros. Nothing sets the void flag, so the check
+       from what the unload left in the chains (its zeros and the stimulus shifted in before it).
+       Nothing sets the void flag, so the check
        of the interval fails on a good core instead of being void.
      - minor
      - None in the design. An UNLOAD inside an open pattern disturbs the pattern's stimulus as well,

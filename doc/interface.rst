@@ -1307,8 +1307,8 @@ Where requests meet
      - captures, closes a pattern not completely loaded, clears chain-valid and counts nothing
    * - an UNLOAD while a pattern is open
      - runs at once and leaves the pattern open, the void flag unchanged and no abort counted. The
-       rest of the load and the next load check scan-out that the unload changed (see Unload under
-       Endpoint operation)
+       rest of the load checks scan-out that the unload changed, and the next load checks the
+       response to stimulus that the unload disturbed (see Unload under Endpoint operation)
    * - an UNLOAD while the tester output is paused
      - unload shifting waits, and once the endpoint's queue is full the stream stops too until the
        tester reads again. Nothing is lost. To keep the stream moving for the other endpoints, send
@@ -1346,8 +1346,9 @@ Where requests meet
        check to the answer. A STATUS sent after the CLEAR reports only the checks missed since.
    * - a SIGN and an UNLOAD
      - the unload's shift cycles leave the MISR and the void flag as they are. An unload of one or
-       more cycles clears chain-valid, so the next load in a signature mode is not compacted and
-       voids the interval in which it starts.
+       more cycles sent between a LAUNCH and the group's next pattern start clears chain-valid, so
+       the next load in a signature mode is not compacted and voids the interval in which it
+       starts. An UNLOAD while a pattern is open has its own row above.
    * - a SIGN and a write to EP_GROUP, EP_SHAPE or EP_LENGTH
      - the write sets the void flag in command order, whether or not a pattern is open, so the
        first SIGN sent after it has a void verdict and one sent before it does not. A SIGN selects

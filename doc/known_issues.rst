@@ -31,7 +31,7 @@ Targets not met
    * - memory-fed reader at one word per network cycle with 500 cycles of read latency
      - 0.990 words per cycle into the framer at the top level (``tb_mem_rate``) and 0.9906 on the
        reader alone (``tb_axi_rate``), with the first beat 500 cycles after its request, in the
-       ``make test`` run before the fixes of design review rows 47 to 52. Full rate holds up to 495
+       ``.ci/run`` of the README's Release status. Full rate holds up to 495
        cycles at the top level and 484 cycles on the reader alone. When each burst is outstanding
        500 cycles in all, from its AR handshake to RLAST, the reader alone gives 1.0000 words per
        cycle (``tb_axi_rate_burst``).
@@ -39,14 +39,10 @@ Targets not met
        each burst keeps its slot for its latency plus its 16 beats, so no reader with eight
        outstanding bursts can reach full rate at 500 cycles (design review row 27).
    * - ``.ci/run`` within half an hour, and within the CPU time of two cores with margin
-     - 1742 s from a clean clone with an empty HOME on this machine's 8 cores, every check passing,
-       with 13,453 s of user and system CPU time (Verification, What was run)
-     - met on 8 cores. Two cores give 14,400 s of CPU time in the CI limit of 7,200 s, so the margin
-       is 7 %, not the margin asked for, and the run before it, whose only difference was one more
-       top-level simulator build, used 15,905 s and would not finish on two cores. The top-level
-       simulators grew with the signature model, and signature compaction added tests, mutant rows
-       and proofs. On two cores the run would take at least 6,727 s, not half an hour. The landing
-       run of release 1.0 on the CI machine took 2708 s.
+     - 1360 s from a clean clone with an empty HOME on this machine's 8 cores, every check passing,
+       with 8,332 s of user and system CPU time (Verification, What was run)
+     - met on 8 cores, and the CPU time is 42 % under the 14,400 s that two cores give in the CI
+       limit of 7,200 s. On two cores the run would take at least 4,166 s, not half an hour.
 
 The other three targets of the interface specification (Performance) are met by
 ``make targets-full`` on seeds 1, 2 and 3 (README, Results). The stall margin of the cores rests on
@@ -57,12 +53,10 @@ measurement that moves in steps of 2 network cycles, and the measured figure is 
 Features not built or not passing
 ---------------------------------
 
-Every feature of the interface specification is built, signature compaction included. Signature
-compaction has not yet been through the sign-off runs of a release (``make synth``, ``make timing``
-and ``make gate`` on one commit, and ``make pnr`` of every changed unit), as the README's Release
-status gives. ``make hunt`` has run on commit 8120ff2, and its two failing runs were faults of the
-reference model, now fixed (Verification, make hunt). ``make targets-full`` passed on commit 8120ff2
-with seeds 1, 2 and 3 (Verification, Full-size targets).
+Every feature of the interface specification is built, signature compaction included. Release 1.1
+has been through the sign-off runs that the README's Release status gives. Two faults of signature
+compaction are not fixed in it (Weaknesses, stall counted after a SIGN in mid-pattern, and UNLOAD
+inside an open pattern).
 
 Weaknesses
 ----------
@@ -107,12 +101,6 @@ Weaknesses
        no response for the moved stimulus that the LAUNCH captures, so the test checks the next
        load only for being compared or compacted and for a check that is not void, and not for its
        failing bits.
-   * - signature logic timing
-     - the endpoint with signature compaction (commit 7b7753b) and the sequencer with SIGN (commit
-       e97e79f) pass ``make pnr`` of their units (Verification, Sign-off runs). The later change of
-       ``ctm_ep_rsp``, in which each outstanding query keeps its own missed check count, has not
-       been laid out. Of ``make synth`` only the endpoint part (``make synth-time-endpoint``) has
-       run on the design with signature compaction, and ``make timing`` has not.
    * - formatting and assertions of the signature RTL
      - ``verible-verilog-format`` with its default options would rewrite 14 lines of
        ``ctm_ep_misr.sv``, 18 of ``ctm_ep_core.sv`` (2 before signature compaction) and 11 of
@@ -201,7 +189,7 @@ Weaknesses
    * - writer buffer read
      - the writer's W register loads through a 32-to-1 select of 128-bit rows, more than the one
        8-way select per stage of the timing budget. The routed host meets setup with
-       +388.1 ps at the slow corner (``make pnr``), so the select is left as it is.
+       +388.1 ps at the slow corner (``make pnr-host``), so the select is left as it is.
    * - stopped ring
      - after a write error the egress, and through it the return lane, is held until you write
        RING_BASE or RING_SIZE or reset the network. Responses taken but not yet published when the
@@ -303,14 +291,6 @@ Weaknesses
      - the unit model of ``tb_endpoint`` expects an answer to an UNLOAD of zero cycles, which the
        interface specification (Unload) rules out. ``tb_endpoint`` never sends one, so its runs are
        not affected.
-   * - sign-off runs on the changed slicer
-     - the slicer that opens a pattern at its group's first word (design review row 53) has been
-       through the endpoint part of ``make synth`` (Verification, Full-size synthesis), where
-       every clock meets setup at both corners and hold between flops, and through
-       ``make targets-full`` on commit 8120ff2 (Verification, Full-size targets). ``make timing``,
-       ``make pnr``, ``make gate`` and the fabric and root parts of ``make synth`` were not repeated
-       on it, so those figures of the README are of the release design. The endpoint
-       layout was repeated on the release RTL and gave the same figures.
    * - testbench lint
      - the testbenches are linted with Verilator ``-Wall`` in ``make lint``, with the waivers and
        reasons in ``dv/lint_waivers.vlt``, but not with slang. The top-level testbenches that are
@@ -372,9 +352,11 @@ Weaknesses
        the miss of a SIGN that it drops or retires while answers are owed ahead of it.
    * - expected signatures of the ATE compiler
      - the compiler enters a group's load only when the group launched a pattern before it, and
-       does not follow aborts, unloads or domain losses. The check of an interval with such an event
-       is void in the model and in the design, so the expected value sent with it has no effect, but
-       the compiler does not warn when a program checks an interval that cannot pass.
+       does not follow aborts, unloads or domain losses. The check of an interval with an abort, a
+       domain loss or an unload between patterns is void in the model and in the design, so the
+       expected value sent with it has no effect. An unload inside an open pattern makes the check
+       fail instead (UNLOAD inside an open pattern). The compiler does not warn when a program
+       checks an interval that cannot pass.
    * - one MISR function
      - the ATE compiler and the reference model step the signature with the same function, which
        only the worked example of the interface specification checks at the start of each test. The

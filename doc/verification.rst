@@ -536,7 +536,8 @@ Testbenches
      - ``ctm_ep_core`` with a pattern of 20 shift cycles of 16 chains, every entry queued before its
        first pulse, at dividers 1, 2, 4, 6 and 8, alone, with a STATUS after its tenth cycle and
        with a SIGN there. Each case fails unless its 20 pulses fire and the stall count of the
-       STATUS answers stays as it was. The SIGN cases at dividers 1 to 6 fail (Known issues)
+       STATUS answers stays as it was. The SIGN cases at dividers 1, 2, 4 and 6 fail, and the one at 8
+       passes (Known issues)
    * - ``tb_misr``
      - unit
      - ``ctm_ep_misr`` against the testbench's own model of the MISR step, from random initial
@@ -1008,8 +1009,13 @@ by its exit status and its closing line. The target names every failing run and 
 ``N passed, N failed``. ``HUNT_FIRST`` and ``HUNT_LAST`` set another range of seeds, and a run that
 takes more than ``HUNT_TIMEOUT`` seconds (1800 by default) fails.
 
-``make hunt HUNT_JOBS=3`` on commit 8120ff2, the release candidate with signature compaction,
-closed with ``598 passed, 2 failed`` in 3455 s of wall time and 6568 s of CPU time. It ran under
+``make hunt`` on the release commit 121d441 closed with ``600 passed, 0 failed`` in 3030 s of wall
+time and 6675 s of CPU time, beside unit layouts and a full-size simulation. A default run took 13
+to 57 s (median 27 s), a weighted one 10 to 52 s (median 17 s) and a signature one 5 to 14 s (median
+8 s), and the first default run, which includes the build, took 231 s.
+
+Before it, ``make hunt HUNT_JOBS=3`` on commit 8120ff2, whose RTL is that of 121d441 and whose
+reference model is older, closed with ``598 passed, 2 failed`` in 3455 s of wall time and 6568 s of CPU time. It ran under
 ``nice -n 5`` beside a layout run and other simulations, with a load of about 14 on the 8 cores. A
 default run took 5 to 33 s, a weighted one 11 to 48 s and a signature one 5 to 21 s (medians 13,
 24 and 11 s), and the first default run, which includes the build of 86 s, took 97 s. In both
@@ -1017,7 +1023,8 @@ failing runs the design answered as the interface specification allows. Both fai
 of the reference model and are fixed in the model. Until an answer of the endpoint shows which
 case happened, the model now accepts both missed check counts after a CLEAR sent before a stopped
 clock has been found, and up to one more dropped command for each SIGN without CHECK or REPORT that
-a core reset can overtake. The whole ``make hunt`` is rerun on the release commit.
+a core reset can overtake. Both seeds then passed in every configuration, and so did the whole run
+on 121d441 above.
 
 .. list-table::
    :header-rows: 1
@@ -1549,9 +1556,9 @@ that they reuse the compiled files of the tests from the compiler cache.
 
 ``make coverage`` needs ``lcov`` (Debian package ``lcov``) besides Verilator.
 
-On the current design ``make coverage`` passed in the ``.ci/run`` of What was run (commit 066b29a)
-on the data of that run's ``make test``, with seed 1 and ``tb_top_targets`` left out as stated
-above:
+``make coverage`` passed in the ``.ci/run`` of What was run (commit 84bbdb8, whose code is that of
+the release commit 121d441) on the data of that run's ``make test``, with seed 1 and
+``tb_top_targets`` left out as stated above:
 
 .. list-table::
    :header-rows: 1
@@ -1561,7 +1568,7 @@ above:
      - reached
    * - lines of ``rtl/``
      - 90 %
-     - 99.5 % (3282 of 3300)
+     - 99.4 % (3281 of 3300)
    * - branches of ``rtl/``
      - 90 %
      - 98.8 % (1260 of 1275)
@@ -1629,7 +1636,11 @@ reset, 27,335 flops without reset and 304 clock gates, most of them on the stora
 on it with seed 1, on a shared machine beside a layout and full-size simulations, and closed with
 ``2 passed, 0 failed`` in 15 min 19 s, with at most 2.2 GB in one process. No
 output port was left unknown after reset. ``gate_smoke`` closes with the count of ``tb_top_smoke``
-on the RTL.
+on the RTL. ``make gate`` on the release commit 121d441, whose test builds compile Verilator's
+slow-path C++ at ``-O0``, synthesized a netlist of the same 175,531 cells and closed with
+``2 passed, 0 failed`` (``gate_smoke`` ``230 passed, 0 failed``, the reset check
+``19 passed, 0 failed``) in 34 min 57 s beside unit layouts and ``make hunt``. The run on 8120ff2
+took these times per step.
 
 .. list-table::
    :header-rows: 1
@@ -1659,80 +1670,17 @@ Layout
 
 ``make pnr`` runs each unit alone (see the README, Using the repository) and
 ``scripts/pnr_summary.sh`` judges it. Slacks are in picoseconds after routing, with extracted
-parasitics and propagated clocks, and the run time is the sum of the flow's steps. Every unit was
-laid out from RTL and constraints equal to those of commit f63cd35, the release design.
+parasitics and propagated clocks, and the run time is the sum of the flow's steps.
 
-The host, the sequencer and the tester port ingress were laid out one at a time with
-``make pnr-UNIT`` on commit 311123a, whose RTL and constraints are those of f63cd35, and the summary
-script judged them together (``3 passed, 0 failed``). Small simulations ran beside the host at low
-priority, so its time is longer than on a quiet machine. The endpoint (on commit 5135bfe, whose
-endpoint RTL, primitives, package and constraints equal those of f63cd35) and the TAP were judged
-together in an earlier run (``2 passed, 0 failed``), in which they shared the machine with other
-layouts, full-size simulations and synthesis, so the endpoint took 190 minutes against about 55 on
-a quiet machine. The rows marked earlier run come from the layout run before that, which judged all
-twelve units together (``12 passed, 0 failed``).
-
-The endpoint was laid out once more with ``make pnr-endpoint`` on commit 1973fae, whose RTL and
-constraints are those of f63cd35, with only small simulations beside it, and the summary script
-judged it alone (``1 passed, 0 failed``). It gave the cell count, area, slacks and router result of
-the table exactly, in 67.1 minutes and at most 8.1 GB.
-
-The endpoint was then laid out twice with ``make pnr-endpoint`` after release 1.0, each time alone
-beside small simulations and judged alone by the summary script (``1 passed, 0 failed`` each): on
-commit 08f5a37, with the slicer that opens a pattern at its group's first word (design review row
-53), and on commit 7b7753b, with signature compaction. The RTL of 7b7753b differs from the later
-commits in ``ctm_ep_rsp`` only, where each outstanding query now keeps its own missed check count.
-
-.. list-table::
-   :header-rows: 1
-
-   * - endpoint RTL
-     - cells
-     - core area (um2)
-     - utilization
-     - setup WC
-     - setup BC
-     - hold WC
-     - hold BC
-     - crossings WC
-     - router DRC
-     - minutes
-     - peak GB
-     - result
-   * - 08f5a37, new slicer
-     - 21,698
-     - 7,284.1
-     - 48.0 %
-     - +40.5
-     - +272.6
-     - +30.3
-     - +17.0
-     - +808.4
-     - 0
-     - 52.3
-     - 8.5
-     - pass
-   * - 7b7753b, signature compaction
-     - 23,598
-     - 7,910.0
-     - 47.8 %
-     - +80.4
-     - +291.1
-     - +33.3
-     - +20.0
-     - +723.0
-     - 0
-     - 57.3
-     - 8.6
-     - pass
-
-In both runs the smallest setup slack is that of a core clock, and the network clock keeps more
-than 460 ps at the slow corner.
-
-The sequencer with SIGN was laid out with ``make pnr-sequencer`` on commit e97e79f, whose sequencer
-RTL is that of the later commits, alone on the machine, and judged alone (``1 passed, 0 failed``):
-9,275 cells, 4,611.1 um2 of core at 36.6 % utilization, setup +477.2 ps (WC) and +884.8 ps (BC),
-hold +25.9 ps (WC) and +13.5 ps (BC), no router DRC, in 19.2 minutes and at most 4.9 GB.
+The units of release 1.1 were laid out on commit 4bc0d75, whose RTL, constraints, Makefile and
+summary script are those of the release commit 121d441. The endpoint ran first, alone among the
+layouts, with ``make pnr-endpoint`` on four cores, beside synthesis and full-size simulations at
+low priority. The sequencer, the fabric root, both hops, the tester port ingress and egress, the
+framer, the egress, the broadcast root and the TAP then ran four at a time on two cores each, beside
+``make hunt`` and a full-size simulation, so their times are longer than on a quiet machine. The
+summary script judged these eleven units together (``11 passed, 0 failed``). The host was laid out
+last, alone on the machine, with ``make pnr-host PNR_CORES=4`` on commit 84bbdb8, whose code is that
+of 121d441, and the summary script judged it alone (``1 passed, 0 failed``).
 
 .. list-table::
    :header-rows: 1
@@ -1747,44 +1695,44 @@ hold +25.9 ps (WC) and +13.5 ps (BC), no router DRC, in 19.2 minutes and at most
      - hold BC
      - router DRC
      - minutes
+     - peak GB
      - result
-     - laid out from
    * - endpoint
-     - 21,677
-     - 7,256.5
-     - 48.1 %
-     - +66.0
-     - +277.2
-     - +37.8
-     - +18.9
+     - 23,902
+     - 8,040.2
+     - 47.7 %
+     - +67.4
+     - +286.2
+     - +34.6
+     - +16.0
      - 0
-     - 190.3
+     - 74.5
+     - 8.6
      - pass
-     - f63cd35
    * - sequencer
-     - 9,242
-     - 4,636.8
-     - 36.5 %
-     - +472.5
-     - +903.1
-     - +26.3
-     - +14.5
+     - 9,275
+     - 4,611.1
+     - 36.6 %
+     - +477.2
+     - +884.8
+     - +25.9
+     - +13.5
      - 0
-     - 30.0
+     - 43.0
+     - 4.3
      - pass
-     - f63cd35
    * - fabric root
      - 919
      - 274.8
      - 53.6 %
      - +944.6
-     - +1144.1
+     - +1,144.1
      - +12.6
      - +12.5
      - 0
-     - 4.7
+     - 5.6
+     - 1.2
      - pass
-     - f63cd35, earlier run
    * - hop
      - 1,785
      - 519.3
@@ -1794,9 +1742,9 @@ hold +25.9 ps (WC) and +13.5 ps (BC), no router DRC, in 19.2 minutes and at most
      - +12.0
      - +10.7
      - 0
-     - 6.4
+     - 9.9
+     - 1.6
      - pass
-     - f63cd35, earlier run
    * - last hop
      - 1,650
      - 483.0
@@ -1806,9 +1754,9 @@ hold +25.9 ps (WC) and +13.5 ps (BC), no router DRC, in 19.2 minutes and at most
      - +13.4
      - +11.5
      - 0
-     - 5.8
+     - 8.2
+     - 1.5
      - pass
-     - f63cd35, earlier run
    * - tester port ingress
      - 4,786
      - 1,629.3
@@ -1818,9 +1766,9 @@ hold +25.9 ps (WC) and +13.5 ps (BC), no router DRC, in 19.2 minutes and at most
      - +23.5
      - +29.1
      - 0
-     - 30.1
+     - 34.9
+     - 2.2
      - pass
-     - f63cd35
    * - framer
      - 1,815
      - 583.9
@@ -1830,21 +1778,21 @@ hold +25.9 ps (WC) and +13.5 ps (BC), no router DRC, in 19.2 minutes and at most
      - +34.4
      - +21.3
      - 0
-     - 5.1
+     - 6.8
+     - 1.6
      - pass
-     - f63cd35, earlier run
    * - tester port egress
      - 2,697
      - 970.8
      - 50.0 %
      - +794.9
-     - +1076.9
+     - +1,076.9
      - +25.8
      - +19.7
      - 0
-     - 11.6
+     - 18.6
+     - 2.2
      - pass
-     - f63cd35, earlier run
    * - egress
      - 932
      - 282.0
@@ -1854,34 +1802,34 @@ hold +25.9 ps (WC) and +13.5 ps (BC), no router DRC, in 19.2 minutes and at most
      - +30.5
      - +21.1
      - 0
-     - 3.5
+     - 3.8
+     - 1.2
      - pass
-     - f63cd35, earlier run
    * - broadcast root
      - 324
      - 95.0
      - 58.8 %
      - +988.2
-     - +1163.9
+     - +1,163.9
      - +14.2
      - +13.8
      - 0
-     - 2.2
+     - 2.4
+     - 1.1
      - pass
-     - f63cd35, earlier run
    * - TAP
      - 750
      - 273.9
      - 52.3 %
-     - +1101.4
-     - +1222.4
+     - +1,101.4
+     - +1,222.4
      - +17.8
      - +18.2
      - 0
-     - 7.7
+     - 3.7
+     - 1.2
      - pass
-     - f63cd35
-   * - host (memory-fed, four ``fakeregfile_128x64`` macros)
+   * - host
      - 25,473
      - 11,339.7
      - 49.4 %
@@ -1890,21 +1838,30 @@ hold +25.9 ps (WC) and +13.5 ps (BC), no router DRC, in 19.2 minutes and at most
      - +18.0
      - +2.6
      - 0
-     - 126.7
+     - 59.4
+     - 10.7
      - pass
-     - f63cd35
 
+The host gives the figures of its release 1.0 layout, because its RTL, config and SDC have not
+changed since then.
 
-The endpoint's worst setup path at the slow corner runs from a port, and its worst path between
-flops has +522.4 ps on the core clock. Every crossing is constrained (345 in the endpoint), and
-the shortest clock-to-port delay of a network output is 20.4 ps in the endpoint against the 11 ps
-that the constraints assume at the neighbours' inputs.
+The endpoint's smallest setup slack is that of a core clock at the slow corner, +67.4 ps from a
+port, and its worst path between flops has +483.3 ps on the core clock and +385.0 ps on the
+network clock. Every crossing is constrained (381 in the endpoint, worst +699.2 ps at the slow
+corner), and the shortest clock-to-port delay of a network output is 20.1 ps against the 11 ps that
+the constraints assume at the neighbours' inputs.
+
+Release 1.0 (commit f63cd35) passed ``make pnr`` with every unit, its endpoint at 21,677 cells with
++66.0 ps of setup slack. The endpoint was also laid out on commit 08f5a37, with the slicer that opens
+a pattern at its group's first word, and passed with +40.5 ps. On commit 7b7753b, before each
+outstanding query kept its own missed check count, it had 23,598 cells and passed with +80.4 ps.
+The sequencer with SIGN passed on commit e97e79f.
 
 Full-size synthesis
 ~~~~~~~~~~~~~~~~~~~
 
-The figures of this section were measured by ``make synth SYNTH_JOBS=2`` on commit 8120ff2, the
-release 1.1 candidate. The six Yosys runs took from 44 s (the endpoint with its hierarchy kept) to
+The figures of this section were measured by ``make synth SYNTH_JOBS=2`` on commit 8120ff2, whose
+``rtl/``, ``syn/`` and Makefile are those of the release commit 121d441. The six Yosys runs took from 44 s (the endpoint with its hierarchy kept) to
 8 min 7 s (the fabric with its hierarchy kept) and used at most 0.84 GB each (the flat fabric), on
 a machine that was running a layout, Verilator builds and simulations at the same time. The whole
 target took 11 min 16 s, and none of its processes used more than 1.2 GB.
@@ -2031,7 +1988,8 @@ Layout-configuration timing
 ``make timing`` synthesizes the layout configuration (``ctm_top_pin`` with one branch of eight
 hops) as one flat netlist with ``make synth-layout`` and times it at both corners with the same
 script as ``make synth``. Because it is one netlist, it also times the paths between the endpoints,
-the fabric and the root that ``make synth`` cuts. It was run on commit 8120ff2 and took 12 min 0 s,
+the fabric and the root that ``make synth`` cuts. It was run on commit 8120ff2, whose ``rtl/``,
+``syn/`` and Makefile are those of 121d441, and took 12 min 0 s,
 7 min 45 s of it in Yosys, with at most 1.2 GB in one process, on the same shared machine as
 ``make synth``.
 
@@ -2083,7 +2041,9 @@ Full-size targets
 ~~~~~~~~~~~~~~~~~
 
 ``make targets-full`` runs ``tb_top_targets`` with ``+full`` on the seed in ``SEED``. For release
-1.1 it was run on commit 8120ff2 with seeds 1, 2 and 3. Seed 1 ran as ``SEED=1 make targets-full``,
+1.1 it was run on commit 8120ff2 with seeds 1, 2 and 3. Its RTL is that of 121d441. The reference
+model changed after it only for clock stops, core resets and UNLOADs inside an open pattern, which
+the programs of ``tb_top_targets`` do not send. Seed 1 ran as ``SEED=1 make targets-full``,
 which also built the simulator in 1158 s. Seeds 2 and 3 ran that simulator with the arguments that
 ``scripts/run_test.sh`` gives it. Each seed ran under ``nice -n 5`` and ``/usr/bin/time -v``, at
 most two at a time, on a machine shared with a layout run and other full-size simulations, so the
@@ -2328,8 +2288,8 @@ shifts and transfers with its clock pin settled, and that an owned SIGN is answe
 answered with the domain-down code, dropped on completion and missed without an answer, so none of
 the proofs holds vacuously.
 
-``make formal`` passed all 25 tasks and the eight testbenches (``33 passed, 0 failed``) in the
-``.ci/run`` of the current design, beside the other CI jobs on 8 cores. Earlier runs beside the CI
+``make formal`` passed all 27 tasks and the nine testbenches (``36 passed, 0 failed``) in the
+``.ci/run`` of What was run, beside the other CI jobs on 8 cores. Earlier runs beside the CI
 jobs took from 766 s to 1339 s, and one with ``FORMAL_JOBS=3`` at a load of about 25 took 862 s.
 The async FIFO proof is the longest, at 607 s, followed by the root fork at 8 branches at 221 s and
 the shift control at QUEUE_DEPTH 8 at 134 s.
@@ -2344,7 +2304,7 @@ failed on a missed check counted for a SIGN without CHECK, a completion dropped 
 domain-down SIGN_RSP left out, a SIGN_RSP that leaves its query in the queue and a status answer
 that takes word 4 from the live missed check count.
 ``scripts/run_formal.sh ep_sign`` passed (``3 passed, 0 failed``), with the proof in 141 s and the
-cover task in 1 s. It has not been part of a ``.ci/run``.
+cover task in 1 s.
 
 The proofs rest on these assumptions about the inputs. Each harness starts in reset. The broadcast
 root sees one write at a time, at most 17 missed endpoints per branch, and a branch that has reported
@@ -2462,8 +2422,8 @@ endpoint selection of UNLOAD inverted (line 235), which took 1236 s.
 
 The table holds 88 rows, 63 of them in control logic. Their tests kill 80 rows, six survive and
 are proved equivalent (M014, M027, M028, M045, M074 and M090), two survive and are waived (M003 and
-M010), and none is open. ``MUTANT_JOBS=2 BUILD_JOBS=2 make mutants-ci`` on the current design
-closed with ``87 passed, 0 failed`` and M083 listed as a known issue. It took 1175 s on a shared
+M010), and none is open. ``MUTANT_JOBS=2 BUILD_JOBS=2 make mutants-ci`` on the design before the
+last phase of ``tb_endpoint`` was added closed with ``87 passed, 0 failed`` and M083 listed as a known issue. It took 1175 s on a shared
 machine, and its six proofs took between 5 s (M014) and 285 s (M045). The last phase of
 ``tb_endpoint`` was then added, and ``scripts/run_mutants.sh`` with a table holding only row M083
 (``MUTANT_TABLE``) closed with ``1 passed, 0 failed``, M083 killed. The other 18 rows that name
@@ -2653,17 +2613,20 @@ proofs do, and M045 remains the longest of them.
 What was run
 ------------
 
-``.ci/run`` passed from a clean clone with an empty HOME in 1742 s, on commit 066b29a, whose RTL and
-tests are those of the current design. Its processes used 12,810 s of user and 643 s of system CPU
-time on the 8 cores of this machine, 13,453 s in all, against the 14,400 s of CPU time that two
-cores give in the CI limit of 7,200 s. An earlier run on commit bfe4229, whose only difference is
-that ``tb_top_sign_smoke`` built a simulator of its own, passed in 2049 s with 15,905 s of CPU
-time. Its ``make test`` built and ran every testbench with seed 1 and random initial state, and
-every one passed but the two rate tests listed in Known issues (Failing tests), which do not fail
-the run. ``make formal`` closed with ``36 passed, 0 failed``, ``make mutants-ci`` with
+``.ci/run`` passed from a clean clone with an empty HOME in 1360 s, on commit 84bbdb8, whose code is
+that of the release commit 121d441. Its processes used 7,700 s of user and 632 s of system CPU time
+on the 8 cores of this machine, 8,332 s in all, against the 14,400 s of CPU time that two cores give
+in the CI limit of 7,200 s. Its ``make test`` built and ran every testbench with seed 1 and random
+initial state, and every one passed but the three listed in Known issues (Failing tests), which do
+not fail the run. ``make formal`` closed with ``36 passed, 0 failed``, ``make mutants-ci`` with
 ``88 passed, 0 failed``, ``make misr-distance`` with ``242 passed, 0 failed`` and
-``make coverage`` with ``127 passed, 0 failed``. The closing lines of the tests below are those of
+``make coverage`` with ``129 passed, 0 failed``. The closing lines of the tests below are those of
 that run.
+
+Before it, ``.ci/run`` passed in 1742 s with 13,453 s of CPU time on commit 066b29a, whose RTL is
+that of 121d441. That commit lacked ``tb_ep_sign_stall``, the later programs of
+``tb_top_sign_meet`` and the later fixes of the reference model. It compiled the slow-path C++ of
+the test builds at ``-O1`` and built a separate simulator for ``tb_top_lifo``.
 
 .. list-table::
    :header-rows: 1
@@ -2686,6 +2649,8 @@ that run.
      - 19983 passed, 0 failed
    * - ``tb_ep_core``
      - 64 passed, 0 failed
+   * - ``tb_ep_sign_stall``
+     - 11 passed, 4 failed
    * - ``tb_fabric``
      - 120 passed, 0 failed
    * - ``tb_fabric_ep``
@@ -2750,6 +2715,8 @@ that run.
      - 241 passed, 0 failed
    * - ``tb_top_sign_bcast``
      - 383 passed, 0 failed
+   * - ``tb_top_sign_meet``
+     - 2623 passed, 0 failed
    * - ``tb_top_sign_missed``
      - 509 passed, 0 failed
    * - ``tb_top_sign_queue``
@@ -2814,7 +2781,7 @@ model's own count instead, seed 1 closed with ``2999 passed, 0 failed`` in the d
 slicer the same two closed with ``706 passed, 20 failed`` and ``2497 passed, 33 failed``, every
 failure in the abort and unchecked counts or the open flag of a status answer.
 
-``tb_misr`` and ``make misr-distance`` are not part of the ``.ci/run`` above. ``tb_misr`` was run
+``tb_misr`` was also run
 alone on ``ctm_ep_misr`` with ``SEED`` 1, 2 and 3 and closed with ``70 passed, 0 failed`` each time.
 ``make misr-distance`` closed with ``242 passed, 0 failed`` in 1.2 s.
 The signature additions to the environment were run with ``CTM_COVERAGE=0`` and seed 1, first on
@@ -2847,9 +2814,6 @@ with the line below on each. The simulators of ``tb_top_resets`` and ``tb_mem_ho
 and 232 s to build with ``BUILD_JOBS=2``. All six closed with the same lines on seed 1 again on
 commit 690f019, whose RTL is that of 26c34bf and whose model checks the void flag in every status
 answer.
-The signature draws of ``tb_top_hunt`` were run on the design with signature compaction in the
-sequencer and the endpoint, on commit fdd631c. Each folder was built with coverage and run with
-seed 1, as ``make test`` runs it.
 
 .. list-table::
    :header-rows: 1
@@ -2955,9 +2919,9 @@ and 92 pass in all three configurations (``scripts/run_hunt.sh`` with ``HUNT_FIR
 ``HUNT_LAST`` set to the seed and ``HUNT_JOBS=1``, each closing with ``3 passed, 0 failed``).
 With ``+signature=0 +sign=0 +sign_domain=0 +noise=0`` seed 1 sent the same 283 program lines as
 ``tb_top_hunt`` before signature compaction.
-``tb_top_targets`` with its signature run passed ``make lint-tb-targets`` but was neither built nor
-run, so the signature figures of the targets run have not been measured. ``make targets-full`` has
-since measured them at full size on commit 8120ff2 (Sign-off runs, Full-size targets).
+``tb_top_targets`` with its signature run passed ``make lint-tb-targets`` before it was first
+built. Its CI-sized figures are those of the ``.ci/run`` above, and ``make targets-full`` measured
+them at full size on commit 8120ff2 (Sign-off runs, Full-size targets).
 
 ``tb_top_sign_meet`` was run alone with ``scripts/run_test.sh``, ``BUILD_JOBS=2`` and coverage on,
 on the RTL of commit 8120ff2, which is the RTL of the ``.ci/run`` above. It closed with

@@ -5,8 +5,8 @@ clock. A tester drives packets into a 64-bit port. The network clock carries the
 with a CRC-32 check and a sequencer onto a fabric of eight branches of 17 hops. Every endpoint
 takes its group's bits from each bus word, crosses into its core's clock, pulses the core's scan
 chains, compares the scan-out stream with expected values under a mask or compacts it into a
-signature, and writes the core's common registers. One CFG packet writes a common register in every clock domain at once, and the
-block reports whether every domain took it. WRAP packets drive the IEEE 1500 wrapper that you place
+signature, and writes the core's common registers. One CFG packet writes a common register in every
+clock domain at once, and the block reports whether every domain took it. WRAP packets drive the IEEE 1500 wrapper that you place
 around each core. A second build takes the same packets from memory over AXI4, under APB4 control.
 
 ```
@@ -52,9 +52,9 @@ internal formats in [Microarchitecture](doc/microarchitecture.rst), and the test
   broadcast share one expected signature and their loads carry stimulus and mask bits, or stimulus
   only. A SIGN packet closes an interval in command order, checks it against the expected
   signature and can answer with a SIGN_RSP. A void flag turns every interval that an abort, a
-  reset, a lost domain or an unload has touched into a void verdict rather than a false pass or
-  fail, and the network side counts a missed check for every SIGN that a down domain could not
-  execute.
+  reset, a lost domain or an unload between patterns has touched into a void verdict rather than
+  a false pass or fail, and the network side counts a missed check for every SIGN that a down
+  domain could not execute.
 - Broadcast configuration of four 16-bit common registers per core domain, completed or reported
   incomplete with the missed count and first missed endpoint. Stopped or reset domains are detected
   by a heartbeat and skipped.
@@ -83,36 +83,42 @@ internal formats in [Microarchitecture](doc/microarchitecture.rst), and the test
 
 ## Release status
 
-This is release 1.0, whose RTL and constraints are those of commit f63cd35, with signature
-compaction added. Signature compaction is built and tested in both builds, but it has not yet been
-through the sign-off runs of a release, so release 1.1 is not yet declared. Since f63cd35 the
-endpoint slicer also opens a pattern at its group's first word, so a SHIFT packet cut between a
-pattern start and that word, or a pattern start with no words for the group, no longer counts an
-abort or an unchecked load (design review row 53). Eight modules that had none now carry
-assertions, which synthesis does not read, and the APB register offsets moved from
-`ctm_apb_regs` into the package, with the same values. The runs below name the RTL they were made
-on.
+This is release 1.1, whose code is that of commit 121d441. It adds signature compaction to release
+1.0 (commit f63cd35). Since release 1.0 the endpoint slicer also opens a pattern at its group's first
+word, so a SHIFT packet cut between a pattern start and that word, or a pattern start with no words
+for the group, no longer counts an abort or an unchecked load (design review row 53). Eight modules
+that had none now carry assertions, which synthesis does not read, and the APB register offsets
+moved from `ctm_apb_regs` into the package, with the same values.
 
-| run | RTL | result |
+The sign-off runs were made on 121d441, or on an earlier commit where every file that the run reads
+is that of 121d441, except as the table gives.
+
+| run | commit | result |
 |---|---|---|
-| `make lint`, `make elab`, `make misr-distance`, `make formal`, `make mutants-ci`, `make test`, `make coverage` | this commit's, in one `.ci/run` from a clean clone with an empty HOME on 066b29a | every check passes, 1742 s in all with 13,453 s of CPU time. The two rate tests listed as failing in the Known issues document do not fail `make test` |
-| `make pnr-endpoint` | 7b7753b, whose RTL differs from this commit's in `ctm_ep_rsp` only | passes at both corners, smallest setup slack +80.4 ps (a core clock, slow corner) |
-| `make pnr-endpoint` | 08f5a37, the new slicer without signature compaction | passes, smallest setup slack +40.5 ps |
-| `make pnr-sequencer` | e97e79f, whose sequencer RTL is this commit's | passes, smallest setup slack +477.2 ps |
-| `make synth`, endpoint part (`make synth-time-endpoint`) | 92a3b4a, whose endpoint RTL is this commit's | every clock meets setup at both corners, and hold between flops (+487.2 ps on the core clocks at the slow corner) |
-| `make hunt` | 5bd8247, without signature compaction | `400 passed, 0 failed` |
-| `make synth`, all three parts | f63cd35 | every clock meets setup at both corners at full size |
-| `make timing` | f63cd35 | every clock meets setup at both corners in the layout configuration |
-| `make gate` | f63cd35 | `2 passed, 0 failed` |
-| `make pnr` | f63cd35 | every one of the twelve units passes, the host, the sequencer and the tester port ingress in one run (`3 passed, 0 failed`), the endpoint and the TAP in an earlier one (`2 passed, 0 failed`) and the other seven in the run before that (`12 passed, 0 failed`) |
-| `make targets-full`, seeds 1, 2 and 3 | f63cd35 | `2363 passed, 0 failed` on each seed |
+| `.ci/run` from a clean clone with an empty HOME: `make lint`, `make elab`, `make misr-distance`, `make formal`, `make mutants-ci`, `make test`, `make coverage` | 84bbdb8, whose code is that of 121d441 | every check passes, in 1360 s of wall time with 8,332 s of user and system CPU time. The three tests listed as failing in the Known issues document do not fail `make test` |
+| `make pnr`, every unit but the host | 4bc0d75, whose `rtl/`, `syn/`, Makefile and `scripts/pnr_summary.sh` are those of 121d441 | `11 passed, 0 failed` |
+| `make pnr-host` | 84bbdb8, whose code is that of 121d441 | passes, `1 passed, 0 failed` from `scripts/pnr_summary.sh` |
+| `make synth`, all three parts | 8120ff2, whose `rtl/`, `syn/` and Makefile are those of 121d441 | every clock meets setup at both corners at full size, and hold between flops |
+| `make timing` | 8120ff2, as for `make synth` | every clock meets setup at both corners in the layout configuration, and hold between flops |
+| `make gate` | 121d441 | `2 passed, 0 failed` |
+| `make targets-full`, seeds 1, 2 and 3 | 8120ff2, whose `rtl/`, `syn/` and Makefile are those of 121d441 | `2930 passed, 0 failed` on each seed, the signature run at full size included |
+| `make hunt` | 121d441 | `600 passed, 0 failed` (seeds 1 to 200 in the default, weighted and signature configurations) |
 
-The design with signature compaction has not been through `make timing`, `make gate`,
-`make targets-full`, `make hunt` or the fabric and root parts of `make synth`, and of `make pnr`
-only the endpoint and the sequencer have been laid out. `make hunt` on a reduced seed range found the failures that are now
-fixed (Verification, What was run). The Known issues document lists this, the missed targets (the
-memory-fed reader at 500 cycles of read latency, and the CI time on two cores), the failing tests
-and the known weaknesses.
+The reference model changed after 8120ff2 only for clock stops, core resets and UNLOADs inside an
+open pattern, which the programs of `tb_top_targets` do not send. The test builds of 121d441 also
+compile Verilator's slow-path C++ at `-O0`.
+
+Two faults of signature compaction were found in a review of its RTL against the interface
+specification during the sign-off (design review rows 59 and 60). They are not fixed in this
+release, because its RTL was frozen for the sign-off runs. A SIGN between the shift cycles of a
+pattern counts one stall too many (`tb_ep_sign_stall` fails on it at dividers 1, 2, 4 and 6). An
+UNLOAD sent while a pattern is open leaves the rest of the load compacted from the changed
+scan-out, so the check of its interval fails rather than being void. The interface specification
+gives the outcome of such an UNLOAD and says to send UNLOADs between patterns. In
+`tb_ep_sign_stall` every scan pulse still fires, and in `tb_top_sign_meet` the block gives the
+outcome that the specification states, so neither fault loses scan data or hangs the block. The Known
+issues document lists both, the missed targets (the memory-fed reader at 500 cycles of read latency,
+and half an hour of CI on two cores), the failing tests and the other known weaknesses.
 
 ## Using the repository
 
@@ -150,7 +156,7 @@ The tests need Verilator 5, slang, Yosys with `read_slang`, zlib and Python 3 wi
 0.0.6, needs Python 3.12 or later, so `dv/requirements.txt` pins 0.0.5 for Python 3.11.
 
 `make pnr` lays out the layout configuration, eight endpoints on one branch (`NUM_BRANCHES = 1`,
-`HOPS = 8`), not the full block. At about 200,000 cells that configuration is past what the flow
+`HOPS = 8`), not the full block. At about 226,000 cells that configuration is past what the flow
 routes here, so each of its units is placed, routed and timed alone from the same `syn/config.mk`
 (`CTM_SIZE = layout`, with the unit in `CTM_UNIT`) and `syn/constraint.sdc`. The units are the
 endpoint, the sequencer, the fabric root, an ordinary and a last fabric hop, the tester port
@@ -181,29 +187,30 @@ way.
 
 ## Results
 
-Each figure names the make target that measured it. The rows of `make timing`, `make pnr`,
-`make gate`, `make synth` and `make targets-full` were measured on the RTL of release 1.0, as the
-Release status gives, and the others on this commit's. The timing rows of `make timing` are after
-synthesis, before placement, with ideal clocks and unbuffered resets.
+Each figure names the make target that measured it, in the run of the Release status. The two
+`make model` rows come from the Models document, since `model/` has not changed since release 1.0.
+The timing
+rows of `make timing` are after synthesis, before placement, with ideal clocks and unbuffered resets.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| worst setup slack, network clock, slow corner, layout configuration | 0 ps or more at 600 MHz | +461 ps | `make timing` |
-| worst setup slack, core clocks, slow corner, layout configuration | 0 ps or more at 600 MHz | +323 ps | `make timing` |
-| worst setup slack, tester clock, slow corner, layout configuration | 0 ps or more at 300 MHz | +2410 ps | `make timing` |
+| worst setup slack, network clock, slow corner, layout configuration | 0 ps or more at 600 MHz | +417 ps | `make timing` |
+| worst setup slack, core clocks, slow corner, layout configuration | 0 ps or more at 600 MHz | +302 ps | `make timing` |
+| worst setup slack, tester clock, slow corner, layout configuration | 0 ps or more at 300 MHz | +2350 ps | `make timing` |
 | worst setup slack, TCK, slow corner, layout configuration | 0 ps or more at 50 MHz | +5911 ps | `make timing` |
 | worst hold slack between flops, both corners, layout configuration | 0 ps or more | +31 ps | `make timing` |
-| clock crossings with a maximum delay, layout configuration | every crossing | 2910 endpoints, worst +912 ps | `make timing` |
-| cells of the layout configuration | | 206,614 | `make timing` |
-| layout of every unit of the layout configuration, routed at both corners | every net routed, no DRC, no negative slack | all 12 units pass. The smallest setup slack is +66.0 ps (the endpoint, slow corner) and the smallest hold slack +2.6 ps (the host, fast corner) | `make pnr` |
-| CI run: lint, elab, formal, mutants and tests side by side on 8 cores, then coverage, from a clean clone with an empty HOME | half an hour, and within the 14,400 s of CPU time that two cores give in 7,200 s, with margin | 1742 s, every check passing, with 13,453 s of CPU time (at least 6,727 s on two cores, a margin of 7 %) | `.ci/run` |
-| RTL lines and branches run by the tests | 90 % each | 99.5 % of 3,300 lines, 98.8 % of 1,275 branches, 73 of 73 cover points | `make coverage` |
+| clock crossings with a maximum delay, layout configuration | every crossing | 3198 endpoints, worst +904 ps | `make timing` |
+| cells of the layout configuration | | 225,601 | `make timing` |
+| layout of every unit of the layout configuration, routed at both corners | every net routed, no DRC, no negative slack | all 12 units pass. The smallest setup slack is +67.4 ps (the endpoint, slow corner) and the smallest hold slack +2.6 ps (the host, fast corner) | `make pnr`, `make pnr-host` |
+| CI run: lint, elab, formal, mutants and tests side by side on 8 cores, then coverage, from a clean clone with an empty HOME | half an hour, and within the 14,400 s of CPU time that two cores give in 7,200 s, with margin | 1360 s, every check passing, with 8,332 s of CPU time, 42 % under the 14,400 s of two cores (at least 4,166 s on two cores) | `.ci/run` |
+| RTL lines and branches run by the tests | 90 % each | 99.4 % of 3,300 lines, 98.8 % of 1,275 branches, 73 of 73 cover points | `make coverage` |
 | formal proofs | every proof passes | 27 SymbiYosys tasks and 9 Verilator runs pass (`36 passed, 0 failed`), three of the tasks bounded (the hop at DEPTH 4, inside and at the end of a branch, and the broadcast root at eight branches) | `make formal` |
 | mutants | every one killed, proved equivalent or waived (at most two) | 88 rows: 80 killed, 6 proved equivalent, 2 waived (`88 passed, 0 failed` on the current design) | `make mutants-ci` |
-| synthesized netlist of the `tb_top_smoke` size: smoke test, and every output known after reset from X | both pass | 160,651 cells, `2 passed, 0 failed` | `make gate` |
-| cells of the full-size block (136 endpoints, the fabric and the root) | | 3,229,873 | `make synth` |
-| worst slack at full size, every clock, both corners | 0 ps or more at the stated clocks, every crossing with a maximum delay | setup +460 ps (network clock, slow corner), hold between flops +31 ps, 46,302 crossing endpoints with a maximum delay, worst +980 ps | `make synth` |
-| signature mode, CI-sized mixed pattern set with the tiles in signature mode and the cores in compare mode | reported beside the compare-mode figures | payload efficiency 95.61 %, 4,530 tester words against 5,718 in compare mode (79.2 %), 0 stalls | `make test` (`tb_top_targets`) |
+| synthesized netlist of the `tb_top_smoke` size: smoke test, and every output known after reset from X | both pass | 175,531 cells, `2 passed, 0 failed` | `make gate` |
+| cells of the full-size block (136 endpoints, the fabric and the root) | | 3,556,296 | `make synth` |
+| worst slack at full size, every clock, both corners | 0 ps or more at the stated clocks, every crossing with a maximum delay | setup +440 ps (network clock, slow corner), hold between flops +31 ps, 51,198 crossing endpoints with a maximum delay, worst +993 ps | `make synth` |
+| signature mode, full-size mixed pattern set with the 128 tiles in signature mode and the cores in compare mode | reported beside the compare-mode figures | payload efficiency 96.41 %, 22,092 tester words against 28,152 in compare mode (78.5 %), 0 stalls, on seeds 1, 2 and 3 | `make targets-full` |
+| the same, CI-sized | reported beside the compare-mode figures | payload efficiency 95.61 %, 4,530 tester words against 5,718 in compare mode (79.2 %), 0 stalls | `make test` (`tb_top_targets`) |
 | shortest distance at which two single-bit errors in two chains cancel in the MISR | reported for every chain pair | 3,281,448 cycles (chain 7, then chain 13), and 2^32 - 1 cycles within one chain | `make misr-distance` |
 | broadcast write model | no violation, under 5 minutes | 3.1 million states, 47 s on four threads | `make model` |
 | fabric credit model | no violation, under 5 minutes | 186,000 states, 53 s on four threads | `make model` |
@@ -218,8 +225,8 @@ synthesis, before placement, with ideal clocks and unbuffered resets.
 | first WRCK pulse after the last scan pulse, WRAP right behind shift data at divider 1 | after it | 6 to 7 core cycles after | `make test` (`tb_ep_core`) |
 | shortest phase on a `CLOCK_CELL2` clock pin across WIR updates, functional half periods 2 to 10 ns | half the functional period | 2025 ps, against a shortest half period of 2000 ps (2017 ps in the test-mode phase) | `make test` (`tb_wrapper`) |
 
-The `make test` figures come from the `.ci/run` of the Release status. The two framer rows are the two readings of the
-memory-fed target's read latency, and the Known issues document gives the reason for the miss. The
+The `make test` figures come from the `.ci/run` of the Release status. The two framer rows are the
+two readings of the memory-fed target's read latency, and the Known issues document gives the reason for the miss. The
 broadcast figure is an upper bound, as Verification (Figures) explains.
 
 The figures of each unit of `make pnr`, and the slack of each clock, the crossings and the cell
