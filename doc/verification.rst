@@ -1842,8 +1842,8 @@ of 121d441, and the summary script judged it alone (``1 passed, 0 failed``).
      - 10.7
      - pass
 
-The host gives the figures of its release 1.0 layout, because its RTL, config and SDC have not
-changed since then.
+The host's cells, area, slacks and router result equal those of its release 1.0 layout, whose RTL,
+config and SDC it shares. That layout took 126.7 minutes beside small simulations.
 
 The endpoint's smallest setup slack is that of a core clock at the slow corner, +67.4 ps from a
 port, and its worst path between flops has +483.3 ps on the core clock and +385.0 ps on the
