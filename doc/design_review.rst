@@ -596,8 +596,8 @@ The last column names the test or run that was written to cover the case.
      - An UNLOAD reaches an endpoint in the middle of a load in a signature mode. It clears
        chain-valid but leaves the pattern open, and the rest of the load is still compacted, now
        from what the unload left in the chains (its zeros and the stimulus shifted in before it).
-       Nothing sets the void flag, so the check
-       of the interval fails on a good core instead of being void.
+       Nothing sets the void flag, so the check of the interval fails on a good core instead of
+       being void.
      - minor
      - None in the design. An UNLOAD inside an open pattern disturbs the pattern's stimulus as well,
        so no verdict of that load or the next one means anything. The interface specification
