@@ -27,7 +27,7 @@ TB_LINT_TOPS := tb_top_smoke tb_top_wrap_behind tb_top_lifo_clock tb_top_hunt ga
 UNIT_TBS := $(sort $(notdir $(patsubst %/files.f,%,$(shell grep -L 'rtl/ctm_top_' dv/tb_*/files.f))))
 TB_LINT := verilator --lint-only -Wall --timing $(LINT_WAIVERS) $(TB_WAIVERS)
 
-.PHONY: all lint lint-pin lint-mem lint-wrapper lint-tb lint-tb-small lint-tb-targets test elab \
+.PHONY: all lint lint-pin lint-mem lint-wrapper lint-tb lint-tb-small lint-tb-targets lint-format test elab \
   model mutants targets-full hunt coverage clean misr-distance $(addprefix test-,$(TESTS))
 
 all: lint test elab
@@ -43,7 +43,7 @@ SLANG_WAIVERS := -Wno-unused -Wno-sign-compare -Wno-sign-conversion -Wno-arith-o
 
 # The parts are independent, so make -j runs them side by side. The full-size testbench lint is
 # the longest, so it goes first and the other testbenches go after the two builds.
-lint: lint-tb-targets lint-pin lint-mem lint-tb-small lint-wrapper lint-tb
+lint: lint-tb-targets lint-pin lint-mem lint-tb-small lint-wrapper lint-tb lint-format
 
 lint-pin:
 	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(PIN_F) --top-module ctm_top_pin
@@ -60,6 +60,16 @@ lint-wrapper:
 	slang -f $(WRAPPER_F) --top ctm_wrapper -Weverything $(SLANG_WAIVERS) -G CLOCK_CELL2=1
 
 lint-tb: lint-tb-targets lint-tb-small
+
+# Every RTL file must be as verible-verilog-format writes it with its default options
+lint-format:
+	@status=0; \
+	for file in $(wildcard rtl/*/*.sv); do \
+	  verible-verilog-format --verify $$file >/dev/null 2>&1 || \
+	    { echo "lint-format: $$file differs from verible-verilog-format"; status=1; }; \
+	done; \
+	[ $$status = 0 ] && echo "lint-format: every RTL file as Verible writes it"; \
+	exit $$status
 
 # Lint every testbench before failing, so that one run lists all warnings. A testbench with a lint
 # folder is prepared and read from there.

@@ -149,10 +149,11 @@ module ctm_egress
 
   // Handshakes
   `CTM_ASSERT(out_hold, clk_i, rst_ni, out_valid_o && !out_ready_i |=> out_valid_o && $stable
-                                      (out_data_o) && $stable(out_last_o))
+                                       (out_data_o) && $stable(out_last_o))
   `CTM_ASSERT(root_hold, clk_i, rst_ni, root_valid_i && !root_ready_o |=> root_valid_i && $stable
-                                       (root_i))
-  `CTM_ASSERT(fab_hold, clk_i, rst_ni, fab_valid_i && !fab_ready_o |=> fab_valid_i && $stable(fab_i))
+                                        (root_i))
+  `CTM_ASSERT(fab_hold, clk_i, rst_ni, fab_valid_i && !fab_ready_o |=> fab_valid_i && $stable(fab_i
+                                                                                                 ))
 
   // Packet atomicity and size
   `CTM_ASSERT(one_source_at_a_time, clk_i, rst_ni, !(root_ready_o && fab_ready_o))

@@ -612,12 +612,14 @@ module ctm_ep_core
   assign sign_rsp_sent = sign_rsp_active_q && rsp_ready_i && sign_rsp_data_q && !flush;
 
   always_comb begin
-    sign_header       = '0;
+    sign_header = '0;
     sign_header.ptype = PKT_SIGN_RSP;
-    sign_header.code  = verdict_code_q;
-    sign_header.tag   = verdict_id_q[7:0];
-    sign_rsp          = rsp_t'{last: sign_rsp_data_q, data: sign_rsp_data_q ? verdict_misr_q :
-                                                                   word_t'(sign_header)};
+    sign_header.code = verdict_code_q;
+    sign_header.tag = verdict_id_q[7:0];
+    sign_rsp = rsp_t'{
+        last: sign_rsp_data_q,
+        data: sign_rsp_data_q ? verdict_misr_q : word_t'(sign_header)
+    };
   end
 
   // Answer a status query from the committed results
@@ -939,7 +941,7 @@ module ctm_ep_core
 
   // Drive the response queue
   assign rsp_valid_o = status_active_q || chunk_valid || wrap_rsp_valid || sign_rsp_active_q;
-  assign status_rsp = rsp_t'{last: status_word_q == 3'(STATUS_WORDS), data: status_data};
+  assign status_rsp  = rsp_t'{last: status_word_q == 3'(STATUS_WORDS), data: status_data};
 
   always_comb begin
     if (status_active_q) begin
@@ -961,9 +963,8 @@ module ctm_ep_core
   `CTM_ASSERT_INIT(queue_depth_fits_fill, (QUEUE_DEPTH >= 2) && (QUEUE_DEPTH <= 64))
   `CTM_ASSERT(buffer_in_range, core_clk_i, core_rst_ni, buffer_count_q <= 2'(BUFFER_DEPTH))
   `CTM_ASSERT(consume_needs_head, core_clk_i, core_rst_ni, consume |-> head_valid)
-  `CTM_ASSERT(one_response_source, core_clk_i, core_rst_ni, $onehot0({status_active_q, chunk_valid,
-                                                                      wrap_rsp_valid,
-                                                                      sign_rsp_active_q}))
+  `CTM_ASSERT(one_response_source, core_clk_i, core_rst_ni,
+              $onehot0({status_active_q, chunk_valid, wrap_rsp_valid, sign_rsp_active_q}))
   `CTM_ASSERT(wrap_alone, core_clk_i, core_rst_ni,
               wrap_busy |-> !status_active_q && !unload_active_q && !cfg_write_q)
   `CTM_ASSERT(no_wrck_with_scan_pulse, core_clk_i, core_rst_ni, wrck_enable |-> !shift_pipe_busy)
@@ -986,15 +987,15 @@ module ctm_ep_core
   `CTM_ASSERT(flush_and_last_apart, core_clk_i, core_rst_ni, !(pack_flush_q && pack_valid_q))
   `CTM_ASSERT(no_pop_while_queue_down, core_clk_i, core_rst_ni, !queue_up_q |-> !cmd_ready_o)
   `CTM_ASSERT(no_write_while_queue_down, core_clk_i, core_rst_ni, !queue_up_q |-> !cfg_write)
-  `CTM_ASSERT(common_still_after_domain_loss, core_clk_i, core_rst_ni,
-              !hard_clear_n |=> $stable({common_o, ack_toggle_o}))
+  `CTM_ASSERT(common_still_after_domain_loss, core_clk_i, core_rst_ni, !hard_clear_n |=> $stable
+                                                                       ({common_o, ack_toggle_o}))
   `CTM_ASSERT(buffer_clear_after_queue_down, core_clk_i, core_rst_ni,
               !queue_up_q |=> buffer_count_q == '0 && !cfg_write_q)
   `CTM_ASSERT(answers_clear_after_queue_down, core_clk_i, core_rst_ni,
               !queue_up_q |=> !status_active_q && !unload_active_q && chunk_state_q == CHUNK_IDLE)
-  `CTM_ASSERT(sign_takes_its_expected, core_clk_i, core_rst_ni,
-              head_valid && (head.cmd == CMD_SIGN) && (buffer_count_q == 2'(BUFFER_DEPTH))
-              |-> buffer_q[1].cmd == CMD_SEXPECT)
+  `CTM_ASSERT(
+      sign_takes_its_expected, core_clk_i, core_rst_ni,
+      head_valid && (head.cmd == CMD_SIGN) && (buffer_count_q == 2'(BUFFER_DEPTH)) |-> buffer_q[1].cmd == CMD_SEXPECT)
   `CTM_ASSERT(expected_only_behind_sign, core_clk_i, core_rst_ni,
               head_valid |-> head.cmd != CMD_SEXPECT)
   `CTM_ASSERT(sign_after_drain, core_clk_i, core_rst_ni,
@@ -1006,10 +1007,9 @@ module ctm_ep_core
               sign_valid_q && sign_answer_q && !flush |=> sign_rsp_active_q)
   `CTM_ASSERT(sign_answer_held, core_clk_i, core_rst_ni,
               sign_rsp_active_q && !sign_rsp_sent && !flush |=> sign_rsp_active_q)
-  `CTM_ASSERT(sign_answer_once, core_clk_i, core_rst_ni,
-              sign_rsp_sent |=> !sign_rsp_active_q)
-  `CTM_ASSERT(sign_answer_after_take, core_clk_i, core_rst_ni,
-              $rose(sign_rsp_active_q) |-> $past(sign_valid_q && sign_answer_q))
+  `CTM_ASSERT(sign_answer_once, core_clk_i, core_rst_ni, sign_rsp_sent |=> !sign_rsp_active_q)
+  `CTM_ASSERT(sign_answer_after_take, core_clk_i, core_rst_ni, $rose(sign_rsp_active_q) |-> $past
+                                                               (sign_valid_q && sign_answer_q))
   `CTM_ASSERT(sign_answer_alone, core_clk_i, core_rst_ni,
               sign_rsp_active_q |-> !status_active_q && !unload_active_q && !wrap_busy)
   `CTM_ASSERT(heartbeat_period, core_clk_i, core_rst_ni, heartbeat_q != $past(heartbeat_q)

@@ -5,16 +5,16 @@
 module ctm_ep_misr #(
     parameter int unsigned CHANS = ctm_pkg::CHANS
 ) (
-    input  logic             clk_i,
-    input  logic             rst_ni,
-    input  logic             step_i,
-    input  logic [CHANS-1:0] sample_bits_i,
-    input  logic [CHANS-1:0] mask_i,
-    input  logic [      4:0] chains_i,
-    input  logic             void_set_i,
-    input  logic             take_i,
-    output ctm_pkg::word_t   misr_o,
-    output logic             void_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       step_i,
+    input  logic           [CHANS-1:0] sample_bits_i,
+    input  logic           [CHANS-1:0] mask_i,
+    input  logic           [      4:0] chains_i,
+    input  logic                       void_set_i,
+    input  logic                       take_i,
+    output ctm_pkg::word_t             misr_o,
+    output logic                       void_o
 );
 
   import ctm_pkg::*;
@@ -34,8 +34,8 @@ module ctm_ep_misr #(
     end
     input_word = '0;
     for (int chain = 0; chain < CHANS; chain++) begin
-      input_word[chain]              = entered[chain];
-      input_word[MISR_W - 1 - chain] = entered[chain];
+      input_word[chain]          = entered[chain];
+      input_word[MISR_W-1-chain] = entered[chain];
     end
   end
 
@@ -67,8 +67,8 @@ module ctm_ep_misr #(
   // Checks
   `CTM_ASSERT_INIT(chans_fit_both_halves, (CHANS >= 1) && (2 * CHANS <= MISR_W))
   `CTM_ASSERT(step_and_take_apart, clk_i, rst_ni, !(step_i && take_i))
-  `CTM_ASSERT(misr_holds_otherwise, clk_i, rst_ni,
-              !$past(step_i) && !$past(take_i) |-> $stable(misr_q))
+  `CTM_ASSERT(misr_holds_otherwise, clk_i, rst_ni, !$past(step_i) && !$past(take_i) |-> $stable
+                                                   (misr_q))
   `CTM_ASSERT(take_clears_misr, clk_i, rst_ni, $past(take_i) |-> misr_q == '0)
   `CTM_ASSERT(void_set_wins, clk_i, rst_ni, $past(void_set_i) |-> void_q)
   `CTM_ASSERT(void_clears_only_on_take, clk_i, rst_ni, $fell(void_q) |-> $past(take_i))

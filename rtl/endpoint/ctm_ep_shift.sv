@@ -94,77 +94,77 @@ module ctm_ep_shift
   localparam int unsigned QUARTER_W = LANE_FIELD_W / MAX_LANES;
   localparam int unsigned LANE_IDX_W = $clog2(MAX_LANES);
 
-  cmd_shift_t                      shift_arg;
-  cmd_start_t                      start_arg;
-  cmd_unload_t                     unload_arg;
+  cmd_shift_t                       shift_arg;
+  cmd_start_t                       start_arg;
+  cmd_unload_t                      unload_arg;
 
   // Pattern state
-  logic                            open_q;
-  logic                            aborted_q;
-  logic                            complete_q;
-  logic                            chain_valid_q;
-  logic                            first_hold_q;
-  logic          [           15:0] length_q;
-  logic          [           15:0] shifted_q;
-  logic          [            7:0] pattern_divider_q;
-  logic          [    LEVEL_W-1:0] hold_level_q;
-  logic          [    LEVEL_W-1:0] hold_seen_q;
-  logic          [HOLD_WAIT_W-1:0] hold_wait_q;
-  logic          [            7:0] hold_cycle_q;
-  logic          [            2:0] lanes_q;
-  logic          [ LANE_IDX_W-1:0] lane_q;
+  logic                             open_q;
+  logic                             aborted_q;
+  logic                             complete_q;
+  logic                             chain_valid_q;
+  logic                             first_hold_q;
+  logic          [            15:0] length_q;
+  logic          [            15:0] shifted_q;
+  logic          [             7:0] pattern_divider_q;
+  logic          [     LEVEL_W-1:0] hold_level_q;
+  logic          [     LEVEL_W-1:0] hold_seen_q;
+  logic          [ HOLD_WAIT_W-1:0] hold_wait_q;
+  logic          [             7:0] hold_cycle_q;
+  logic          [             2:0] lanes_q;
+  logic          [  LANE_IDX_W-1:0] lane_q;
 
   // Unload state
-  logic                            unload_q;
-  logic          [           15:0] unload_left_q;
-  logic          [            7:0] unload_divider_q;
+  logic                             unload_q;
+  logic          [            15:0] unload_left_q;
+  logic          [             7:0] unload_divider_q;
 
   // Pulse timing and launch
-  logic          [            7:0] since_q;
-  launch_state_e                   launch_state_q;
-  logic                            cc_req_q;
-  logic          [            1:0] cc_pulses_q;
-  logic                            scan_en_q;
-  logic                            pulse_en_q;
-  logic          [      CHANS-1:0] scan_in_q;
-  logic          [      CHANS-1:0] sample_q;
+  logic          [             7:0] since_q;
+  launch_state_e                    launch_state_q;
+  logic                             cc_req_q;
+  logic          [             1:0] cc_pulses_q;
+  logic                             scan_en_q;
+  logic                             pulse_en_q;
+  logic          [       CHANS-1:0] scan_in_q;
+  logic          [       CHANS-1:0] sample_q;
 
   // Ordered events in flight
-  event_t                          issue_d;
-  event_t                          issue_q;
-  event_t                          sampled_q;
-  logic          [      CHANS-1:0] issue_expect_q;
-  logic          [      CHANS-1:0] issue_mask_q;
-  logic          [      CHANS-1:0] sampled_expect_q;
-  logic          [      CHANS-1:0] sampled_mask_q;
+  event_t                           issue_d;
+  event_t                           issue_q;
+  event_t                           sampled_q;
+  logic          [       CHANS-1:0] issue_expect_q;
+  logic          [       CHANS-1:0] issue_mask_q;
+  logic          [       CHANS-1:0] sampled_expect_q;
+  logic          [       CHANS-1:0] sampled_mask_q;
 
-  logic                            accept_window;
-  logic                            pattern_live;
-  logic                            pattern_slot;
-  logic                            unload_slot;
-  logic                            hold_met;
-  logic                            hold_slot;
-  logic                            pattern_issue;
-  logic                            unload_issue;
-  logic                            accept;
-  logic                            do_start;
-  logic                            do_end;
-  logic                            do_abort;
-  logic                            do_launch;
-  logic                            do_unload;
-  logic                            abort_now;
-  logic                            chain_valid_at_start;
-  logic                            start_sign;
-  logic                            gate_enable;
-  logic                            unused_fields;
-  logic                            data_head;
-  logic                            entry_last;
-  logic          [ LANE_IDX_W-1:0] quarter;
-  logic          [            2:0] start_lanes;
-  logic          [           16:0] start_entries;
-  logic          [    LEVEL_W-1:0] start_hold;
+  logic                             accept_window;
+  logic                             pattern_live;
+  logic                             pattern_slot;
+  logic                             unload_slot;
+  logic                             hold_met;
+  logic                             hold_slot;
+  logic                             pattern_issue;
+  logic                             unload_issue;
+  logic                             accept;
+  logic                             do_start;
+  logic                             do_end;
+  logic                             do_abort;
+  logic                             do_launch;
+  logic                             do_unload;
+  logic                             abort_now;
+  logic                             chain_valid_at_start;
+  logic                             start_sign;
+  logic                             gate_enable;
+  logic                             unused_fields;
+  logic                             data_head;
+  logic                             entry_last;
+  logic          [  LANE_IDX_W-1:0] quarter;
+  logic          [             2:0] start_lanes;
+  logic          [            16:0] start_entries;
+  logic          [     LEVEL_W-1:0] start_hold;
   logic          [LANE_FIELD_W-1:0] lane_mask;
-  cmd_shift_t                      lane_arg;
+  cmd_shift_t                       lane_arg;
 
   assign shift_arg    = cmd_shift_t'(cmd_i.arg);
   assign start_arg    = cmd_start_t'(cmd_i.arg);
@@ -177,8 +177,8 @@ module ctm_ep_shift
   assign hold_met     = !first_hold_q || (queue_level_i >= hold_level_q) || (&hold_wait_q);
 
   // Take the current lane of a packed entry, which moves in steps of 16 / lanes bits
-  assign data_head  = (cmd_i.cmd == CMD_SHIFT) || (cmd_i.cmd == CMD_PACK);
-  assign entry_last = (cmd_i.cmd != CMD_PACK) || (lane_q == LANE_IDX_W'(lanes_q - 3'd1));
+  assign data_head    = (cmd_i.cmd == CMD_SHIFT) || (cmd_i.cmd == CMD_PACK);
+  assign entry_last   = (cmd_i.cmd != CMD_PACK) || (lane_q == LANE_IDX_W'(lanes_q - 3'd1));
 
   always_comb begin
     quarter   = '0;
@@ -308,10 +308,9 @@ module ctm_ep_shift
         length_q <= start_arg.length;
         shifted_q <= '0;
         pattern_divider_q <= start_arg.divider;
-        hold_level_q      <= (start_entries >= 17'(start_hold)) ? start_hold :
-                                                                  LEVEL_W'(start_entries);
-        lanes_q           <= start_lanes;
-        lane_q            <= '0;
+        hold_level_q <= (start_entries >= 17'(start_hold)) ? start_hold : LEVEL_W'(start_entries);
+        lanes_q <= start_lanes;
+        lane_q <= '0;
       end
 
       if (pattern_issue) begin

@@ -59,8 +59,7 @@ module ctm_axi_alive #(
 
   // Each side and the other side's view of it are down while its reset is asserted
   `CTM_ASSERT_ASYNC(net_down_in_reset, net_clk_i, !rst_ni |-> !net_alive_o && !axi_alive_sync_o)
-  `CTM_ASSERT_ASYNC(axi_down_in_reset, net_clk_i,
-                    !axi_rst_ni |-> !axi_alive_o && !net_alive_sync_o)
+  `CTM_ASSERT_ASYNC(axi_down_in_reset, net_clk_i, !axi_rst_ni |-> !axi_alive_o && !net_alive_sync_o)
 
   // Each side comes up no sooner than DELAY edges after its reset ends
   `CTM_ASSERT(net_up_after_delay, net_clk_i, rst_ni, net_alive_o |-> $past(rst_ni, DELAY))

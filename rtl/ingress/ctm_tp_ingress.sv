@@ -270,11 +270,11 @@ module ctm_tp_ingress
   `CTM_ASSERT(no_word_while_disabled, net_clk_i, net_rst_ni, !tam_en_i |-> !out_valid_o)
 
   // Keep the overflow count through a tester reset, one Gray step at a time
-  `CTM_ASSERT(overflow_held_in_tester_reset, tp_clk_i, tp_net_rst_n,
-              !tp_rst_ni |=> $stable(overflow_gray_q))
-  `CTM_ASSERT(overflow_single_step, tp_clk_i, tp_net_rst_n,
-              $countones(overflow_gray_q ^ $past(overflow_gray_q)) <= 1)
-  `CTM_ASSERT(overflow_count_monotonic, net_clk_i, net_rst_ni,
-              overflow_count_q >= $past(overflow_count_q))
+  `CTM_ASSERT(overflow_held_in_tester_reset, tp_clk_i, tp_net_rst_n, !tp_rst_ni |=> $stable
+                                                                     (overflow_gray_q))
+  `CTM_ASSERT(overflow_single_step, tp_clk_i, tp_net_rst_n, $countones(overflow_gray_q ^ $past
+                                                                       (overflow_gray_q)) <= 1)
+  `CTM_ASSERT(overflow_count_monotonic, net_clk_i, net_rst_ni, overflow_count_q >= $past
+              (overflow_count_q))
 
 endmodule

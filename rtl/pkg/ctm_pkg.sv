@@ -58,9 +58,9 @@ package ctm_pkg;
   function automatic logic [7:0] hdr_check(input logic [3:0] ptype, input logic [3:0] aux,
                                            input logic [15:0] length);
     logic [23:0] bits;
-    logic [7:0] crc;
+    logic [ 7:0] crc;
     bits = {ptype, aux, length};
-    crc = 8'h00;
+    crc  = 8'h00;
     for (int i = 23; i >= 0; i--) begin
       logic feedback;
       feedback = crc[7] ^ bits[i];
@@ -125,10 +125,10 @@ package ctm_pkg;
   } ep_group_t;
 
   typedef enum logic [1:0] {
-    MODE_OFF            = 2'd0,
-    MODE_COMPARE        = 2'd1,
-    MODE_SIGN           = 2'd2,
-    MODE_SIGN_UNMASKED  = 2'd3
+    MODE_OFF           = 2'd0,
+    MODE_COMPARE       = 2'd1,
+    MODE_SIGN          = 2'd2,
+    MODE_SIGN_UNMASKED = 2'd3
   } resp_mode_e;
 
   function automatic logic mode_is_sign(input resp_mode_e mode);

@@ -3,18 +3,18 @@
 `include "ctm_assert.svh"
 
 module ctm_clock_gate (
-  input  logic clk_i,
-  input  logic enable_i,
-  input  logic test_enable_i,
-  output logic clk_o
+    input  logic clk_i,
+    input  logic enable_i,
+    input  logic test_enable_i,
+    output logic clk_o
 );
 
 `ifdef CTM_ASAP7
   ICGx1_ASAP7_75t_R u_icg (
-    .CLK (clk_i),
-    .ENA (enable_i),
-    .SE  (test_enable_i),
-    .GCLK(clk_o)
+      .CLK (clk_i),
+      .ENA (enable_i),
+      .SE  (test_enable_i),
+      .GCLK(clk_o)
   );
 `else
   logic enable_latched;
@@ -34,8 +34,8 @@ module ctm_clock_gate (
   // Note the enable that the clock rises on, and which edges have been seen
   // The flags are two-state so that they start clear. The values sampled in the first time step
   // are the random start-up state, so neither check may run before the clock has moved once.
-  bit rise_seen_q;
-  bit fall_seen_q;
+  bit   rise_seen_q;
+  bit   fall_seen_q;
   logic enable_at_rise_q;
   logic clock_low;
 

@@ -29,8 +29,8 @@ module ctm_clock_merge (
   // Note which clock edges have been seen
   // The flags are two-state so that they start clear, and no check runs on the random start-up
   // values of the first time step.
-  bit rise_seen_q;
-  bit fall_seen_q;
+  bit   rise_seen_q;
+  bit   fall_seen_q;
   logic clock_low;
 
   assign clock_low = !clk_i;

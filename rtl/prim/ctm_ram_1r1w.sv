@@ -124,7 +124,7 @@ module ctm_ram_1r1w #(
       expected_valid_q <= written_q[read_addr_i];
     end
     if (write_i) begin
-      model_q[write_addr_i] <= write_data_i;
+      model_q[write_addr_i]   <= write_data_i;
       written_q[write_addr_i] <= 1'b1;
     end
   end

@@ -3,13 +3,13 @@
 `include "ctm_assert.svh"
 
 module ctm_sync #(
-  parameter int unsigned WIDTH = 1,
-  parameter logic [WIDTH-1:0] RESET_VALUE = '0
+    parameter int unsigned WIDTH = 1,
+    parameter logic [WIDTH-1:0] RESET_VALUE = '0
 ) (
-  input  logic             clk_i,
-  input  logic             rst_ni,
-  input  logic [WIDTH-1:0] d_i,
-  output logic [WIDTH-1:0] q_o
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic [WIDTH-1:0] d_i,
+    output logic [WIDTH-1:0] q_o
 );
 
   logic [WIDTH-1:0] meta_q;

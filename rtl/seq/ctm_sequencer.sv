@@ -440,7 +440,7 @@ module ctm_sequencer
               step_d = STEP_BODY;
               body_left_d = hdr_q.length[COUNT_W-1:0] - 1'b1;
               case (kind_q)
-                CTL_CFG: ;
+                CTL_CFG:  ;
                 CTL_STATUS: begin
                   push_word.eop = 1'b1;
                   state_d = status_ctl.root ? ST_ROOT_RSP : ST_IDLE;
@@ -454,7 +454,7 @@ module ctm_sequencer
                   state_d = ST_IDLE;
                 end
                 CTL_SIGN: ;
-                default: ;
+                default:  ;
               endcase
             end
 
@@ -669,11 +669,14 @@ module ctm_sequencer
   assign status_o = status_q;
 
   // Handshakes
-  `CTM_ASSERT(fwd_hold, clk_i, rst_ni, fwd_valid_o && !fwd_ready_i |=> fwd_valid_o && $stable(fwd_o))
+  `CTM_ASSERT(fwd_hold, clk_i, rst_ni, fwd_valid_o && !fwd_ready_i |=> fwd_valid_o && $stable(fwd_o
+                                                                                                 ))
   `CTM_ASSERT(mask_hold, clk_i, rst_ni, fwd_valid_o && fwd_o.mask && !fwd_ready_i |=> $stable
-                                       (fwd_branch_mask_o))
-  `CTM_ASSERT(rsp_hold, clk_i, rst_ni, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o))
-  `CTM_ASSERT(frm_hold, clk_i, rst_ni, frm_valid_i && !frm_ready_o |=> frm_valid_i && $stable(frm_i))
+                                        (fwd_branch_mask_o))
+  `CTM_ASSERT(rsp_hold, clk_i, rst_ni, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o
+                                                                                                 ))
+  `CTM_ASSERT(frm_hold, clk_i, rst_ni, frm_valid_i && !frm_ready_o |=> frm_valid_i && $stable(frm_i
+                                                                                                 ))
 
   // Framer stream order
   `CTM_ASSERT(no_payload_at_boundary, clk_i, rst_ni,
@@ -695,14 +698,14 @@ module ctm_sequencer
   `CTM_ASSERT(
       one_write_at_a_time, clk_i, rst_ni,
       cfg_busy_q |-> !(push_valid && push_word.sop && state_q == ST_ISSUE && kind_q == CTL_CFG))
-  `CTM_ASSERT(write_tag_steps_by_one, clk_i, rst_ni,
-              $changed(cfg_tag_q) |-> cfg_tag_q == $past(cfg_tag_q) + 16'd1)
+  `CTM_ASSERT(write_tag_steps_by_one, clk_i, rst_ni, $changed(cfg_tag_q) |-> cfg_tag_q == $past
+                                                     (cfg_tag_q) + 16'd1)
   `CTM_ASSERT(response_fits, clk_i, rst_ni, rsp_load |-> rsp_load_last != '0)
   `CTM_ASSERT(sign_without_mask, clk_i, rst_ni,
               push_valid && state_q == ST_ISSUE && kind_q == CTL_SIGN |-> !push_word.mask)
-  `CTM_ASSERT(sign_two_body_words, clk_i, rst_ni,
-              state_q == ST_ISSUE && step_q == STEP_BODY && kind_q == CTL_SIGN |->
-                  body_left_q == COUNT_W'(1) || body_left_q == COUNT_W'(2))
+  `CTM_ASSERT(
+      sign_two_body_words, clk_i, rst_ni,
+      state_q == ST_ISSUE && step_q == STEP_BODY && kind_q == CTL_SIGN |-> body_left_q == COUNT_W'(1) || body_left_q == COUNT_W'(2))
 
   `CTM_COVER(shift_streams, clk_i, rst_ni, state_q == ST_SHIFT && frm_fire && out_take)
   `CTM_COVER(skid_used, clk_i, rst_ni, skid_valid_q)

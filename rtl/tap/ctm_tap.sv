@@ -338,10 +338,10 @@ module ctm_tap
               tdo_en_o == ((state_q == SHIFT_IR) || (state_q == SHIFT_DR)))
   `CTM_ASSERT(state_known, tck_i, trst_ni, !$isunknown(state_q) && !$isunknown(ir_q))
   `CTM_ASSERT(toggle_marks_change, tck_i, trst_ni,
-              $changed(ctrl_q) |-> $changed(toggle_q) ||
-              (state_q == TEST_LOGIC_RESET && ctrl_q == '0 && !toggle_q))
-  `CTM_ASSERT(toggle_only_with_change, tck_i, trst_ni,
-              $changed(toggle_q) |-> $changed(ctrl_q) || state_q == TEST_LOGIC_RESET)
+              $changed(ctrl_q) |-> $changed(toggle_q)
+              || (state_q == TEST_LOGIC_RESET && ctrl_q == '0 && !toggle_q))
+  `CTM_ASSERT(toggle_only_with_change, tck_i, trst_ni, $changed(toggle_q) |-> $changed(ctrl_q)
+                                                       || state_q == TEST_LOGIC_RESET)
   `CTM_ASSERT(ctrl_cleared_in_reset_state, tck_i, trst_ni,
               state_q == TEST_LOGIC_RESET |=> ctrl_q == '0)
   `CTM_ASSERT(enable_off_under_trst, net_clk_i, net_rst_ni, !trst_net |=> !tam_en_o)

@@ -253,9 +253,9 @@ module ctm_top_mem
   // Complete no APB transfer while the registers are in reset, and drive no AXI valid or ready
   // while the AXI side is
   `CTM_ASSERT_ASYNC(apb_idle_in_reset, net_clk_i, !reg_rst_n |-> !s_pready_o)
-  `CTM_ASSERT_ASYNC(axi_idle_in_reset, net_clk_i,
-                    !axi_rst_n |-> !m_arvalid_o && !m_awvalid_o && !m_wvalid_o && !m_rready_o &&
-                    !m_bready_o)
+  `CTM_ASSERT_ASYNC(
+      axi_idle_in_reset, net_clk_i,
+      !axi_rst_n |-> !m_arvalid_o && !m_awvalid_o && !m_wvalid_o && !m_rready_o && !m_bready_o)
 
   // Refuse a push while the network is in reset and in the first cycle after it
   `CTM_ASSERT(push_refused_in_network_reset, net_clk_i, reg_rst_n,
