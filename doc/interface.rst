@@ -827,7 +827,8 @@ Aborts and chain-valid
 
 A SHIFT packet whose CRC fails, and every other discarded packet or framing error, aborts the open
 pattern of every endpoint, whether or not its group was in the packet. A pattern is also aborted by a
-write to its endpoint's group registers, by a network reset and when its domain goes down. An aborted
+write to its endpoint's group registers, by an UNLOAD of one or more cycles that reaches the
+endpoint while the pattern is open, by a network reset and when its domain goes down. An aborted
 pattern's pending results are discarded and the abort is counted. Every such event and every reset
 also makes the endpoint skip its group's further data and every LAUNCH until the group's next
 pattern start, whether or not a pattern was open. Only the abort of an open pattern is counted, so a
@@ -966,10 +967,9 @@ side executed before it stopped, so do not compare the MISR value of a void answ
 An interval's signature covers the scan-out of the loads between its two SIGNs, and the scan-out of
 a load is the response that the LAUNCH before it captured. The first load of a program starts with
 chain-valid clear, so open the first interval with a SIGN that has CHECK clear, placed after the
-first LAUNCH. An abort, a reset or a lost domain inside an interval, and an unload sent between
-patterns and followed by a load in the interval, then make its check void rather than a false pass
-or fail. An unload inside an open pattern does not (see Unload under Endpoint operation). To
-diagnose a failing core, run its patterns again in compare mode.
+first LAUNCH. An abort, a reset or a lost domain inside an interval, and an unload sent inside an open pattern,
+or between patterns and followed by a load in the interval, then make its check void rather than a
+false pass or fail. To diagnose a failing core, run its patterns again in compare mode.
 
 A core passes a signature test only when its STATUS_RSP after the last SIGN has code 0, fail clear
 and the failing signature, void signature and missed check counts all zero. A SIGN that is lost
@@ -1005,14 +1005,13 @@ words, and the last holds the remaining one to five. Unload shifting waits while
 is full, so no bit is lost. An UNLOAD of zero cycles shifts nothing, leaves chain-valid as it is and
 returns no UNLOAD_DATA.
 
-Send an UNLOAD between a LAUNCH and the next pattern start of its endpoint's group. An UNLOAD that
-reaches an endpoint while a pattern is open runs at once, in queue order, and the pattern stays
-open, with no abort counted and the void flag left as it is. The pattern's later shift cycles then
-shift out what the unload left in the chains (its zeros and the stimulus shifted in before it) in
-place of the captured response, so a load in compare mode counts failing bits and a load in a
-signature mode steps the MISR with those bits, and the check of its interval fails on a good core.
-The LAUNCH that closes such a pattern sets chain-valid if the pattern was completely loaded, so the
-next load is compared or compacted as usual although its stimulus was disturbed.
+An UNLOAD of one or more cycles that reaches an endpoint while a pattern is open first aborts that
+pattern, as a discarded packet does (see `Aborts and chain-valid`_). The abort is counted, the
+pattern's pending results are discarded, chain-valid is cleared, the void flag is set, and the
+group's further data and its LAUNCH are skipped until the group's next pattern start. The unload
+then runs. The data that the ATE program sent for the rest of the aborted pattern is not shifted,
+so send an UNLOAD between a LAUNCH and the next pattern start of its endpoint's group. An UNLOAD
+of zero cycles never aborts a pattern.
 
 While the return path takes a word in every network cycle, the unload pulses on every slot of its
 divider, one pulse every ``divider`` core cycles, as long as a chunk takes at least 15 network
@@ -1305,10 +1304,11 @@ Where requests meet
      - skipped by that group's endpoints
    * - any other LAUNCH for a group with no pattern open or with a pattern not completely loaded
      - captures, closes a pattern not completely loaded, clears chain-valid and counts nothing
-   * - an UNLOAD while a pattern is open
-     - runs at once and leaves the pattern open, the void flag unchanged and no abort counted. The
-       rest of the load checks scan-out that the unload changed, and the next load checks the
-       response to stimulus that the unload disturbed (see Unload under Endpoint operation)
+   * - an UNLOAD of one or more cycles while a pattern is open
+     - aborts the pattern first: the abort is counted, its pending results are discarded,
+       chain-valid clears and the void flag is set. The unload then runs, and the group's further
+       data and LAUNCH are skipped until its next pattern start (see Unload under Endpoint
+       operation)
    * - an UNLOAD while the tester output is paused
      - unload shifting waits, and once the endpoint's queue is full the stream stops too until the
        tester reads again. Nothing is lost. To keep the stream moving for the other endpoints, send
@@ -1348,7 +1348,7 @@ Where requests meet
      - the unload's shift cycles leave the MISR and the void flag as they are. An unload of one or
        more cycles sent between a LAUNCH and the group's next pattern start clears chain-valid, so
        the next load in a signature mode is not compacted and voids the interval in which it
-       starts. An UNLOAD while a pattern is open has its own row above.
+       starts. An UNLOAD while a pattern is open aborts it and sets the void flag (row above).
    * - a SIGN and a write to EP_GROUP, EP_SHAPE or EP_LENGTH
      - the write sets the void flag in command order, whether or not a pattern is open, so the
        first SIGN sent after it has a void verdict and one sent before it does not. A SIGN selects
