@@ -38,6 +38,7 @@ package ctm_pkg;
     PKT_WRAP_DATA   = 4'hB,
     PKT_ERROR       = 4'hC,
     PKT_SIGN_RSP    = 4'hD,
+    PKT_RLSHIFT     = 4'hE,
     PKT_SYNC        = 4'hF
   } pkt_type_e;
 
@@ -94,6 +95,28 @@ package ctm_pkg;
     end
     return next;
   endfunction
+
+  // RLSHIFT payload word 0 and run-length tokens
+  localparam int unsigned RL_HISTORY = 32;
+  localparam int unsigned RL_DISTANCE_W = $clog2(RL_HISTORY);
+  localparam int unsigned RL_COUNT_W = 16;
+
+  typedef struct packed {
+    logic [15:0] reserved;
+    logic [15:0] expanded_length;
+  } rl_word0_t;
+
+  typedef enum logic [1:0] {
+    RL_LITERAL = 2'd0,
+    RL_REPEAT  = 2'd1
+  } rl_op_e;
+
+  typedef struct packed {
+    logic [1:0]               op;
+    logic [8:0]               reserved;
+    logic [RL_DISTANCE_W-1:0] distance_m1;
+    logic [RL_COUNT_W-1:0]    count_m1;
+  } rl_token_t;
 
   // CFG payload
   typedef struct packed {
@@ -238,7 +261,8 @@ package ctm_pkg;
     ERR_CRC       = 8'h02,
     ERR_LENGTH    = 8'h03,
     ERR_TYPE      = 8'h04,
-    ERR_CUT       = 8'h05
+    ERR_CUT       = 8'h05,
+    ERR_ENCODING  = 8'h06
   } err_code_e;
 
   typedef enum logic [7:0] {

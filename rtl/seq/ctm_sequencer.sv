@@ -190,7 +190,7 @@ module ctm_sequencer
         in_length_ok = in_hdr.length == SIGN_LEN;
       end
       PKT_IDLE, PKT_CFG_DONE, PKT_STATUS_RSP, PKT_UNLOAD_DATA, PKT_WRAP_DATA, PKT_ERROR,
-          PKT_SIGN_RSP, PKT_SYNC:
+          PKT_SIGN_RSP, PKT_RLSHIFT, PKT_SYNC:
       in_known = 1'b0;
       default: in_known = 1'b0;
     endcase
