@@ -3,12 +3,13 @@ Interface specification
 
 Cretonne-TAM carries scan test data from a tester to up to 136 embedded cores, each on its own
 clock, and returns status and unload data to the tester. The tester drives a 64-bit port at up to
-300 MHz. Packets cross into the 600 MHz network clock, where the framer checks them, the sequencer
-parses them and the fabric delivers them over eight branches of 17 endpoints. Each endpoint crosses
-into its core's clock, pulses the core's scan chains, compares the scan-out stream with expected
-values or compacts it into a signature, writes the core's common registers, drives the IEEE 1500
-wrapper placed around the core and runs the capture handshake with the core's clock controller.
-Responses travel back over the fabric and leave through the tester output port.
+300 MHz. Packets cross into the 600 MHz network clock, where the framer checks them, the run-length
+decoder expands compressed shift packets, the sequencer parses them and the fabric delivers them
+over eight branches of 17 endpoints. Each endpoint crosses into its core's clock, pulses the core's
+scan chains, compares the scan-out stream with expected values or compacts it into a signature,
+writes the core's common registers, drives the IEEE 1500 wrapper placed around the core and runs the
+capture handshake with the core's clock controller. Responses travel back over the fabric and leave
+through the tester output port.
 
 This document specifies what you see at the ports of the pin-fed build, ``ctm_top_pin``, and of
 the memory-fed build, ``ctm_top_mem``, which differs only in how packets arrive and responses leave
@@ -290,7 +291,9 @@ earlier can be dropped.
 
 The port accepts one word per ``tp_clk_i`` cycle at 300 MHz and the network consumes one 32-bit word
 per network cycle, so a full-rate tester is never stopped by the ingress alone. ``tp_stop_o`` rises
-only when the fabric or a configuration write holds the stream.
+only when the fabric, a configuration write or the run-length decoder holds the stream. The decoder
+holds its input while a REPEAT runs and its input buffer is full (see `RLSHIFT`_), so a full-rate
+tester sees ``tp_stop_o`` during long REPEATs even with the fabric idle.
 
 Output
 ~~~~~~
@@ -404,6 +407,9 @@ four bytes, least significant byte first.
    * - 13
      - SIGN_RSP
      - out
+   * - 14
+     - RLSHIFT
+     - in
    * - 15
      - SYNC word (never a header)
      - in
@@ -434,15 +440,17 @@ be read by eye, and the block never requires one. Payload words may take any val
 Packet handling
 ~~~~~~~~~~~~~~~
 
-Every packet other than SHIFT has at most 63 payload words and is executed only after its CRC word
-has checked. A packet whose CRC fails, whose length does not fit its type, or whose type is not
-one of the seven input types is discarded. Each discarded packet, each header error and each cut
-packet increments the packet error count, produces one ERROR response and aborts the open pattern of
-every endpoint (see `Aborts and chain-valid`_). When a packet has several faults, the ERROR code is
-the first that applies in this order: cut, CRC, type, length. A cut caused by a network reset is not
-counted, because the counters reset with it. A SHIFT packet streams to the endpoints before its
-CRC word arrives. A SHIFT packet whose CRC fails is not executed halfway back: the endpoints discard
-its compare results and abort their open patterns.
+Every packet other than SHIFT and RLSHIFT has at most 63 payload words and is executed only after
+its CRC word has checked. A packet whose CRC fails, whose length does not fit its type, or whose
+type is not one of the eight input types is discarded, and so is an RLSHIFT whose encoding is bad.
+Each discarded packet, each header error and each cut packet increments the packet error count,
+produces one ERROR response and aborts the open pattern of every endpoint (see `Aborts and
+chain-valid`_). When a packet has several faults, the ERROR code is the first that applies in this
+order: cut, CRC, type, length, encoding. A cut caused by a network reset is not counted, because the
+counters reset with it. A SHIFT packet streams to the endpoints before its CRC word arrives. A SHIFT
+packet whose CRC fails is not executed halfway back: the endpoints discard its compare results and
+abort their open patterns. An RLSHIFT packet is expanded into the SHIFT packet that it encodes and
+then handled exactly as that SHIFT.
 
 The block executes packets in arrival order. A CFG packet holds every later packet until the write
 has completed and CFG_DONE has been sent.
@@ -648,6 +656,228 @@ has MEMBER set and the mask bit of its group id is set. The header's aux field i
 
 Every endpoint that takes a SIGN with REPORT set answers with exactly one SIGN_RSP. A SIGN with
 both flags clear only opens a new interval.
+
+RLSHIFT
+~~~~~~~
+
+An RLSHIFT packet carries a SHIFT packet whose frame words are coded as run-length tokens, so that
+long runs of equal words, such as zero fill or the mask bits of signature mode, take few words on
+the tester port. The run-length decoder, placed between the framer and the sequencer, expands it. An
+RLSHIFT delivers to the endpoints exactly the SHIFT packet that it encodes: the same descriptors,
+the same frame words in the same order and the same verdict. The endpoints cannot tell the two
+apart, and the lane carries every expanded word.
+
+The header has type 14. Aux holds the number of groups G of the encoded SHIFT, 1 to 8, and the
+length is the number of payload words as sent, at least 1 + 2G. The framer frames the packet and
+checks its CRC word over the header and the payload as sent, as for every packet. The frame words
+of the encoded SHIFT are called the body below, and there are B = E - 2G of them.
+
+.. list-table:: RLSHIFT payload
+   :header-rows: 1
+
+   * - word
+     - bits
+     - content
+   * - 0
+     - 31:16
+     - reserved, must be 0
+   * - 0
+     - 15:0
+     - E, the payload length of the encoded SHIFT packet, at least 2G
+   * - 1 to 2G
+     -
+     - the descriptor words of the encoded SHIFT packet, unchanged
+   * - 2G + 1 to the last
+     -
+     - tokens, which expand to the B body words
+
+A token is a control word, followed in a LITERAL by its literal words.
+
+.. list-table:: Control word
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 31:30
+     - operation: 0 LITERAL, 1 REPEAT. Codes 2 and 3 are invalid.
+   * - 29:21
+     - reserved, must be 0
+   * - 20:16
+     - distance less one, for a REPEAT (distance 1 to 32). Must be 0 in a LITERAL.
+   * - 15:0
+     - count less one (count 1 to 65,536)
+
+.. list-table:: Operations
+   :header-rows: 1
+
+   * - operation
+     - body words produced
+     - words after the control word
+   * - LITERAL
+     - the count words that follow the control word, as they are
+     - count
+   * - REPEAT
+     - count words, each equal to the body word that lies distance places before it in the body
+     - none
+
+A literal word may take any value, also that of a control word or of an idle word. With distance 1 a
+REPEAT is a run of one word. The count may exceed the distance, so a REPEAT of distance F repeats
+the last F words, for example the last frame of the interleaved groups, as often as the count
+requires. A distance counts body words only. The descriptors are not part of the body, and the body
+starts empty at every RLSHIFT, so no packet refers to another and a REPEAT can reach back at most as
+far as the body words that the tokens ahead of it have produced.
+
+The decoder passes the header word on unchanged, drops word 0 and passes the descriptor words. It
+then passes the body words as it expands them, and finally the CRC word, unchanged. The sequencer
+handles type 14 as it handles a SHIFT: it sends the encoded SHIFT to the endpoints, takes the end
+of the packet from the CRC word or from a cut rather than from the length, and replaces the CRC word
+with the END. An RLSHIFT is good when its tokens expand to exactly B body words, the last token
+ends with the last payload word and the CRC word checks. Its END then commits the results as the
+END of the encoded SHIFT would.
+
+Example
+^^^^^^^
+
+The RLSHIFT below encodes one group (G = 1) with E = 16, so B = 14. It uses both operations, a
+REPEAT of distance 2 whose count exceeds its distance, and a run of one word. Its header check is
+``8'h93`` and its CRC word is zlib's ``crc32`` of the 11 words above it.
+
+.. list-table:: RLSHIFT as sent
+   :header-rows: 1
+
+   * - word
+     - value
+     - content
+   * - header
+     - ``32'hE931_000A``
+     - type 14, check ``8'h93``, G = 1, length 10
+   * - 0
+     - ``32'h0000_0010``
+     - E = 16
+   * - 1
+     - ``32'h000E_02C3``
+     - descriptor: N = 14, W = 2, pattern start, pattern end, group 3
+   * - 2
+     - ``32'h0000_0007``
+     - descriptor: pattern id 7
+   * - 3
+     - ``32'h0000_0001``
+     - LITERAL, count 2
+   * - 4
+     - ``32'h1111_1111``
+     - literal word A
+   * - 5
+     - ``32'h2222_2222``
+     - literal word B
+   * - 6
+     - ``32'h4001_0006``
+     - REPEAT, distance 2, count 7
+   * - 7
+     - ``32'h0000_0000``
+     - LITERAL, count 1
+   * - 8
+     - ``32'hC0C0_C0C0``
+     - literal word C
+   * - 9
+     - ``32'h4000_0003``
+     - REPEAT, distance 1, count 4
+   * - CRC
+     - ``32'hD9B4_D269``
+     -
+
+The tokens expand to the body A B A B A B A B A C C C C C. The decoder outputs the header
+``32'hE931_000A``, the two descriptor words, the 14 body words and the CRC word ``32'hD9B4_D269``,
+and the endpoints receive exactly what they receive from the SHIFT packet below, whose header check
+is ``8'h58``.
+
+.. list-table:: Encoded SHIFT packet
+   :header-rows: 1
+
+   * - word
+     - value
+     - produced by RLSHIFT word
+   * - header
+     - ``32'h2581_0010``
+     - (type 2, G = 1, length 16)
+   * - 0
+     - ``32'h000E_02C3``
+     - 1
+   * - 1
+     - ``32'h0000_0007``
+     - 2
+   * - 2
+     - ``32'h1111_1111``
+     - 4
+   * - 3
+     - ``32'h2222_2222``
+     - 5
+   * - 4 to 10
+     - ``32'h1111_1111``, ``32'h2222_2222``, ``32'h1111_1111``, ``32'h2222_2222``,
+       ``32'h1111_1111``, ``32'h2222_2222``, ``32'h1111_1111``
+     - 6
+   * - 11
+     - ``32'hC0C0_C0C0``
+     - 8
+   * - 12 to 15
+     - ``32'hC0C0_C0C0`` four times
+     - 9
+   * - CRC
+     - ``32'h140D_3F3C``
+     -
+
+Faults
+^^^^^^
+
+An RLSHIFT has a length error when G is outside 1 to 8, when its length is below 1 + 2G or when E
+is below 2G. Without a length error it has an encoding error in each of these cases:
+
+* bits 31:16 of word 0 are not all 0
+* a control word has operation 2 or 3, a reserved bit set, or a LITERAL with distance bits set
+* a REPEAT's distance exceeds the number of body words produced ahead of it
+* a token's count exceeds the number of body words still missing, which includes every token that
+  follows the B-th body word
+* the CRC word arrives before B body words have been produced, for example in the middle of a
+  LITERAL
+
+At the first fault the decoder stops its output. No word of the packet leaves it after the words
+that the table gives, and the decoder discards the rest of the payload up to the CRC word or the
+cut. The words that reach the endpoints depend only on the fault. The ERROR code is the first of
+cut, CRC, length and encoding that applies (see `Packet handling`_), so a failing CRC word gives
+code 2 and a cut gives code 5 whatever the tokens hold.
+
+.. list-table:: Faults of an RLSHIFT
+   :header-rows: 1
+
+   * - fault
+     - code with a good CRC
+     - words that reach the endpoints
+   * - G outside 1 to 8, or a length below 1 + 2G
+     - 3
+     - none, because the packet is discarded at its header
+   * - E below 2G
+     - 3
+     - none after the header: the SHIFT starts and is closed at once
+   * - bits 31:16 of word 0 set
+     - 6
+     - none after the header, as for E below 2G
+   * - a control word with operation 2 or 3, a reserved bit set, LITERAL distance bits set, or a
+       REPEAT distance beyond the body produced so far
+     - 6
+     - the descriptors and the body words of the tokens ahead of it. No word of the faulty token
+       leaves, whatever its count.
+   * - a count beyond the body words still missing, with no fault in the control word
+     - 6
+     - the descriptors, the body words of the tokens ahead of it and the faulty token's words up
+       to the B-th body word. Of a LITERAL only the words that arrive ahead of the CRC word leave.
+   * - the CRC word before B body words
+     - 6
+     - the descriptors and every body word that the words ahead of the CRC word produce, the
+       literal words of a LITERAL that the CRC word cuts short included
+
+A faulty RLSHIFT is discarded as a SHIFT whose CRC fails. It produces one ERROR response, whose data
+word is the RLSHIFT header as sent, counts one packet error, and makes every endpoint discard the
+packet's compare results and abort its open pattern. So the lane never carries more body words than
+the B that word 0 announces, at most 65,533, also when a link error corrupts E.
 
 Registers
 ---------
@@ -1142,9 +1372,9 @@ header's length counts the source word and the data words.
        bits 7:0 number of missed endpoints
    * - ERROR
      - packet error count after this error
-     - 1 header check, 2 CRC, 3 length, 4 type, 5 cut
-     - one: the header word of the failed packet (for a header error, bits 31:8 of the bad word and
-       the code in bits 7:0)
+     - 1 header check, 2 CRC, 3 length, 4 type, 5 cut, 6 encoding (RLSHIFT only)
+     - one: the header word of the failed packet as sent, so type 14 for an RLSHIFT (for a header
+       error, bits 31:8 of the bad word and the code in bits 7:0)
    * - STATUS_RSP from an endpoint
      - query tag
      - 0 normal, 1 domain down
@@ -1265,7 +1495,8 @@ A domain-down answer has zeros in every field that the core side holds.
      - missed count of the last CFG write
    * - 4
      - 31:0
-     - words accepted by the framer since reset, idle and SYNC words included (wraps)
+     - words accepted by the framer since reset, idle and SYNC words included (wraps). An
+       RLSHIFT counts its words as sent, not as expanded.
 
 The counts in words 0 to 2 saturate at their maximum. Word 4 lets you measure the payload
 efficiency of a program in the field.
@@ -1379,6 +1610,43 @@ Where requests meet
        was dropped
    * - a STATUS behind a SIGN
      - reports the counts and the first failure that the SIGN's check set
+   * - an RLSHIFT among CFG, LAUNCH, UNLOAD, STATUS, WRAP and SIGN packets
+     - executed in arrival order as the SHIFT packet that it encodes. It waits for CFG_DONE of a CFG
+       ahead of it, and its shift cycles enter each endpoint's queue behind the commands of the
+       packets ahead of it and ahead of those behind it. A packet behind it reaches the sequencer
+       only after the decoder has output the RLSHIFT's last word. A faulty RLSHIFT acts on a
+       LAUNCH, a SIGN and chain-valid as a SHIFT packet whose CRC fails.
+   * - an RLSHIFT behind a SHIFT or another RLSHIFT
+     - its body starts empty, so a REPEAT cannot reach into an earlier packet. A pattern can still
+       span the packets, since the descriptors continue the group's data as in any SHIFT.
+   * - a cut (tester reset, TRST, ENABLE cleared) after an RLSHIFT header and before its word 0
+     - the endpoints receive the start of a SHIFT with no payload word, closed by a bad END. One
+       ERROR with code 5 names the RLSHIFT header as sent, and a packet error and a link error are
+       counted.
+   * - a cut in the descriptor words of an RLSHIFT
+     - the descriptor words ahead of the cut reach the endpoints, then the bad END and the ERROR as
+       above
+   * - a cut inside a LITERAL
+     - the descriptors, the body words of the tokens ahead of it and the literal words that arrived
+       ahead of the cut reach the endpoints, then the bad END and the ERROR as above
+   * - a cut while a REPEAT runs
+     - the REPEAT runs to its count, or to the B-th body word, because its control word arrived
+       ahead of the cut, as words already past the framer complete. The bad END and the ERROR as
+       above follow.
+   * - a cut after the last token and before the CRC word
+     - all B body words reach the endpoints, and the packet is still discarded with a bad END and
+       an ERROR with code 5
+   * - a cut after an encoding error of the same RLSHIFT
+     - the words given for the fault (see `RLSHIFT`_), then the bad END. The ERROR has code 5.
+   * - a network reset while a long REPEAT runs
+     - the decoder is cleared and the expansion stops at once. The endpoints act as for a network
+       reset during a SHIFT, no ERROR response is sent and nothing is counted. The framer hunts, so
+       the rest of the RLSHIFT is discarded and you must send the SYNC sequence and the packet
+       again.
+   * - a full endpoint queue while a REPEAT runs
+     - the lane stops and the REPEAT waits at the word that the lane could not take, then resumes
+       there, with no word lost or repeated. The decoder's input buffer fills and ``tp_stop_o``
+       rises, as for a SHIFT.
 
 Performance
 -----------
@@ -1410,6 +1678,20 @@ Performance
    * - memory-fed read target
      - one word per network cycle into the framer with 500 network cycles of read latency, with
        eight outstanding read bursts of 256 bytes
+   * - run-length decoder
+     - While the sequencer takes every word, each word that the decoder outputs of an RLSHIFT leaves
+       it no later than the later of two cycles: the cycle after the word before it left, and the
+       sixth network cycle after the decoder accepted the last input word that it needs. A word of a
+       REPEAT needs its token's control word, and every other word (header, descriptor, literal and
+       CRC word) needs only itself. So a REPEAT gives one word per network cycle, literal words
+       leave as fast as they arrive, and no cycle is lost between tokens when the next control word
+       was accepted six cycles ahead. The decoder accepts a word whenever its input buffer of at
+       least four words has room, and the buffer fills while a REPEAT runs. Every other packet
+       passes with at most one network cycle of added latency.
+   * - RLSHIFT on the lane
+     - at least E network cycles, as for the SHIFT packet that it encodes, because the lane carries
+       every expanded word. At a compression ratio r the tester port needs 1/r of the lane rate.
+       The targets above are measured with plain SHIFT packets.
 
 Memory-fed build
 ----------------
@@ -1418,7 +1700,9 @@ The memory-fed build, ``ctm_top_mem``, runs the same network as the pin-fed buil
 memory. Software writes descriptors through an APB4 register block. For each descriptor an AXI4
 manager reads a stream of packet words from memory and feeds it to the framer, and a second AXI4
 path writes every response into a ring buffer in memory. An interrupt tells software that a
-descriptor has completed, that a response has landed or that something went wrong. The TAP and the
+descriptor has completed, that a response has landed or that something went wrong. The run-length
+decoder sits behind the framer as in the pin-fed build, and while it holds its input the
+backpressure reaches the reader through the framer, as that of the fabric does. The TAP and the
 tester port are not present, and the registers CTRL and STATUS take the place of TAM_CTRL and
 TAM_STATUS. Packets, responses, endpoints and wrappers behave exactly as in the rest of this
 document.
