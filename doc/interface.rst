@@ -841,8 +841,9 @@ is below 2G. Without a length error it has an encoding error in each of these ca
 
 At the first fault the decoder stops its output. No word of the packet leaves it after the words
 that the table gives, and the decoder discards the rest of the payload up to the CRC word or the
-cut. The words that reach the endpoints depend only on the fault. The ERROR code is the first of
-cut, CRC, length and encoding that applies (see `Packet handling`_), so a failing CRC word gives
+cut. The words that reach the endpoints are those that the table gives, also when the CRC word
+fails, and a cut ends them where it falls (see `Where requests meet`_). The ERROR code is the first
+of cut, CRC, length and encoding that applies (see `Packet handling`_), so a failing CRC word gives
 code 2 and a cut gives code 5 whatever the tokens hold.
 
 .. list-table:: Faults of an RLSHIFT
@@ -874,9 +875,9 @@ code 2 and a cut gives code 5 whatever the tokens hold.
      - the descriptors and every body word that the words ahead of the CRC word produce, the
        literal words of a LITERAL that the CRC word cuts short included
 
-A faulty RLSHIFT is discarded as a SHIFT whose CRC fails. It produces one ERROR response, whose data
-word is the RLSHIFT header as sent, counts one packet error, and makes every endpoint discard the
-packet's compare results and abort its open pattern. So the lane never carries more body words than
+A faulty RLSHIFT is discarded. It produces one ERROR response, whose data word is the RLSHIFT
+header as sent, counts one packet error, and makes every endpoint discard the packet's compare
+results and abort its open pattern, as a SHIFT whose CRC fails does. So the lane never carries more body words than
 the B that word 0 announces, at most 65,533, also when a link error corrupts E.
 
 Registers
