@@ -875,10 +875,10 @@ code 2 and a cut gives code 5 whatever the tokens hold.
      - the descriptors and every body word that the words ahead of the CRC word produce, the
        literal words of a LITERAL that the CRC word cuts short included
 
-A faulty RLSHIFT is discarded. It produces one ERROR response, whose data word is the RLSHIFT
-header as sent, counts one packet error, and makes every endpoint discard the packet's compare
-results and abort its open pattern, as a SHIFT whose CRC fails does. So the lane never carries more body words than
-the B that word 0 announces, at most 65,533, also when a link error corrupts E.
+A faulty RLSHIFT is discarded. It produces one ERROR response, whose data word is the RLSHIFT header
+as sent, counts one packet error, and makes every endpoint discard the packet's compare results and
+abort its open pattern, as a SHIFT whose CRC fails does. So the lane never carries more body words
+than the B that word 0 announces, at most 65,533, also when a link error corrupts E.
 
 Registers
 ---------
