@@ -733,7 +733,7 @@ handles type 14 as it handles a SHIFT: it sends the encoded SHIFT to the endpoin
 of the packet from the CRC word or from a cut rather than from the length, and replaces the CRC word
 with the END. An RLSHIFT is good when its tokens expand to exactly B body words, the last token
 ends with the last payload word and the CRC word checks. Its END then commits the results as the
-END of the encoded SHIFT would.
+END of the encoded SHIFT would. With E = 2G the body is empty and a good RLSHIFT has no token.
 
 Example
 ^^^^^^^
