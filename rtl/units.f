@@ -1,6 +1,7 @@
 ${CTM_ROOT}/rtl/tap/ctm_tap.sv
 ${CTM_ROOT}/rtl/ingress/ctm_tp_ingress.sv
 ${CTM_ROOT}/rtl/ingress/ctm_framer.sv
+${CTM_ROOT}/rtl/ingress/ctm_rl_decode.sv
 ${CTM_ROOT}/rtl/seq/ctm_sequencer.sv
 ${CTM_ROOT}/rtl/seq/ctm_bcast_root.sv
 ${CTM_ROOT}/rtl/fabric/ctm_fab_buffer.sv

@@ -137,6 +137,7 @@ module ctm_sequencer
   logic in_known;
   logic in_length_ok;
   logic shift_ok;
+  logic rlshift_ok;
   ctl_kind_e in_kind;
   logic [15:0] next_error_count;
   cfg_ctl_t cfg_ctl;
@@ -162,6 +163,10 @@ module ctm_sequencer
   assign shift_ok = (in_hdr.aux != 4'd0) && (in_hdr.aux <= 4'(MAX_GROUPS)) &&
       (in_hdr.length >= {11'd0, in_hdr.aux, 1'b0});
 
+  // An RLSHIFT also carries word 0 ahead of its descriptors
+  assign rlshift_ok = (in_hdr.aux != 4'd0) && (in_hdr.aux <= 4'(MAX_GROUPS)) &&
+      (in_hdr.length > {11'd0, in_hdr.aux, 1'b0});
+
   always_comb begin
     in_known = 1'b1;
     in_length_ok = 1'b0;
@@ -172,6 +177,7 @@ module ctm_sequencer
         in_length_ok = (in_hdr.length == CFG_LEN_ALL) || (in_hdr.length == CFG_LEN_MASK);
       end
       PKT_SHIFT: in_length_ok = shift_ok;
+      PKT_RLSHIFT: in_length_ok = rlshift_ok;
       PKT_LAUNCH: begin
         in_kind = CTL_LAUNCH;
         in_length_ok = in_hdr.length == 16'd1;
@@ -190,7 +196,7 @@ module ctm_sequencer
         in_length_ok = in_hdr.length == SIGN_LEN;
       end
       PKT_IDLE, PKT_CFG_DONE, PKT_STATUS_RSP, PKT_UNLOAD_DATA, PKT_WRAP_DATA, PKT_ERROR,
-          PKT_SIGN_RSP, PKT_RLSHIFT, PKT_SYNC:
+          PKT_SIGN_RSP, PKT_SYNC:
       in_known = 1'b0;
       default: in_known = 1'b0;
     endcase
@@ -299,7 +305,7 @@ module ctm_sequencer
             end else if (!in_length_ok) begin
               err_code_d = ERR_LENGTH;
               state_d = ST_DRAIN;
-            end else if (in_hdr.ptype == PKT_SHIFT) begin
+            end else if ((in_hdr.ptype == PKT_SHIFT) || (in_hdr.ptype == PKT_RLSHIFT)) begin
               push_valid = 1'b1;
               push_word.sop = 1'b1;
               push_word.data = {MSG_SHIFT, 4'd0, 8'd0, 12'd0, in_hdr.aux};

@@ -61,7 +61,7 @@ module ctm_core
     input  logic [NUM_EP-1:0] wso_i
 );
 
-  // Framer to sequencer
+  // Framer to run-length decoder, and on to the sequencer
   logic                               frm_valid;
   frm_t                               frm;
   logic                               frm_ready;
@@ -69,6 +69,9 @@ module ctm_core
   logic  [            15:0]           link_errors;
   logic  [            15:0]           header_errors;
   word_t                              framer_words;
+  logic                               seq_frm_valid;
+  frm_t                               seq_frm;
+  logic                               seq_frm_ready;
 
   // Sequencer to fabric
   logic                               fwd_valid;
@@ -117,15 +120,26 @@ module ctm_core
       .words_o        (framer_words)
   );
 
+  ctm_rl_decode u_rl_decode (
+      .clk_i      (net_clk_i),
+      .rst_ni     (net_rst_ni),
+      .in_valid_i (frm_valid),
+      .in_i       (frm),
+      .in_ready_o (frm_ready),
+      .out_valid_o(seq_frm_valid),
+      .out_o      (seq_frm),
+      .out_ready_i(seq_frm_ready)
+  );
+
   ctm_sequencer #(
       .NUM_BRANCHES(NUM_BRANCHES),
       .HOPS        (HOPS)
   ) u_sequencer (
       .clk_i            (net_clk_i),
       .rst_ni           (net_rst_ni),
-      .frm_valid_i      (frm_valid),
-      .frm_i            (frm),
-      .frm_ready_o      (frm_ready),
+      .frm_valid_i      (seq_frm_valid),
+      .frm_i            (seq_frm),
+      .frm_ready_o      (seq_frm_ready),
       .fwd_valid_o      (fwd_valid),
       .fwd_o            (fwd),
       .fwd_ready_i      (fwd_ready),
