@@ -162,7 +162,7 @@ flow_var = $$($(MAKE) -s --no-print-directory $(FLOW_ARGS) $(2) print-$(1) | sed
 # units is placed and routed alone, from the same config and SDC, and timed after routing.
 PNR_WORK := $(BUILD)/pnr
 PNR_UNITS := endpoint sequencer fab_root tp_ingress tp_egress fab_hop fab_hop_last framer \
-  bcast_root egress tap host
+  rl_decode bcast_root egress tap host
 PNR_JOBS ?= 4
 PNR_CORES ?= 2
 PNR_CORES_endpoint ?= 4

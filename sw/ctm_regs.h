@@ -77,6 +77,7 @@
 #define CTM_PKT_UNLOAD_DATA 0xAu
 #define CTM_PKT_WRAP_DATA 0xBu
 #define CTM_PKT_ERROR 0xCu
+#define CTM_PKT_RLSHIFT 0xEu
 
 /* SYNC sequence, sent at the start of every program and after every error */
 #define CTM_SYNC_WORD0 0xF5A5C33Cu
@@ -151,5 +152,6 @@ static inline uint32_t ctm_make_header(uint32_t type, uint32_t aux, uint32_t len
 #define CTM_ERR_LENGTH 0x03u
 #define CTM_ERR_TYPE 0x04u
 #define CTM_ERR_CUT 0x05u
+#define CTM_ERR_ENCODING 0x06u
 
 #endif

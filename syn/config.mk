@@ -53,7 +53,7 @@ else ifeq ($(CTM_UNIT),fab_hop_last)
 export DESIGN_NAME = ctm_fab_hop
 export DESIGN_NICKNAME = ctm_$(CTM_SIZE)_fab_hop_last
 export VERILOG_TOP_PARAMS = LAST 1
-else ifneq ($(filter fab_hop tp_ingress framer tp_egress egress tap,$(CTM_UNIT)),)
+else ifneq ($(filter fab_hop tp_ingress framer rl_decode tp_egress egress tap,$(CTM_UNIT)),)
 export DESIGN_NAME = ctm_$(CTM_UNIT)
 export DESIGN_NICKNAME = ctm_$(CTM_SIZE)_$(CTM_UNIT)
 export VERILOG_TOP_PARAMS =

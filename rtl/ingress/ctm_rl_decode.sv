@@ -68,6 +68,7 @@ module ctm_rl_decode
   mode_e                    mode_d;
   logic      [  CODE_W-1:0] close_code_q;
   logic      [  CODE_W-1:0] close_code_d;
+  logic      [  CODE_W-1:0] close_code;
   logic                     close_replace_q;
   logic                     close_replace_d;
   logic      [         3:0] groups_q;
@@ -224,7 +225,6 @@ module ctm_rl_decode
             end
           end else begin
             out_sel = ((head.kind == FRM_CRC) && head.good) ? OutClose : OutHead;
-            close_code_d = ERR_ENCODING;
             if (out_ready_i) begin
               pop_head = 1'b1;
               mode_d   = ModePass;
@@ -248,7 +248,6 @@ module ctm_rl_decode
             end
           end else begin
             out_sel = ((head.kind == FRM_CRC) && head.good) ? OutClose : OutHead;
-            close_code_d = ERR_ENCODING;
             if (out_ready_i) begin
               pop_head = 1'b1;
               mode_d   = ModePass;
@@ -300,7 +299,6 @@ module ctm_rl_decode
               out_sel = OutHead;
               if (head.good && ((body_left_q != '0) || token_active_q)) begin
                 out_sel = OutClose;
-                close_code_d = ERR_ENCODING;
               end
               if (out_ready_i) begin
                 pop_head = 1'b1;
@@ -364,13 +362,15 @@ module ctm_rl_decode
   assign out_fire = (out_sel != OutNone) && out_ready_i;
   assign body_fire = out_fire && body_word;
 
-  // Drive the output
+  // Drive the output. A dropped packet closes with its own code, and any other early CRC beat with
+  // the encoding code.
+  assign close_code = (mode_q == ModeDrop) ? close_code_q : CODE_W'(ERR_ENCODING);
   assign out_valid_o = out_sel != OutNone;
 
   always_comb begin
     case (out_sel)
       OutRepeat: out_o = '{kind: FRM_DATA, good: 1'b1, data: repeat_word};
-      OutClose: out_o = '{kind: FRM_ERR, good: 1'b0, data: word_t'(close_code_d)};
+      OutClose: out_o = '{kind: FRM_ERR, good: 1'b0, data: word_t'(close_code)};
       OutHead, OutNone: out_o = head;
       default: out_o = head;
     endcase
@@ -567,6 +567,6 @@ module ctm_rl_decode
   `CTM_COVER(repeat_streams, clk_i, rst_ni, out_fire && out_sel == OutRepeat && push)
   `CTM_COVER(two_beats_taken, clk_i, rst_ni, pop_next)
   `CTM_COVER(encoding_close, clk_i, rst_ni,
-             out_fire && out_sel == OutClose && close_code_d == ERR_ENCODING)
+             out_fire && out_sel == OutClose && close_code == ERR_ENCODING)
 
 endmodule
