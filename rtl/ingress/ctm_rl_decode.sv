@@ -57,10 +57,12 @@ module ctm_rl_decode
   logic      [ LEVEL_W-1:0] pops;
   logic      [ LEVEL_W-1:0] kept;
   frm_t                     head;
+  frm_t                     front;
+  logic                     bypass;
   frm_t                     next;
   logic                     head_valid;
   logic                     next_valid;
-  pkt_hdr_t                 head_hdr;
+  pkt_hdr_t                 front_hdr;
   rl_word0_t                head_word0;
 
   // Packet and token state
@@ -141,20 +143,22 @@ module ctm_rl_decode
     return bad;
   endfunction
 
-  // View the head and the word behind it
+  // View the head and the word behind it. Outside an RLSHIFT an empty buffer lets the input beat
+  // through in the same cycle, so that a CFG reaches the sequencer without added latency.
   assign head = buffer_q[0];
   assign next = buffer_q[1];
   assign head_valid = level_q != '0;
   assign next_valid = level_q >= LEVEL_W'(2);
-  assign head_hdr = pkt_hdr_t'(head.data);
+  assign front = head_valid ? head : in_i;
+  assign front_hdr = pkt_hdr_t'(front.data);
   assign head_word0 = rl_word0_t'(head.data);
 
   // Collect the fields that the decoder passes without looking
-  assign unused_fields = ^{next.good, head_hdr.check, control.reserved};
+  assign unused_fields = ^{next.good, front_hdr.check, control.reserved};
 
   // Check the header length rule and word 0
-  assign rule_ok = (head_hdr.aux != 4'd0) && (head_hdr.aux <= 4'(MAX_GROUPS)) &&
-      (head_hdr.length > {11'd0, head_hdr.aux, 1'b0});
+  assign rule_ok = (front_hdr.aux != 4'd0) && (front_hdr.aux <= 4'(MAX_GROUPS)) &&
+      (front_hdr.length > {11'd0, front_hdr.aux, 1'b0});
   assign desc_words = {11'd0, groups_q, 1'b0};
 
   // Count body words output so far, up to the history size
@@ -193,12 +197,12 @@ module ctm_rl_decode
     case (mode_q)
       // Pass every beat outside an RLSHIFT, and look for its header
       ModePass: begin
-        if (head_valid) begin
+        if (head_valid || in_valid_i) begin
           out_sel = OutHead;
           if (out_ready_i) begin
-            pop_head = 1'b1;
-            if ((head.kind == FRM_HDR) && (head_hdr.ptype == PKT_RLSHIFT)) begin
-              groups_d = head_hdr.aux;
+            pop_head = head_valid;
+            if ((front.kind == FRM_HDR) && (front_hdr.ptype == PKT_RLSHIFT)) begin
+              groups_d = front_hdr.aux;
               close_code_d = '0;
               close_replace_d = 1'b0;
               mode_d = rule_ok ? ModeWord0 : ModeDrop;
@@ -371,8 +375,8 @@ module ctm_rl_decode
     case (out_sel)
       OutRepeat: out_o = '{kind: FRM_DATA, good: 1'b1, data: repeat_word};
       OutClose: out_o = '{kind: FRM_ERR, good: 1'b0, data: word_t'(close_code)};
-      OutHead, OutNone: out_o = head;
-      default: out_o = head;
+      OutHead, OutNone: out_o = front;
+      default: out_o = front;
     endcase
   end
 
@@ -409,7 +413,8 @@ module ctm_rl_decode
 
   // Shift the input buffer by the beats taken, and append the accepted one
   assign in_ready_o = level_q < LEVEL_W'(BUFFER_DEPTH);
-  assign push = in_valid_i && in_ready_o;
+  assign bypass = (mode_q == ModePass) && !head_valid && out_ready_i;
+  assign push = in_valid_i && in_ready_o && !bypass;
   assign pops = LEVEL_W'(pop_head) + LEVEL_W'(pop_next);
   assign kept = level_q - pops;
   assign level_d = kept + LEVEL_W'(push);
@@ -526,7 +531,7 @@ module ctm_rl_decode
     end else begin
       if (out_fire && (out_o.kind == FRM_HDR)) begin
         packet_open_q <= 1'b1;
-        rl_open_q <= (head_hdr.ptype == PKT_RLSHIFT) && rule_ok;
+        rl_open_q <= (front_hdr.ptype == PKT_RLSHIFT) && rule_ok;
         rl_faulted_q <= 1'b0;
         rl_words_q <= '0;
         rl_expanded_known_q <= 1'b0;
