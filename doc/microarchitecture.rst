@@ -1,8 +1,8 @@
 Microarchitecture
 =================
 
-The units of the block pass their traffic as typed beats: ``frm_t`` from the framer to the
-sequencer, ``fwd_t`` on the forward lane, ``rsp_t`` on the return path, and ``cmd_t`` and ``rsp_t``
+The units of the block pass their traffic as typed beats: ``frm_t`` from the framer through the
+run-length decoder to the sequencer, ``fwd_t`` on the forward lane, ``rsp_t`` on the return path, and ``cmd_t`` and ``rsp_t``
 through the queues between each endpoint's network and core sides. Every type named here is
 defined in the package ``ctm_pkg``. What you see at the ports of the block is specified in the
 interface specification.
@@ -192,7 +192,8 @@ cycle after the reset ends.
 Framer stream
 -------------
 
-The framer hands the sequencer one ``frm_t`` beat per accepted word with valid and ready.
+The framer hands the run-length decoder one ``frm_t`` beat per accepted word with valid and ready,
+and the decoder hands the sequencer the beats of the expanded stream in the same form.
 
 .. list-table::
    :header-rows: 1
@@ -215,6 +216,90 @@ The framer hands the sequencer one ``frm_t`` beat per accepted word with valid a
 
 ``FRM_ERR`` with ``ERR_CUT`` ends a packet that was cut short, in place of its CRC beat. A header
 that fails its check gives ``FRM_ERR`` with ``ERR_HDR_CHECK`` and no header beat.
+The decoder also closes a failed RLSHIFT with ``FRM_ERR`` in place of a good CRC beat, with
+``ERR_LENGTH`` or ``ERR_ENCODING`` in bits 7:0 and zero in bits 31:8.
+
+Run-length decoder
+------------------
+
+``ctm_rl_decode`` expands every RLSHIFT into the SHIFT packet that it encodes and passes every other
+beat unchanged. The sequencer handles type 14 as a SHIFT. It checks G in 1 to 8 and a length of at
+least 1 + 2G, forwards ``MSG_SHIFT`` with G, and closes the packet at the CRC or ``FRM_ERR`` beat
+without counting words. Its ERROR responses therefore name the RLSHIFT header as it was sent.
+
+The decoder holds a four-entry input buffer whose entries shift toward entry 0, so the head and the
+beat behind it are always in the same flops. ``in_ready_o`` is high while an entry is free, from
+the level flops and a flop that holds it low until the cycle after reset, and it does not depend on
+``out_ready_i``. Outside an RLSHIFT, with the buffer empty, the input beat is offered to the
+sequencer in the cycle that it arrives and enters the buffer only when the sequencer does not take
+it. Every beat outside an RLSHIFT, a CFG included, therefore reaches the sequencer with no added
+cycle unless beats of an earlier packet still wait in the buffer, and the broadcast write timing is
+unchanged. This is the one path through the decoder without a flop. Every other output beat comes
+from the head, from the repeat stage or from the closing code, all of them flops, and
+``out_ready_i`` reaches no output.
+
+.. list-table:: Decoder modes
+   :header-rows: 1
+
+   * - mode
+     - beats at the head
+     - output
+   * - ``ModePass``
+     - every beat outside an RLSHIFT
+     - unchanged. An RLSHIFT header leaves unchanged and selects ``ModeWord0`` when it passes the
+       length rule, and ``ModeDrop`` without a closing code when it fails.
+   * - ``ModeWord0``
+     - word 0
+     - nothing. E below 2G sets code 3 and a reserved bit code 6, both with ``ModeDrop``. Otherwise
+       E - 2G is loaded as the body count.
+   * - ``ModeDescriptor``
+     - the 2G descriptor words
+     - unchanged
+   * - ``ModeBody``
+     - control words, literal words and the closing beat
+     - the expanded body words, then the CRC beat unchanged when the body count is zero and no token
+       is open. A good CRC beat that comes earlier becomes ``FRM_ERR`` with code 6, and a bad one or
+       a cut passes unchanged.
+   * - ``ModeDrop``
+     - the rest of a failed packet
+     - nothing until the closing beat. A good CRC beat becomes ``FRM_ERR`` with the recorded code,
+       and a bad CRC beat or a cut passes unchanged.
+
+A control word is taken from the head when no token is open. To avoid a lost output cycle between
+tokens, it is also taken in the cycle of the previous token's last word: from the head behind the
+last word of a REPEAT, and from entry 1 behind the last literal or descriptor word, which pops two
+entries in one cycle. A control word that arrives later starts its token one cycle after it reaches
+the head. Its checks look only at its own bits and at the number of body words output so far, held
+up to 32. The body count is compared with zero at each output word instead, so a token that runs
+past E - 2G stops at its first word beyond the count, after the words before it have left.
+
+The last 32 body words are kept in a shift register. Entry 0 holds the newest, and every body word
+that leaves shifts it. A REPEAT of distance d therefore reads entry d - 1 for its whole length. The
+read takes two stages to stay within one 8-way select per stage. The first stage takes, from each
+group of eight entries, the word at position (d - 1) mod 8 of the history as it will stand in the
+next cycle (entry k - 1 when a body word leaves in the current cycle, entry k otherwise), and
+registers the four candidates. The second stage selects the candidate of group (d - 1) div 8 as the
+output. For distance 2 the first stage reads entry 0, which holds the word that left one cycle
+earlier. For distance 1 the output reads entry 0 directly and skips both stages, because the first
+stage would need the word that leaves in the same cycle. A REPEAT thus gives one word per cycle from
+its first cycle, and the input buffer fills behind it.
+
+A fault stops the output at once and records the closing code, and the rest of the payload is
+dropped one beat per cycle. A network reset returns the decoder to ``ModePass`` with an empty buffer.
+The history and the candidates have no reset, and a REPEAT reads only entries written in its own
+packet, because the distance is checked against the fill count.
+
+.. list-table:: Decoder synthesis alone at the slow corner (``make synth-time-rl_decode``)
+   :header-rows: 1
+
+   * - cells
+     - flops
+     - worst setup slack
+     - worst flop-to-flop slack
+   * - CELLS
+     - FLOPS
+     - SLACK ps
+     - F2F ps
 
 Forward lane messages
 ---------------------

@@ -58,6 +58,7 @@ module ctm_rl_decode
   logic      [ LEVEL_W-1:0] kept;
   frm_t                     head;
   frm_t                     front;
+  logic                     running_q;
   logic                     bypass;
   frm_t                     next;
   logic                     head_valid;
@@ -197,7 +198,7 @@ module ctm_rl_decode
     case (mode_q)
       // Pass every beat outside an RLSHIFT, and look for its header
       ModePass: begin
-        if (head_valid || in_valid_i) begin
+        if (head_valid || (in_valid_i && running_q)) begin
           out_sel = OutHead;
           if (out_ready_i) begin
             pop_head = head_valid;
@@ -412,7 +413,7 @@ module ctm_rl_decode
   assign fill_d = (mode_d == ModeWord0) ? '0 : fill_after;
 
   // Shift the input buffer by the beats taken, and append the accepted one
-  assign in_ready_o = level_q < LEVEL_W'(BUFFER_DEPTH);
+  assign in_ready_o = running_q && (level_q < LEVEL_W'(BUFFER_DEPTH));
   assign bypass = (mode_q == ModePass) && !head_valid && out_ready_i;
   assign push = in_valid_i && in_ready_o && !bypass;
   assign pops = LEVEL_W'(pop_head) + LEVEL_W'(pop_next);
@@ -445,11 +446,14 @@ module ctm_rl_decode
     end
   end
 
+  // Take no beat until reset has ended
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      level_q <= '0;
+      running_q <= 1'b0;
+      level_q   <= '0;
     end else begin
-      level_q <= level_d;
+      running_q <= 1'b1;
+      level_q   <= level_d;
     end
   end
 
@@ -499,6 +503,7 @@ module ctm_rl_decode
   `CTM_ASSERT(buffer_no_underflow, clk_i, rst_ni, pops <= level_q)
   `CTM_ASSERT(buffer_level_in_range, clk_i, rst_ni, level_q <= LEVEL_W'(BUFFER_DEPTH))
   `CTM_ASSERT(second_pop_behind_first, clk_i, rst_ni, pop_next |-> pop_head)
+  `CTM_ASSERT_ASYNC(no_accept_in_reset, clk_i, !rst_ni |-> !in_ready_o && !out_valid_o)
 
   // Check the history reads
   `CTM_ASSERT(fill_in_range, clk_i, rst_ni, fill_q <= FILL_W'(HISTORY))
