@@ -273,6 +273,10 @@ the head. Its checks look only at its own bits and at the number of body words o
 up to 32. The body count is compared with zero at each output word instead, so a token that runs
 past E - 2G stops at its first word beyond the count, after the words before it have left.
 
+The parameters ``HISTORY`` and ``COUNT_W`` exist so that the proof can run at a reduced size, and the
+block uses their defaults of 32 and 16. A distance above ``HISTORY`` and a count with a bit set at or
+above ``COUNT_W`` are encoding errors.
+
 The last 32 body words are kept in a shift register. Entry 0 holds the newest, and every body word
 that leaves shifts it. A REPEAT of distance d therefore reads entry d - 1 for its whole length. The
 read takes two stages to stay within one 8-way select per stage. The first stage takes, from each
@@ -289,17 +293,23 @@ dropped one beat per cycle. A network reset returns the decoder to ``ModePass`` 
 The history and the candidates have no reset, and a REPEAT reads only entries written in its own
 packet, because the distance is checked against the fill count.
 
-.. list-table:: Decoder synthesis alone at the slow corner (``make synth-time-rl_decode``)
+.. list-table:: Decoder synthesized alone (``make synth-time-rl_decode``), slow corner
    :header-rows: 1
 
+   * - figure
+     - value
    * - cells
-     - flops
-     - worst setup slack
-     - worst flop-to-flop slack
-   * - CELLS
-     - FLOPS
-     - SLACK ps
-     - F2F ps
+     - 10,424
+   * - flops
+     - 1,358, of which 66 have a reset
+   * - worst setup slack
+     - +737.8 ps, from ``out_ready_i`` to a candidate register
+   * - worst setup slack between flops
+     - +848.0 ps
+   * - worst hold slack between flops
+     - +87.4 ps (+40.1 ps at the fast corner)
+
+The decoder is also a unit of ``make pnr`` (``rl_decode``), which has not been run for it.
 
 Forward lane messages
 ---------------------
