@@ -27,6 +27,7 @@ module ctm_rl_decode
   localparam int unsigned GROUPS = HISTORY / GROUP_SIZE;
   localparam int unsigned LOW_W = $clog2(GROUP_SIZE);
   localparam int unsigned LEVEL_W = $clog2(BUFFER_DEPTH + 1);
+  localparam int unsigned SLOT_W = $clog2(BUFFER_DEPTH);
   localparam int unsigned DESC_W = $clog2(2 * MAX_GROUPS + 1);
   localparam int unsigned CODE_W = 8;
 
@@ -42,11 +43,12 @@ module ctm_rl_decode
     ModeDrop
   } mode_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     OutNone,
     OutHead,
     OutRepeat,
-    OutClose
+    OutClose,
+    OutEnd
   } out_sel_e;
 
   // Input buffer, head at entry 0
@@ -64,7 +66,6 @@ module ctm_rl_decode
   logic                     head_valid;
   logic                     next_valid;
   pkt_hdr_t                 front_hdr;
-  rl_word0_t                head_word0;
 
   // Packet and token state
   mode_e                    mode_q;
@@ -103,6 +104,16 @@ module ctm_rl_decode
   logic                     fault;
   logic      [  CODE_W-1:0] fault_code;
   rl_token_t                control;
+  rl_word0_t                word0;
+  logic      [LENGTH_W-1:0] word0_desc;
+  logic                     take_head_word0;
+  logic                     take_next_word0;
+  logic                     head_beyond;
+  logic                     next_beyond;
+  logic                     end_found;
+  logic      [ LEVEL_W-1:0] end_index;
+  frm_t                     end_beat;
+  logic      [ LEVEL_W-1:0] drop_pops;
   logic                     unused_fields;
   logic                     head_bad;
   logic                     next_bad;
@@ -152,7 +163,6 @@ module ctm_rl_decode
   assign next_valid = level_q >= LEVEL_W'(2);
   assign front = head_valid ? head : in_i;
   assign front_hdr = pkt_hdr_t'(front.data);
-  assign head_word0 = rl_word0_t'(head.data);
 
   // Collect the fields that the decoder passes without looking
   assign unused_fields = ^{next.good, front_hdr.check, control.reserved};
@@ -171,8 +181,25 @@ module ctm_rl_decode
   assign fill_plus = (fill_q != FILL_W'(HISTORY)) ? fill_q + FILL_W'(1) : fill_q;
   assign head_fill = (token_active_q && token_repeat_q) ? fill_plus : fill_q;
   assign next_fill = (mode_q == ModeBody) ? fill_plus : fill_q;
+  assign head_beyond = (token_active_q && token_repeat_q) ? (body_left_q == LENGTH_W'(1)) :
+      (body_left_q == '0);
+  assign next_beyond = (mode_q == ModeBody) ? (body_left_q == LENGTH_W'(1)) : (body_left_q == '0);
   assign head_bad = control_bad(head.data, head_fill);
   assign next_bad = control_bad(next.data, next_fill);
+
+  // Find the closing beat of a failed packet behind the words still to drop
+  always_comb begin
+    end_found = 1'b0;
+    end_index = level_q;
+    for (int i = BUFFER_DEPTH - 1; i >= 0; i--) begin
+      if ((LEVEL_W'(i) < level_q) && (buffer_q[i].kind != FRM_DATA)) begin
+        end_found = 1'b1;
+        end_index = LEVEL_W'(i);
+      end
+    end
+  end
+
+  assign end_beat = buffer_q[SLOT_W'(end_index)];
 
   // Step the packet
   always_comb begin
@@ -190,6 +217,11 @@ module ctm_rl_decode
     body_word = 1'b0;
     pop_head = 1'b0;
     pop_next = 1'b0;
+    drop_pops = '0;
+    take_head_word0 = 1'b0;
+    take_next_word0 = 1'b0;
+    word0 = '0;
+    word0_desc = '0;
     decode_head = 1'b0;
     decode_next = 1'b0;
     fault = 1'b0;
@@ -207,6 +239,7 @@ module ctm_rl_decode
               close_code_d = '0;
               close_replace_d = 1'b0;
               mode_d = rule_ok ? ModeWord0 : ModeDrop;
+              take_next_word0 = rule_ok && head_valid && next_valid && (next.kind == FRM_DATA);
             end
           end
         end
@@ -216,18 +249,7 @@ module ctm_rl_decode
       ModeWord0: begin
         if (head_valid) begin
           if (head.kind == FRM_DATA) begin
-            pop_head = 1'b1;
-            body_left_d = head_word0.expanded_length - desc_words;
-            desc_left_d = DESC_W'(desc_words);
-            token_active_d = 1'b0;
-            if (head_word0.expanded_length < desc_words) begin
-              fault = 1'b1;
-              fault_code = ERR_LENGTH;
-            end else if (head_word0.reserved != '0) begin
-              fault = 1'b1;
-            end else begin
-              mode_d = ModeDescriptor;
-            end
+            take_head_word0 = 1'b1;
           end else begin
             out_sel = ((head.kind == FRM_CRC) && head.good) ? OutClose : OutHead;
             if (out_ready_i) begin
@@ -264,17 +286,15 @@ module ctm_rl_decode
       ModeBody: begin
         if (token_active_q && token_repeat_q) begin
           // Expand a REPEAT, and take the next control word with its last word
-          if (body_left_q == '0) begin
-            fault = 1'b1;
-          end else begin
-            out_sel   = OutRepeat;
-            body_word = 1'b1;
-            if (out_ready_i) begin
-              token_left_d = token_left_q - COUNT_W'(1);
-              if (token_left_q == '0) begin
-                token_active_d = 1'b0;
-                decode_head = head_valid && (head.kind == FRM_DATA);
-              end
+          out_sel   = OutRepeat;
+          body_word = 1'b1;
+          if (out_ready_i) begin
+            token_left_d = token_left_q - COUNT_W'(1);
+            if (token_left_q == '0) begin
+              token_active_d = 1'b0;
+              decode_head = head_valid && (head.kind == FRM_DATA);
+            end else begin
+              fault = body_left_q == LENGTH_W'(1);
             end
           end
         end else if (head_valid) begin
@@ -282,8 +302,6 @@ module ctm_rl_decode
             FRM_DATA: begin
               if (!token_active_q) begin
                 decode_head = 1'b1;
-              end else if (body_left_q == '0) begin
-                fault = 1'b1;
               end else begin
                 // Pass a literal word, and take the next control word with the last one
                 out_sel   = OutHead;
@@ -294,6 +312,8 @@ module ctm_rl_decode
                   if (token_left_q == '0) begin
                     token_active_d = 1'b0;
                     decode_next = next_valid && (next.kind == FRM_DATA);
+                  end else begin
+                    fault = body_left_q == LENGTH_W'(1);
                   end
                 end
               end
@@ -324,15 +344,13 @@ module ctm_rl_decode
 
       // Drop the rest of a failed packet and close it
       ModeDrop: begin
-        if (head_valid) begin
-          if (head.kind == FRM_DATA) begin
-            pop_head = 1'b1;
-          end else begin
-            out_sel = (close_replace_q && (head.kind == FRM_CRC) && head.good) ? OutClose : OutHead;
-            if (out_ready_i) begin
-              pop_head = 1'b1;
-              mode_d   = ModePass;
-            end
+        drop_pops = end_index;
+        if (end_found) begin
+          out_sel = (close_replace_q && (end_beat.kind == FRM_CRC) && end_beat.good) ?
+              OutClose : OutEnd;
+          if (out_ready_i) begin
+            drop_pops = end_index + LEVEL_W'(1);
+            mode_d = ModePass;
           end
         end
       end
@@ -340,12 +358,30 @@ module ctm_rl_decode
       default: mode_d = ModePass;
     endcase
 
-    // Load the next token
+    // Check word 0, from the head or from behind the header
+    word0 = take_next_word0 ? rl_word0_t'(next.data) : rl_word0_t'(head.data);
+    word0_desc = take_next_word0 ? {11'd0, front_hdr.aux, 1'b0} : desc_words;
+    if (take_head_word0 || take_next_word0) begin
+      pop_head = 1'b1;
+      pop_next = take_next_word0;
+      body_left_d = word0.expanded_length - word0_desc;
+      desc_left_d = DESC_W'(word0_desc);
+      token_active_d = 1'b0;
+      mode_d = ModeDescriptor;
+      if (word0.expanded_length < word0_desc) begin
+        fault = 1'b1;
+        fault_code = ERR_LENGTH;
+      end else if (word0.reserved != '0) begin
+        fault = 1'b1;
+      end
+    end
+
+    // Load the next token. One that starts with no body word left runs past E - 2G at once.
     control = decode_next ? rl_token_t'(next.data) : rl_token_t'(head.data);
     if (decode_head || decode_next) begin
       pop_head = 1'b1;
       pop_next = decode_next;
-      if (decode_next ? next_bad : head_bad) begin
+      if (decode_next ? (next_bad || next_beyond) : (head_bad || head_beyond)) begin
         fault = 1'b1;
       end else begin
         token_active_d = 1'b1;
@@ -376,6 +412,7 @@ module ctm_rl_decode
     case (out_sel)
       OutRepeat: out_o = '{kind: FRM_DATA, good: 1'b1, data: repeat_word};
       OutClose: out_o = '{kind: FRM_ERR, good: 1'b0, data: word_t'(close_code)};
+      OutEnd: out_o = end_beat;
       OutHead, OutNone: out_o = front;
       default: out_o = front;
     endcase
@@ -409,39 +446,32 @@ module ctm_rl_decode
     end
   end
 
-  // Empty the history at every RLSHIFT header
-  assign fill_d = (mode_d == ModeWord0) ? '0 : fill_after;
+  // Empty the history between packets
+  assign fill_d = (mode_q == ModePass) ? '0 : fill_after;
 
   // Shift the input buffer by the beats taken, and append the accepted one
   assign in_ready_o = running_q && (level_q < LEVEL_W'(BUFFER_DEPTH));
   assign bypass = (mode_q == ModePass) && !head_valid && out_ready_i;
   assign push = in_valid_i && in_ready_o && !bypass;
-  assign pops = LEVEL_W'(pop_head) + LEVEL_W'(pop_next);
+  assign pops = (mode_q == ModeDrop) ? drop_pops : LEVEL_W'(pop_head) + LEVEL_W'(pop_next);
   assign kept = level_q - pops;
   assign level_d = kept + LEVEL_W'(push);
 
   for (genvar i = 0; i < BUFFER_DEPTH; i++) begin : g_buffer
-    frm_t after_one;
-    frm_t after_two;
+    frm_t shifted;
 
-    if (i + 1 < BUFFER_DEPTH) begin : g_one
-      assign after_one = buffer_q[i+1];
-    end else begin : g_one_top
-      assign after_one = buffer_q[i];
-    end
-    if (i + 2 < BUFFER_DEPTH) begin : g_two
-      assign after_two = buffer_q[i+2];
-    end else begin : g_two_top
-      assign after_two = buffer_q[i];
+    always_comb begin
+      shifted = buffer_q[i];
+      for (int k = 1; i + k < BUFFER_DEPTH; k++) begin
+        if (pops == LEVEL_W'(k)) shifted = buffer_q[i+k];
+      end
     end
 
     always_ff @(posedge clk_i) begin
       if (push && (kept == LEVEL_W'(i))) begin
         buffer_q[i] <= in_i;
-      end else if (pops == LEVEL_W'(1)) begin
-        buffer_q[i] <= after_one;
-      end else if (pops == LEVEL_W'(2)) begin
-        buffer_q[i] <= after_two;
+      end else if (pops != '0) begin
+        buffer_q[i] <= shifted;
       end
     end
   end
@@ -505,6 +535,8 @@ module ctm_rl_decode
   `CTM_ASSERT(second_pop_behind_first, clk_i, rst_ni, pop_next |-> pop_head)
   `CTM_ASSERT_ASYNC(no_accept_in_reset, clk_i, !rst_ni |-> !in_ready_o && !out_valid_o)
 
+  `CTM_ASSERT(token_within_body, clk_i, rst_ni, token_active_q |-> body_left_q != '0)
+
   // Check the history reads
   `CTM_ASSERT(fill_in_range, clk_i, rst_ni, fill_q <= FILL_W'(HISTORY))
   `CTM_ASSERT(repeat_reads_filled_word, clk_i, rst_ni,
@@ -547,11 +579,11 @@ module ctm_rl_decode
       end else if (out_fire && (out_o.kind == FRM_DATA)) begin
         rl_words_q <= rl_words_q + LENGTH_W'(1);
       end
-      if ((mode_q == ModeWord0) && pop_head && (head.kind == FRM_DATA)) begin
-        rl_expanded_q <= head_word0.expanded_length;
+      if (take_head_word0 || take_next_word0) begin
+        rl_expanded_q <= word0.expanded_length;
         rl_expanded_known_q <= 1'b1;
       end
-      if (fault && rl_open_q) begin
+      if (fault) begin
         rl_faulted_q <= 1'b1;
       end
     end
