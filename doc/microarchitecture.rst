@@ -249,9 +249,10 @@ from the head, from the repeat stage or from the closing code, all of them flops
      - unchanged. An RLSHIFT header leaves unchanged and selects ``ModeWord0`` when it passes the
        length rule, and ``ModeDrop`` without a closing code when it fails.
    * - ``ModeWord0``
-     - word 0
+     - word 0, when it was not yet buffered behind the header
      - nothing. E below 2G sets code 3 and a reserved bit code 6, both with ``ModeDrop``. Otherwise
-       E - 2G is loaded as the body count.
+       E - 2G is loaded as the body count. Word 0 that is already in entry 1 when the header leaves
+       is checked and taken in the same cycle, and the mode is skipped.
    * - ``ModeDescriptor``
      - the 2G descriptor words
      - unchanged
@@ -262,16 +263,23 @@ from the head, from the repeat stage or from the closing code, all of them flops
        a cut passes unchanged.
    * - ``ModeDrop``
      - the rest of a failed packet
-     - nothing until the closing beat. A good CRC beat becomes ``FRM_ERR`` with the recorded code,
-       and a bad CRC beat or a cut passes unchanged.
+     - nothing until the closing beat. Every buffered payload word ahead of the closing beat is
+       dropped in one cycle, and the closing beat is offered from whichever entry holds it. A good
+       CRC beat becomes ``FRM_ERR`` with the recorded code, and a bad CRC beat or a cut passes
+       unchanged.
 
 A control word is taken from the head when no token is open. To avoid a lost output cycle between
 tokens, it is also taken in the cycle of the previous token's last word: from the head behind the
 last word of a REPEAT, and from entry 1 behind the last literal or descriptor word, which pops two
 entries in one cycle. A control word that arrives later starts its token one cycle after it reaches
-the head. Its checks look only at its own bits and at the number of body words output so far, held
-up to 32. The body count is compared with zero at each output word instead, so a token that runs
-past E - 2G stops at its first word beyond the count, after the words before it have left.
+the head. Its checks look only at its own bits, at the number of body words output so far (held up
+to 32) and at whether any body word is still missing. A token that would run past E - 2G is stopped
+in the cycle of the last body word, so the closing beat can follow in the next cycle. The output is
+the same as if the fault were raised at the token's first word beyond the count.
+
+With the sequencer taking every beat, each output beat of an RLSHIFT leaves no later than the cycle
+after the beat before it, or two cycles after the last input word that it needs was accepted,
+whichever is later. The interface specification allows six.
 
 The parameters ``HISTORY`` and ``COUNT_W`` exist so that the proof can run at a reduced size, and the
 block uses their defaults of 32 and 16. A distance above ``HISTORY`` and a count with a bit set at or
@@ -299,15 +307,15 @@ packet, because the distance is checked against the fill count.
    * - figure
      - value
    * - cells
-     - 10,424
+     - 7,195
    * - flops
      - 1,358, of which 66 have a reset
    * - worst setup slack
-     - +737.8 ps, from ``out_ready_i`` to a candidate register
+     - +608.7 ps, from the buffer level to ``out_o``, against the 20 % output delay
    * - worst setup slack between flops
-     - +848.0 ps
+     - +830.3 ps
    * - worst hold slack between flops
-     - +87.4 ps (+40.1 ps at the fast corner)
+     - +84.0 ps (+38.8 ps at the fast corner)
 
 The decoder is also a unit of ``make pnr`` (``rl_decode``), which has not been run for it.
 
