@@ -5,6 +5,7 @@ class ctm_packet;
   bit [3:0] kind;
   int payload_bits;
   string what;
+  bit [31:0] plain[$];
 endclass
 
 class ctm_group;
@@ -87,6 +88,11 @@ class ctm_ate;
   int max_shift_words;
   string errors[$];
 
+  // Run-length coding of SHIFT packets: RlOff, RlShorter or RlAlways
+  int run_length;
+  longint plain_words;
+  longint coded_words;
+
   function new(ctm_patterns patterns, int num_ep);
     this.patterns = patterns;
     this.num_ep = num_ep;
@@ -98,6 +104,12 @@ class ctm_ate;
     clock_tolerance = 0.005;
     max_shift_words = 8192;
     for (int e = 0; e < MaxEp; e++) core_period_ns[e] = 5.0;
+    run_length = RlOff;
+    begin
+      string fault;
+      fault = ctm_rl_decoder::example_error();
+      if (fault != "") error({"run-length decoder against the worked example: ", fault});
+    end
   endfunction
 
   function int unsigned random_word();
@@ -499,10 +511,30 @@ class ctm_ate;
         bits = p.payload_bits;
         made = make_packet(PktShift, 4'(count), payload, p.what);
         made.payload_bits = bits;
-        out.push_back(made);
+        out.push_back(run_length_code(made));
       end
       if (packets > 1) packets--;
     end
+  endfunction
+
+  // Send a SHIFT packet as an RLSHIFT when the setting asks for it
+  function ctm_packet run_length_code(ctm_packet plain);
+    ctm_packet coded;
+    bit [31:0] payload[$];
+    if (run_length == RlOff) return plain;
+    ctm_rl_encoder::encode(plain.words, payload);
+    plain_words += plain.words.size();
+    if (run_length == RlShorter && payload.size() + 2 >= plain.words.size()) begin
+      coded_words += plain.words.size();
+      return plain;
+    end
+    coded = make_packet(PktRlshift, plain.words[0][19:16], payload, {"RL", plain.what});
+    coded.payload_bits = plain.payload_bits;
+    coded.plain = plain.words;
+    coded_words += coded.words.size();
+    ctm_rl_decoder::compiled[ctm_rl_decoder::key(coded.words[0], coded.words[coded.words.size()-1]
+                             )] = plain.words;
+    return coded;
   endfunction
 
   function void shift(const ref int ids[$], input int pattern, input int packets, input int hold,
@@ -608,12 +640,84 @@ class ctm_ate;
   // ---------------------------------------------------------------------------------------------
   // Error injection
 
-  function void corrupt(ctm_packet p, string kind);
+  // Apply each injection of a list joined by +, in order
+  function void corrupt(ctm_packet p, string kinds, int argument = -1);
+    string parts[$];
+    split(kinds, "+", parts);
+    foreach (parts[i]) corrupt_one(p, parts[i], argument);
+  endfunction
+
+  function void corrupt_one(ctm_packet p, string kind, int argument);
     int length;
+    int controls[$];
+    bit coded;
     length = p.words[0][15:0];
+    coded = p.words[0][31:28] == PktRlshift;
+    if (kind.len() > 2 && kind.substr(0, 1) == "rl") begin
+      if (!coded) begin
+        error({"injection ", kind, " on a packet that is not an RLSHIFT"});
+        return;
+      end
+      ctm_rl_encoder::controls(p.words, controls);
+    end
     case (kind)
       "crc":   p.words[1+length/2] ^= 32'h0000_0100;
-      "desc":  p.words[1] ^= 32'h0000_0008;
+      "desc":  p.words[coded ? 2 : 1] ^= 32'h0000_0008;
+
+      // Word 0 bit flipped under the packet's CRC, which then fails
+      "rlflip": p.words[1] ^= 32'h1 << (argument < 0 ? 16 : argument);
+
+      // Encoding and length faults under a good CRC
+      "rlword0": begin
+        p.words[1] |= 32'h1 << (argument < 16 ? 16 : argument);
+        rl_seal(p);
+      end
+      "rlop": begin
+        p.words[controls[rl_pick(controls, argument)]][31:30] = argument >= 0 && argument % 2 ?
+            2'd3 : 2'd2;
+        rl_seal(p);
+      end
+      "rlreserved": begin
+        p.words[controls[rl_pick(controls, argument)]][21+(random_word()%9)] = 1'b1;
+        rl_seal(p);
+      end
+      "rlliteral": begin
+        int slot;
+        slot = -1;
+        foreach (controls[k]) if (slot < 0 && p.words[controls[k]][31:30] == RlLiteral) slot = k;
+        if (slot < 0) error("no LITERAL to corrupt");
+        else p.words[controls[slot]][20:16] = 5'd2;
+        rl_seal(p);
+      end
+      "rldistance": begin
+        bit [31:0] control;
+        control = p.words[controls[0]];
+        p.words[controls[0]] = rl_token(RlRepeat, 1, int'(control[15:0]) + 1);
+        rl_shorten(p, controls[0] + 1, control[31:30] == RlLiteral ? int'(control[15:0]) + 1 : 0);
+        rl_seal(p);
+      end
+      "rlover": begin
+        int last;
+        last = controls[controls.size()-1];
+        p.words[last] = p.words[last] + 1;
+        rl_seal(p);
+      end
+      "rlextra": begin
+        p.words.insert(p.words.size() - 1, rl_token(RlRepeat, 1, 1));
+        rl_seal(p);
+      end
+      "rlshort": begin
+        rl_shorten(p, p.words.size() - 2, 1);
+        rl_seal(p);
+      end
+      "rlelen": begin
+        p.words[1][15:0] = 16'(2 * p.words[0][19:16] - 1);
+        rl_seal(p);
+      end
+      "rllen": begin
+        rl_shorten(p, 1 + 2 * p.words[0][19:16], length - 2 * p.words[0][19:16]);
+        rl_seal(p);
+      end
       "len":   p.words[0] ^= 32'h0000_0010;
       "type": begin
         p.words[0] = make_header(PktUnused, p.words[0][19:16], p.words[0][15:0]);
@@ -635,5 +739,21 @@ class ctm_ate;
       default: error($sformatf("unknown injection %s", kind));
     endcase
     p.what = {p.what, " with ", kind, " error"};
+  endfunction
+
+  // Control word to corrupt: the one given, or one in the middle
+  function int rl_pick(const ref int controls[$], input int argument);
+    if (argument >= 0 && argument < controls.size()) return argument;
+    return controls.size() / 2;
+  endfunction
+
+  function void rl_shorten(ctm_packet p, int at, int count);
+    repeat (count) p.words.delete(at);
+  endfunction
+
+  // New length field and CRC after an injection that keeps the packet well formed
+  function void rl_seal(ctm_packet p);
+    p.words[0] = make_header(p.words[0][31:28], p.words[0][19:16], 16'(p.words.size() - 2));
+    p.words[p.words.size()-1] = packet_crc(p.words, p.words.size() - 1);
   endfunction
 endclass

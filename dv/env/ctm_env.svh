@@ -119,6 +119,10 @@ class ctm_env;
     if (!patterns.load(path)) $display("[env] no pattern file at %s", path);
     ate = new(patterns, cfg.num_ep);
     ate.seed ^= seed;
+    begin
+      string setting;
+      if ($value$plusargs("rlshift=%s", setting)) ate.run_length = run_length_setting(setting);
+    end
     for (int e = 0; e < MaxEp; e++) ate.core_period_ns[e] = cfg.core_period_ns[e];
     model = new(cfg.num_branches, cfg.hops, patterns, cfg.chains, cfg.lengths);
     if (cfg.wrappers) model.set_wrappers();
@@ -1411,12 +1415,23 @@ class ctm_env;
           default: check(0, {"unknown check ", tokens[1]});
         endcase
       end
+      "rlshift": ate.run_length = run_length_setting(tokens[1]);
       "window": window_on = tokens[1] == "on";
       "mark": mark_next = 1;
       default: check(0, {"unknown command: ", text});
     endcase
     if (packets.size() != 0) send_packets(packets, tokens);
   endtask
+
+  function int run_length_setting(string name);
+    case (name)
+      "off": return RlOff;
+      "on": return RlShorter;
+      "always": return RlAlways;
+      default: check(0, {"unknown run-length setting ", name});
+    endcase
+    return RlOff;
+  endfunction
 
   function bit [1:0] response_mode(string name);
     case (name)
@@ -1676,6 +1691,7 @@ class ctm_env;
     int pause_at;
     int pause_words;
     int pause_ns;
+    int inject_argument;
     inject = option(tokens, "inject", "");
     cut = option(tokens, "cut", "");
     pause = option(tokens, "pause", "");
@@ -1685,7 +1701,8 @@ class ctm_env;
     pause_at = 1;
     pause_words = -1;
     pause_ns = 0;
-    split_at(inject, inject_at, pause_ns);
+    inject_argument = -1;
+    split_at(inject, inject_at, inject_argument);
     split_at(cut, cut_at, cut_words);
     split_at(pause, pause_at, pause_words);
     if (pause != "") pause_ns = pause.atoi();
@@ -1694,7 +1711,7 @@ class ctm_env;
       int n;
       p = packets[i];
       n = i + 1;
-      if (inject != "" && n == inject_at) ate.corrupt(p, inject);
+      if (inject != "" && n == inject_at) ate.corrupt(p, inject, inject_argument);
       say($sformatf("  send %s, %0d words", p.what, p.words.size()));
       if (cut != "" && n == cut_at) begin
         int count;

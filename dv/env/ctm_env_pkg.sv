@@ -43,6 +43,7 @@ package ctm_env_pkg;
   `include "ctm_patterns.svh"
   `include "ctm_wrap_model.svh"
   `include "ctm_ref_model.svh"
+  `include "ctm_rl_model.svh"
   `include "ctm_ate.svh"
   `include "ctm_env.svh"
 endpackage

@@ -22,9 +22,10 @@ localparam bit [3:0] RspUnload = 4'd10;
 localparam bit [3:0] RspWrap = 4'd11;
 localparam bit [3:0] RspError = 4'd12;
 localparam bit [3:0] RspSign = 4'd13;
+localparam bit [3:0] PktRlshift = 4'd14;
 
-// A type that no packet uses, for the unknown-type injections
-localparam bit [3:0] PktUnused = 4'd14;
+// A response type, which no input packet uses, for the unknown-type injections
+localparam bit [3:0] PktUnused = RspSign;
 
 localparam bit [31:0] SyncWord0 = 32'hF5A5_C33C;
 localparam bit [31:0] SyncWord1 = 32'hFA5A_3CC3;
@@ -88,6 +89,7 @@ localparam bit [7:0] ErrCrc = 8'd2;
 localparam bit [7:0] ErrLength = 8'd3;
 localparam bit [7:0] ErrType = 8'd4;
 localparam bit [7:0] ErrCut = 8'd5;
+localparam bit [7:0] ErrEncoding = 8'd6;
 
 // CRC-8 (x^8 + x^2 + x + 1) over {type, aux, length}, most significant bit first
 function automatic bit [7:0] header_check(bit [3:0] kind, bit [3:0] aux, bit [15:0] length);

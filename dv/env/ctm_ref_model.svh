@@ -383,7 +383,7 @@ class ctm_ref_model;
 
       // A SHIFT packet streams to the endpoints ahead of its CRC word, so a down endpoint can count
       // its words before the packet ends, or when it is cut
-      if (value[31:28] == PktShift) every_end_dropped();
+      if (value[31:28] == PktShift || value[31:28] == PktRlshift) every_end_dropped();
       return;
     end
     packet.push_back(value);
@@ -416,6 +416,7 @@ class ctm_ref_model;
       if (packet[0][31:28] == PktShift && length_fits(packet[0])) begin
         shift_packet(0, 0);
       end
+      if (packet[0][31:28] == PktRlshift && length_fits(packet[0])) rl_shift_packet(0, 0);
       discard(ErrCut, packet[0]);
     end
     in_packet = 0;
@@ -433,6 +434,8 @@ class ctm_ref_model;
       PktStatus: return length == 1 || length == 6;
       PktWrap: return length >= 1 && length <= 63;
       PktSign: return length == 3;
+      PktRlshift:
+      return header[19:16] >= 1 && header[19:16] <= 8 && length >= 1 + 2 * header[19:16];
       default: return 1;
     endcase
   endfunction
@@ -449,9 +452,11 @@ class ctm_ref_model;
     if (kind == PktShift && length_fits(header)) begin
       shift_packet(1, crc_good);
       if (!crc_good) discard(ErrCrc, header);
+    end else if (kind == PktRlshift && length_fits(header)) begin
+      rl_shift_packet(1, crc_good);
     end else if (!crc_good) begin
       discard(ErrCrc, header);
-    end else if (kind < PktCfg || kind > PktSign) begin
+    end else if ((kind < PktCfg || kind > PktSign) && kind != PktRlshift) begin
       discard(ErrType, header);
     end else if (!length_fits(header)) begin
       discard(ErrLength, header);
@@ -1361,6 +1366,8 @@ class ctm_ref_model;
   // Shift packets
 
   // Slice a SHIFT packet, complete or cut short, and close it with its END verdict
+  extern function void rl_shift_packet(bit complete, bit crc_good);
+
   function void shift_packet(bit complete, bit good);
     int groups;
     int length;
@@ -1667,6 +1674,9 @@ class ctm_ref_model;
   function void net_reset();
     // Words of a cut SHIFT packet that were presented before the reset reached the endpoints
     if (in_packet && packet[0][31:28] == PktShift && length_fits(packet[0])) shift_packet(0, 0);
+    if (in_packet && packet[0][31:28] == PktRlshift && length_fits(packet[0])) begin
+      rl_shift_packet(0, 0);
+    end
     reset_root();
     accepted_known = 0;
     for (int e = 0; e < num_ep; e++) begin
