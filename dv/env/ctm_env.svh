@@ -91,6 +91,7 @@ class ctm_env;
   int unsigned held_seen[MaxEp];
   int unsigned pin_errors_seen[MaxEp];
   realtime last_cfg_done;
+  realtime last_error;
   int cfg_done_count;
 
   // Tester output under a network reset
@@ -287,9 +288,14 @@ class ctm_env;
     end
     words = p.words;
     words.push_back(0);
-    while (words.size() % align_words != 0) words.push_back(0);
+    while (misalignment(words.size()) != 0) words.push_back(0);
     queue_words(words, words.size());
     if (window_on) window_bits += p.payload_bits;
+  endfunction
+
+  // Words by which the stream would end off a whole tester word or beat after count more words
+  function int misalignment(int count);
+    return int'((words_sent + tx_q.size() + count) % align_words);
   endfunction
 
   function void queue_sync();
@@ -519,6 +525,7 @@ class ctm_env;
       last_cfg_done = rsp.arrival;
       cfg_done_count++;
     end
+    if (rsp.kind == RspError) last_error = rsp.arrival;
     if (rsp.kind == RspStatus && !root && rsp.source < MaxEp && rsp.data.size() == 5) begin
       stalls[rsp.source] = rsp.data[2][31:16];
     end
@@ -1236,7 +1243,11 @@ class ctm_env;
       "sync": queue_sync();
       "idle": begin
         bit [31:0] words[$];
-        repeat (2 * tokens[1].atoi()) words.push_back(0);
+
+        // A single idle word moves the next packet by half a tester word, so that a cut or pause
+        // can fall after an odd number of its words
+        if (tokens[1] == "half") words.push_back(0);
+        else repeat (2 * tokens[1].atoi()) words.push_back(0);
         queue_words(words, words.size());
       end
       "ir": if (tokens[1] == "TAM_EN") tap_enable();
@@ -1411,6 +1422,7 @@ class ctm_env;
           "stopped": check_stopped(option(tokens, "ns", "2000").atoi());
           "ctl_pulses": check_ctl_pulses(tokens);
           "cfg_time": check_cfg_time();
+          "error_time": check_error_time(option(tokens, "ns", "1000").atoi());
           "failing": check_failing(tokens);
           default: check(0, {"unknown check ", tokens[1]});
         endcase
@@ -1632,6 +1644,16 @@ class ctm_env;
                   cycles, at_ports));
   endfunction
 
+  // Time from the marked CRC word to the last ERROR at the ports
+  task check_error_time(int limit_ns);
+    real elapsed;
+    wait_idle();
+    elapsed = (last_error - mark_time) / 1ns;
+    check(last_error > mark_time && elapsed <= limit_ns, $sformatf(
+          "ERROR %0.1f ns after the marked CRC word, at most %0d ns", elapsed, limit_ns));
+    say($sformatf("ERROR %0.1f ns after the marked CRC word", elapsed));
+  endtask
+
   // TILE_CTL changed after the scan pulses that the model orders ahead of the write
   function void check_ctl_pulses(const ref string tokens[$]);
     int eps[$];
@@ -1716,7 +1738,7 @@ class ctm_env;
       if (cut != "" && n == cut_at) begin
         int count;
         count = cut_words > 0 ? cut_words : p.words.size() / 2;
-        count -= count % align_words;
+        count -= misalignment(count);
         queue_words(p.words, count);
         drain();
         #1us;
@@ -1727,7 +1749,7 @@ class ctm_env;
         int count;
         bit [31:0] rest[$];
         count = pause_words > 0 ? pause_words : p.words.size() / 2;
-        count -= count % align_words;
+        count -= misalignment(count);
         queue_words(p.words, count);
         drain();
         say($sformatf("  tester clock paused for %0d ns", pause_ns));
@@ -1737,7 +1759,7 @@ class ctm_env;
         vif.tp_clk_run = 1;
         for (int k = count; k < p.words.size(); k++) rest.push_back(p.words[k]);
         rest.push_back(0);
-        while (rest.size() % align_words != 0) rest.push_back(0);
+        while (misalignment(rest.size()) != 0) rest.push_back(0);
         queue_words(rest, rest.size());
         if (window_on) window_bits += p.payload_bits;
         continue;
@@ -1831,6 +1853,10 @@ class ctm_env;
     errors = ctm_env_error_count();
     check(errors == 0, $sformatf("%0d assertion or $error messages during the run", errors));
     foreach (ate.errors[i]) check(0, {"pattern program: ", ate.errors[i]});
+    if (ate.plain_words > 0) begin
+      say($sformatf("run-length coding: SHIFT packets of %0d words sent in %0d words", ate.plain_words,
+                    ate.coded_words));
+    end
     foreach (model.notes[i]) say({"model: ", model.notes[i]});
     foreach (model.coverage[name]) say($sformatf("cover %s: %0d", name, model.coverage[name]));
     say($sformatf("%0d responses checked", responses));

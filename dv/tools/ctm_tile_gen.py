@@ -91,14 +91,25 @@ def to_hex(bits):
     return f'{value:x}'
 
 
+def stimulus_bit(rng, care):
+    # Draw nothing more at full care, so that the default patterns stay as they were
+    if care >= 1.0:
+        return rng.getrandbits(1)
+    return rng.getrandbits(1) if rng.random() < care else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--out', required=True)
     parser.add_argument('--shapes', required=True, help='chains x length list, e.g. 16x412,4x1980')
     parser.add_argument('--patterns', type=int, default=8)
     parser.add_argument('--seed', type=int, default=1)
+    parser.add_argument('--care', default='1',
+                        help='fraction of stimulus bits that are care bits, the rest zero, as a '
+                        'list that the patterns take in turn, e.g. 0.1,0')
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
+    cares = [float(x) for x in args.care.split(',')]
 
     # Map the circuit and build kyupy's model of the same netlist
     module = map_netlist(args.out)
@@ -110,8 +121,8 @@ def main():
         for shape in args.shapes.split(','):
             chains, length = (int(x) for x in shape.split('x'))
             rng = random.Random(args.seed * 1000003 + chains * 4099 + length)
-            state = np.array([[[rng.getrandbits(1) for _ in range(length)]
-                               for _ in range(chains)] for _ in range(args.patterns)], dtype=np.uint8)
+            state = np.array([[[stimulus_bit(rng, cares[p % len(cares)]) for _ in range(length)]
+                               for _ in range(chains)] for p in range(args.patterns)], dtype=np.uint8)
             f.write(f'shape {chains} {length} {args.patterns}\n')
             responses = [state]
             for _ in range(PULSES):

@@ -1,0 +1,5 @@
+-f ${CTM_ROOT}/rtl/ctm_top_mem.f
+-f ${CTM_ROOT}/dv/env/env.f
+-f ${CTM_ROOT}/dv/env/host.f
+${CTM_BUILD}/test/tb_mem_rlshift/gen/ctm_tile_logic_gates.v
+${CTM_ROOT}/dv/tb_mem_rlshift/tb_mem_rlshift.sv
