@@ -693,7 +693,12 @@ class ctm_ate;
         bit [31:0] control;
         control = p.words[controls[0]];
         p.words[controls[0]] = rl_token(RlRepeat, 1, int'(control[15:0]) + 1);
-        rl_shorten(p, controls[0] + 1, control[31:30] == RlLiteral ? int'(control[15:0]) + 1 : 0);
+        if (control[31:30] == RlLiteral) begin
+          int words;
+          words = int'(control[15:0]) + 1;
+          if (words > p.words.size() - 2 - controls[0]) words = p.words.size() - 2 - controls[0];
+          rl_shorten(p, controls[0] + 1, words);
+        end
         rl_seal(p);
       end
       "rlover": begin
