@@ -386,6 +386,85 @@ Program commands
    * - ``check ctl_pulses ep=LIST``
      - compares each tile model's scan pulse count at the last change of ``common_o[e][0]`` with the
        pulses that the model orders ahead of the TILE_CTL write
+   * - ``rlshift off|on|always``
+     - run-length coding of the SHIFT packets compiled from then on: none, an RLSHIFT wherever it is
+       shorter than the SHIFT packet, or an RLSHIFT for every SHIFT packet. ``+rlshift=on`` or
+       ``+rlshift=always`` sets it at the start of any test
+   * - ``inject=rlflip|rlword0|rlop|rlreserved|rlliteral|rldistance|rlover|rlextra|rlshort|rlelen|rllen[@n][:k]``
+     - faults of an RLSHIFT, described in `Run-length coding`_. Several injections joined by ``+``
+       are applied in turn, for example ``inject=rlop+crc``
+   * - ``idle half``
+     - one idle word, which moves the next packet by half a tester word, so that a ``cut`` or
+       ``pause`` can fall after an odd number of its words
+   * - ``check error_time ns=T``
+     - waits for all predicted responses and requires the last ERROR to arrive at most T ns after
+       the CRC word marked by ``mark`` was presented (pin-fed build)
+
+Run-length coding
+~~~~~~~~~~~~~~~~~
+
+With ``rlshift on`` or ``rlshift always`` the ATE compiler codes each SHIFT packet that it has
+compiled as an RLSHIFT. It copies the descriptors and codes the body greedily from its first word:
+at each word it takes the longest run that a REPEAT of distance 1 to 32 can copy, the nearest
+distance winning a tie, and sends a REPEAT when the run is at least two words long. Every other
+word joins the current LITERAL. With ``on`` the RLSHIFT is sent only when it has fewer words than
+the SHIFT packet, and with ``always`` it is sent in every case, so that a test can rely on it. The
+compiler keeps the plain packet of each RLSHIFT that it sends, and the closing summary of a test
+gives the words of the SHIFT packets compiled against the words sent for them.
+
+The reference model expands every RLSHIFT with its own decoder, written from the interface
+specification (RLSHIFT). The decoder reads the words that the framer received, as far as the CRC
+word or a cut, and gives the words that leave it and any fault. Words 1 to 2G pass, each token is
+expanded against a history of body words only, and output stops at the first fault with the words
+of the specification's fault table. The model then slices those words as a SHIFT packet, complete
+or cut short, and gives the verdict on the packet as sent: a cut, then a failing CRC word, then a
+length error (E below 2G) and last an encoding error, each with the RLSHIFT header as the ERROR
+data word. When a good RLSHIFT expands to anything other than the SHIFT packet that the compiler
+coded, the model raises an error, which fails the test. At the start of every test the compiler
+also expands the worked example of the specification with the model's decoder and fails the test
+if the body differs.
+
+The injections below act on an RLSHIFT. All but ``rlflip`` keep the packet well formed, with its
+length field and CRC word computed again. ``k`` selects a bit or a control word where one is named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - injection
+     - fault
+   * - ``rlflip:k``
+     - bit k of word 0 flipped under the old CRC word, which then fails (bit 16 by default)
+   * - ``rlword0:k``
+     - reserved bit k (16 to 31) of word 0 set
+   * - ``rlop[:k]``
+     - operation 2 in control word k (the middle one by default), or 3 when k is odd
+   * - ``rlreserved[:k]``
+     - a random reserved bit (29 to 21) set in control word k
+   * - ``rlliteral``
+     - distance bits set in the first LITERAL
+   * - ``rldistance``
+     - the first token turned into a REPEAT of distance 1 at body word 0, its literal words removed
+   * - ``rlover``
+     - the count of the last token one too large
+   * - ``rlextra``
+     - a REPEAT of one word added behind the last token
+   * - ``rlshort``
+     - the last payload word removed, so the CRC word arrives before the body is complete
+   * - ``rlelen``
+     - E set to 2G - 1 (length error)
+   * - ``rllen``
+     - the payload cut to 2G words (length error)
+
+``aux`` sets G to 10, ``len`` fails the header check and ``type`` gives the RLSHIFT an unknown type,
+as for any packet. The unknown type of ``type`` and ``typecrc`` is 13, a response type, because 14
+is now RLSHIFT.
+
+The run-length testbenches use tiles of 4 chains of 320 cells and cores of 2 chains of 321 cells,
+so the tiles' and the cores' lengths differ by one. Their ``prepare`` runs the generator with
+``--care 0.1,0``: the even patterns have care bits at a density of 0.1 with zero fill and the odd
+patterns none, so that a load of stimulus alone is a LITERAL of one word and a REPEAT. kyupy gives
+the responses of both. The generator's default of ``--care 1`` draws the patterns of the other
+testbenches unchanged.
 
 Testbenches
 -----------
@@ -854,12 +933,54 @@ Testbenches
        group at divider 4, its LAUNCH and a network reset, moved by 2 ns from round to round. At
        least one capture request must rise in the first core cycle after a reset and be cut off,
        which the clock controller model must accept
+   * - ``tb_top_rlshift``
+     - 2 x 3, chains of 4 x 320 and 2 x 321
+     - ``rlshift.tam``, every SHIFT packet sent as an RLSHIFT: four groups in compare mode and mode
+       off in one RLSHIFT per pattern (two tiles in broadcast, two single tiles at dividers 1 and 2
+       and two cores at divider 3), with capture faults in a tile and a core, patterns over two and
+       three RLSHIFT packets, RLSHIFT packets between CFG, STATUS, WRAP and LAUNCH packets with
+       ``common_o`` changing after the scan pulses ahead of the write, then RLSHIFT only where it
+       is shorter. The same groups follow in signature and signature unmasked mode with noise on
+       the masked bits and SIGN packets between the RLSHIFT packets and in the middle of a pattern,
+       each SIGN_RSP and STATUS_RSP checked against the model
+   * - ``tb_top_rlshift_errors``
+     - as ``tb_top_rlshift``
+     - the simulator of ``tb_top_rlshift`` on ``rlshift_errors.tam``: a CRC error in RLSHIFT 2 of a
+       three-packet pattern, every encoding fault of `Run-length coding`_ in the second RLSHIFT of
+       a pattern with code 6, E below 2G, a payload below 1 + 2G and G of 10 with code 3, a header
+       error (code 1), an unknown type (code 4), two faults at once (CRC with encoding, length
+       with encoding, two encoding faults) and each bit of word 0 flipped under a failing CRC
+       (code 2). Each ERROR is checked with its data word, the scan pulse counts show the words
+       that reached the endpoints, and a clean pattern follows
+   * - ``tb_top_rlshift_resets``
+     - as ``tb_top_rlshift``
+     - the simulator of ``tb_top_rlshift`` on ``rlshift_resets.tam``: the tester clock paused
+       inside a LITERAL, after a REPEAT's control word and later in a two-group RLSHIFT, a tester
+       reset inside a LITERAL, TRST after the last token (a REPEAT) and before the CRC word, TAM
+       disable in the descriptors, TRST after the header and before word 0, and a network reset while a REPEAT of 39 words waits for tiles
+       that take one word every 160 ns, each followed by an access at once and a clean interval.
+       A word-0 fault under a failing CRC must give its ERROR within 3 us of the CRC word. Last,
+       four RLSHIFT packets with a REPEAT of 199 words each go at full rate to a group that no
+       endpoint holds, so the fabric never holds the stream: ``tp_stop_o`` must be high for 100 ns
+       with words waiting and no more than the skid words presented, and the root and TAM_STATUS
+       must show no overflow
+   * - ``tb_mem_rlshift``
+     - as ``tb_top_rlshift``, memory-fed
+     - ``rlshift.tam`` through descriptors and the response ring
+   * - ``tb_mem_rlshift_errors``
+     - as ``tb_top_rlshift``, memory-fed
+     - the simulator of ``tb_mem_rlshift`` on ``rlshift_errors.tam`` and ``rlshift_resets_mem.tam``:
+       the descriptor queue running dry inside a LITERAL and after a REPEAT's control word, ENABLE
+       cleared after the last token, inside a LITERAL and after the header before word 0, NET_SRST in
+       the descriptors and a
+       network reset while a REPEAT waits for the tiles
 
 A test folder holds either a module of its own name that sets the parameters of ``ctm_tb_top`` or
 ``ctm_tb_top_mem``, or a file ``build`` that names the folder whose simulator it runs, with its
 program given in ``args``. ``tb_top_errors``, ``tb_top_egress_reset``, ``tb_top_held_reset``,
 ``tb_top_unload_pause`` and the six ``tb_top_sign_*`` folders run the
-simulator of ``tb_top_resets``, ``tb_top_wrap_order`` and ``tb_top_lifo`` run that of
+simulator of ``tb_top_resets``, ``tb_top_rlshift_errors`` and ``tb_top_rlshift_resets`` run that of
+``tb_top_rlshift``, ``tb_mem_rlshift_errors`` runs that of ``tb_mem_rlshift``, ``tb_top_wrap_order`` and ``tb_top_lifo`` run that of
 ``tb_top_wrap``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3``, ``tb_top_hunt_signature`` and
 ``tb_top_hunt_reset_cut`` run that of ``tb_top_hunt``, ``tb_mem_errors``, ``tb_mem_sign``,
 ``tb_mem_rate``, ``tb_mem_rate_burst`` and ``tb_mem_ring_rate`` run that of ``tb_mem_host``, and
