@@ -466,6 +466,45 @@ patterns none, so that a load of stimulus alone is a LITERAL of one word and a R
 the responses of both. The generator's default of ``--care 1`` draws the patterns of the other
 testbenches unchanged.
 
+The run-length tests and the existing top-level tests whose environment changed were run one at a
+time with ``scripts/run_test.sh``, seed 1 and ``CTM_COVERAGE=0``, on the run-length decoder of
+commit dfa6a66 merged with this environment. Each simulator was built with three build jobs, in
+52 s for ``tb_top_rlshift`` and 67 s for ``tb_mem_rlshift``, and each run took 4 to 7 s. Coverage
+builds and other seeds were not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - testbench
+     - closing line
+   * - ``tb_top_rlshift``
+     - 334 passed, 0 failed
+   * - ``tb_top_rlshift_errors``
+     - 494 passed, 0 failed
+   * - ``tb_top_rlshift_resets``
+     - 303 passed, 0 failed
+   * - ``tb_mem_rlshift``
+     - 1786 passed, 0 failed
+   * - ``tb_mem_rlshift_errors``
+     - 3201 passed, 0 failed
+   * - ``tb_top_smoke``
+     - 230 passed, 0 failed
+   * - ``tb_top_shift``
+     - 241 passed, 0 failed
+   * - ``tb_top_errors``
+     - 727 passed, 0 failed
+   * - ``tb_top_sign_smoke``
+     - 167 passed, 0 failed
+   * - ``tb_mem_shift``
+     - 437 passed, 0 failed
+
+To show that the checks see the words that reach the endpoints, the model's decoder was changed in
+a copy to drop the words of a token whose count runs past the body. ``tb_top_rlshift_errors`` then
+closed with ``448 passed, 46 failed``, the first failures being the scan pulse counts of every
+endpoint. The network reset of ``rlshift_resets.tam`` falls 500 ns after the last word of the
+RLSHIFT was presented, while its REPEAT still waits for the tiles, but no port shows that the
+REPEAT was running when the reset came.
+
 Testbenches
 -----------
 
