@@ -1365,9 +1365,10 @@ class ctm_ref_model;
   // ---------------------------------------------------------------------------------------------
   // Shift packets
 
-  // Slice a SHIFT packet, complete or cut short, and close it with its END verdict
+  // Expand an RLSHIFT with the model's own decoder, in ctm_rl_model.svh
   extern function void rl_shift_packet(bit complete, bit crc_good);
 
+  // Slice a SHIFT packet, complete or cut short, and close it with its END verdict
   function void shift_packet(bit complete, bit good);
     int groups;
     int length;
