@@ -469,8 +469,9 @@ testbenches unchanged.
 The run-length tests and the existing top-level tests whose environment changed were run one at a
 time with ``scripts/run_test.sh``, seed 1 and ``CTM_COVERAGE=0``, on the run-length decoder of
 commit dfa6a66 merged with this environment. Each simulator was built with three build jobs, in
-52 s for ``tb_top_rlshift`` and 67 s for ``tb_mem_rlshift``, and each run took 4 to 7 s. Coverage
-builds and other seeds were not run.
+52 s for ``tb_top_rlshift`` and 67 s for ``tb_mem_rlshift``, and each run took 4 to 7 s. The five
+run-length tests gave the same closing lines on the decoder of commit b43cddc. Coverage builds and
+other seeds were not run.
 
 .. list-table::
    :header-rows: 1
