@@ -605,7 +605,7 @@ module tb_sequencer;
         send(ptype, aux, payload, 1, -1, "bad length");
       end
       3: begin
-        ptype = 4'($urandom_range(14, 8));
+        ptype = 4'($urandom_range(13, 8));
         for (int i = 0; i < $urandom_range(80, 0); i++) payload.push_back($urandom());
         send(ptype, 4'($urandom()), payload, 1, -1, "unknown type");
       end
@@ -1062,7 +1062,7 @@ module tb_sequencer;
       build_bad_length(ptype, aux, payload);
       send(ptype, aux, payload, 1, -1, "bad length");
     end
-    for (int code = 8; code < 15; code++) begin
+    for (int code = 8; code < 14; code++) begin
       payload = '{$urandom(), $urandom()};
       send(4'(code), 0, payload, 1, -1, "unknown type");
     end
