@@ -19,11 +19,13 @@ configs=(default:tb_top_hunt weighted:tb_top_hunt_weighted signature:tb_top_hunt
 
 # Judge a run as run_test.sh does, by its exit status and its closing line, and record it
 judge() {
-  local name=$1 seed=$2 status=$3 begin=$4 log=$logs/$1.$2.log last_line verdict=FAIL
+  local name=$1 seed=$2 status=$3 begin=$4 log=$logs/$1.$2.log last_line checks verdict=FAIL
   last_line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
+  checks=$(grep -oE 'signature checks: .*' "$log" | tail -n 1)
   if [ "$status" -eq 0 ] && grep -qE ' 0 failed' <<<"$last_line"; then verdict=PASS; fi
   [ $verdict = PASS ] && echo 0 >"$logs/$name.$seed.status" || echo 1 >"$logs/$name.$seed.status"
-  echo "[hunt] $name seed $seed: $verdict in $(($(date +%s) - begin)) s (${last_line:-no closing line})"
+  echo "[hunt] $name seed $seed: $verdict in $(($(date +%s) - begin)) s" \
+    "(${last_line:-no closing line}; ${checks:-no signature checks counted})"
 }
 export -f judge
 export logs
@@ -79,6 +81,20 @@ for config in "${configs[@]}"; do
       echo "[hunt] failing: $name seed $seed, log in $logs/$name.$seed.log"
     fi
   done
+done
+
+# Sum the signature checks of each configuration, so that a run of mostly void checks shows
+for config in "${configs[@]}"; do
+  name=${config%%:*}
+  for seed in $(seq "$first" "$last"); do
+    grep -oE 'signature checks: .*' "$logs/$name.$seed.log" 2>/dev/null | tail -n 1
+  done | awk -v name="$name" '
+    { runs++; for (i = 3; i < NF; i += 2) { key = $(i + 1); sub(",", "", key); sum[key] += $i } }
+    END {
+      printf "[hunt] %s: signature checks of %d runs: %d passed, %d failed, %d void, %d missed, " \
+        "%d undecided\n", name, runs, sum["passed"], sum["failed"], sum["void"], sum["missed"],
+        sum["undecided"]
+    }'
 done
 echo "[hunt] finished in $((SECONDS - start)) s, logs in $logs"
 echo "$pass passed, $fail failed"

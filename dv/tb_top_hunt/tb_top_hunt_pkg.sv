@@ -190,6 +190,25 @@ package tb_top_hunt_pkg;
     endfunction
   endclass
 
+  // Outcomes of a signature check. A check is undecided while the model allows more than one
+  // outcome, as for a SIGN that a flush or a loss of domain may have overtaken.
+  typedef enum int {
+    CheckPassed,
+    CheckFailed,
+    CheckVoid,
+    CheckMissed,
+    CheckUndecided,
+    NumCheckOutcomes
+  } check_outcome_e;
+
+  localparam string CheckNames[NumCheckOutcomes] = '{
+      "passed",
+      "failed",
+      "void",
+      "missed",
+      "undecided"
+  };
+
   class hunt_group;
     int id;
     int eps[$];
@@ -237,6 +256,15 @@ package tb_top_hunt_pkg;
     bit void_before[MaxEp];
     bit open_before[MaxEp];
     ctm_exp last_answer[MaxEp];
+    bit down_before[MaxEp];
+    bit coming_up_before[MaxEp];
+    int signs_before[MaxEp];
+
+    // Checks of the SIGNs sent, by outcome, and the checked SIGNs that neither an answer nor a
+    // flush has settled yet, with the outcome counted for each
+    int check_counts[NumCheckOutcomes];
+    ctm_sign_record unsettled[MaxEp][$];
+    check_outcome_e unsettled_outcomes[MaxEp][$];
 
     function new(ctm_env env, int unsigned seed, hunt_knobs knobs);
       this.env = env;
@@ -267,6 +295,7 @@ package tb_top_hunt_pkg;
       end
       foreach (awaiting[i]) awaiting[i] = 0;
       foreach (opened[i]) opened[i] = 0;
+      foreach (check_counts[k]) check_counts[k] = 0;
     endfunction
 
     // ---------------------------------------------------------------------------------------------
@@ -317,6 +346,7 @@ package tb_top_hunt_pkg;
       snapshot();
       env.run(text);
       sample_line(text);
+      settle_checks();
     endtask
 
     function bit contains(string text, string part);
@@ -336,7 +366,83 @@ package tb_top_hunt_pkg;
         void_before[e] = env.model.ep[e].void_flag || !env.model.ep[e].void_known;
         open_before[e] = env.model.ep[e].is_open();
         last_answer[e] = env.model.ep_q[e].size() == 0 ? null : env.model.ep_q[e][$];
+        down_before[e] = env.model.ep[e].down;
+        coming_up_before[e] = env.model.ep[e].maybe_down;
+        signs_before[e] = env.model.ep[e].signs_sent;
       end
+    endfunction
+
+    // ---------------------------------------------------------------------------------------------
+    // Check outcomes
+
+    function int model_hits(string name);
+      return env.model.coverage.exists(name) ? env.model.coverage[name] : 0;
+    endfunction
+
+    function check_outcome_e predicted(ctm_sign_record record);
+      if (record.could_pass + record.could_fail + record.could_void != 1) return CheckUndecided;
+      if (record.could_pass) return CheckPassed;
+      if (record.could_fail) return CheckFailed;
+      return CheckVoid;
+    endfunction
+
+    // Count the checks of a SIGN line. The model has taken the packets by now, each down domain
+    // that it selected as a hit, and each up one as a new record.
+    function void count_checks(int down_hits_before);
+      check_counts[CheckMissed] += model_hits("SIGN at a down domain") - down_hits_before;
+      for (int e = 0; e < num_ep; e++) begin
+        ctm_sign_record record;
+        check_outcome_e outcome;
+        if (env.model.ep[e].signs_sent == signs_before[e]) continue;
+        record = null;
+        foreach (env.model.ep[e].signs_open[i]) begin
+          if (env.model.ep[e].signs_open[i].serial == env.model.ep[e].signs_sent) begin
+            record = env.model.ep[e].signs_open[i];
+          end
+        end
+        if (record == null || !record.check) continue;
+        outcome = env.model.ep[e].maybe_down ? CheckUndecided : predicted(record);
+        check_counts[outcome]++;
+        if (outcome != CheckUndecided) begin
+          unsettled[e].push_back(record);
+          unsettled_outcomes[e].push_back(outcome);
+        end
+      end
+    endfunction
+
+    // Drop the SIGNs that an answer has confirmed, and make those that a flush or a loss of domain
+    // retired undecided. A SIGN confirmed in the same line as the flush is taken as retired too.
+    function void settle_checks();
+      for (int e = 0; e < num_ep; e++) begin
+        bit flushed;
+        flushed = (!down_before[e] && env.model.ep[e].down) ||
+            (!coming_up_before[e] && env.model.ep[e].maybe_down);
+        for (int i = unsettled[e].size() - 1; i >= 0; i--) begin
+          bit open;
+          open = 0;
+          foreach (env.model.ep[e].signs_open[k]) begin
+            if (env.model.ep[e].signs_open[k] == unsettled[e][i]) open = 1;
+          end
+          if (open) continue;
+          if (flushed) begin
+            check_counts[unsettled_outcomes[e][i]]--;
+            check_counts[CheckUndecided]++;
+          end
+          unsettled[e].delete(i);
+          unsettled_outcomes[e].delete(i);
+        end
+      end
+    endfunction
+
+    function string check_summary();
+      string text;
+      text = "signature checks:";
+      foreach (check_counts[k]) begin
+        string count_text;
+        count_text = $sformatf("%0d %s", check_counts[k], CheckNames[k]);
+        text = {text, either(k == 0, " ", ", "), count_text};
+      end
+      return text;
     endfunction
 
     // Name the event class of a line that set an endpoint's void flag
@@ -744,11 +850,14 @@ package tb_top_hunt_pkg;
 
     task send_sign(const ref int ids[$], input bit check, input bit report, input bit may_lose);
       string text;
+      int down_hits;
       text = $sformatf("sign %s id=%0d", group_names(ids), sign_rng.below(65536));
       if (check) text = {text, " check"};
       if (report) text = {text, " report"};
       if (may_lose) text = {text, sign_options()};
+      down_hits = model_hits("SIGN at a down domain");
       line(text);
+      if (check) count_checks(down_hits);
       count($sformatf("SIGN with CHECK %0d and REPORT %0d", check, report));
     endtask
 
@@ -1046,6 +1155,7 @@ package tb_top_hunt_pkg;
       line("check wrapper");
       line("check tam");
       foreach (actions[name]) env.say($sformatf("action %s: %0d", name, actions[name]));
+      env.say(check_summary());
     endtask
 
     // A LAUNCH of every group at divider 4 with a network reset after it, the reset moved in steps
