@@ -632,13 +632,37 @@ package tb_top_hunt_pkg;
     // ---------------------------------------------------------------------------------------------
     // Actions
 
-    // The first LAUNCH of a signature group is never corrupted, and a SIGN with CHECK clear follows
-    // it to open the group's first interval
+    // Return whether an up member of a group has a void interval, or one that the model cannot
+    // judge, or an open load that is not compacted
+    function bit needs_reopening(int id);
+      hunt_group g;
+      g = group_by_id(id);
+      if (g == null) return 0;
+      foreach (g.eps[k]) begin
+        ctm_ep_model s;
+        s = env.model.ep[g.eps[k]];
+        if (s.down) continue;
+        if (s.void_flag || !s.void_known || !s.misr_known) return 1;
+        if (s.is_open() && s.sign_mode() && !s.compact) return 1;
+      end
+      return 0;
+    endfunction
+
+    // Open the interval of a signature group with a SIGN with CHECK clear after its first LAUNCH,
+    // and reopen it after each LAUNCH that finds it spoiled. Such a LAUNCH is never corrupted. A
+    // LAUNCH that the endpoints skip leaves the next load uncompacted, and the next LAUNCH then
+    // reopens the interval again.
     task launch(const ref int ids[$], input bit may_lose);
       string text;
       int opening[$];
+      int first_opening;
       if (ids.size() == 0) return;
-      foreach (ids[i]) if (is_signature(ids[i]) && !opened[ids[i]]) opening.push_back(ids[i]);
+      first_opening = 0;
+      foreach (ids[i]) begin
+        if (!is_signature(ids[i])) continue;
+        if (!opened[ids[i]]) first_opening++;
+        if (!opened[ids[i]] || needs_reopening(ids[i])) opening.push_back(ids[i]);
+      end
       text = $sformatf("launch %s pulses=%0d", group_names(ids), 1 + rng.below(3));
       if (may_lose && rng.chance(knobs.launch_crc)) begin
         if (opening.size() == 0) text = {text, " inject=crc"};
@@ -651,7 +675,8 @@ package tb_top_hunt_pkg;
       if (opening.size() != 0) begin
         send_sign(opening, 0, sign_rng.chance(knobs.sign_report), 0);
         foreach (opening[i]) opened[opening[i]] = 1;
-        count("SIGN opening a first interval");
+        if (first_opening != 0) count("SIGN opening a first interval");
+        if (opening.size() > first_opening) count("SIGN reopening an interval");
       end
     endtask
 
