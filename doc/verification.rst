@@ -940,7 +940,8 @@ a seed gives the same program with or without them.
    * - ``+launch_crc=P``
      - 5
      - percent of LAUNCH packets with a CRC error, except those that launch every loaded group
-       ahead of a reset, a regroup or the end
+       ahead of a reset, a regroup or the end, and those that a SIGN follows to open or reopen an
+       interval
    * - ``+broadcast=P``
      - 50
      - percent of common-register writes sent to all domains in broadcast
@@ -992,13 +993,25 @@ a seed gives the same program with or without them.
 Every signature choice is drawn from a second generator, so the groups, patterns and events of a
 seed are those of the compare-mode program, with some groups in a signature mode and SIGN packets
 placed between them. With ``+signature=0 +sign=0 +sign_domain=0 +noise=0`` a seed draws the
-program of the release without signature compaction. A group in a signature mode gets a SIGN with
-CHECK clear right after its first LAUNCH since it was drawn, and that LAUNCH never carries a CRC
-error, so its first interval is opened as the interface specification requires. Later draws make no
-such effort. A SIGN can land in the middle of a pattern, behind a SHIFT packet with a CRC error,
-while a domain is down, or before an unload, and the reference model gives the verdict of each
-check, void included. At the end every opened signature group gets a SIGN with CHECK and REPORT set
-before the last status query.
+program of the release without signature compaction. A SIGN can land in the middle of a pattern,
+behind a SHIFT packet with a CRC error, while a domain is down, or before an unload, and the
+reference model gives the verdict of each check, void included. At the end every opened signature
+group gets a SIGN with CHECK and REPORT set before the last status query.
+
+An abort, a reset, a lost domain, a group register write or an unload voids the interval in which
+it falls. Because it also leaves the group's next load uncompacted, through a skipped LAUNCH or a
+cleared chain-valid, it voids the interval after it as well unless that interval is opened again
+after a LAUNCH. The program therefore looks at each signature group in every LAUNCH that it draws,
+and follows the LAUNCH with a SIGN with CHECK clear to the group in two cases:
+
+* the group has not had such a SIGN since it was drawn, which opens its first interval
+* at an up member the model holds the void flag set or unknown, the MISR unknown, or an open load
+  that is not compacted, which reopens the interval
+
+Such a LAUNCH never carries a CRC error. A LAUNCH that the endpoints skip leaves the next load
+uncompacted again, so the group is reopened once more after its following LAUNCH. A drawn SIGN with
+CHECK set that falls between the event and that LAUNCH still closes a void interval, which is where
+the void verdict is tested.
 
 ``make hunt`` runs ``tb_top_hunt`` outside CI on seeds 1 to 200 in its default configuration and
 in those of ``tb_top_hunt_weighted`` and ``tb_top_hunt_signature``, 600 runs in all, with any
@@ -1008,6 +1021,28 @@ in ``build/hunt`` and runs ``HUNT_JOBS`` at a time (4 by default). Each run writ
 by its exit status and its closing line. The target names every failing run and closes with
 ``N passed, N failed``. ``HUNT_FIRST`` and ``HUNT_LAST`` set another range of seeds, and a run that
 takes more than ``HUNT_TIMEOUT`` seconds (1800 by default) fails.
+
+A drawn program ends with a line ``signature checks: N passed, N failed, N void, N missed, N
+undecided``, which counts the checks of its SIGNs by the outcome that the reference model predicts.
+A SIGN with CHECK set counts once for each endpoint that it selects. ``make hunt`` shows these
+counts beside each run's verdict and, before its closing line, prints their sums for each
+configuration, so that you can see a configuration whose checks are nearly all void. The
+scoreboard still checks every answer and count of the design against the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - count
+     - checks
+   * - passed, failed, void
+     - at an up endpoint, where the model allows exactly this outcome
+   * - missed
+     - at a domain that the model holds down when the SIGN arrives
+   * - undecided
+     - where the model allows more than one outcome: the SIGN reaches a domain that may still be
+       coming up, its void flag or MISR is unknown to the model, or a flush or a loss of domain
+       overtakes it before an answer confirms it. A SIGN confirmed in the same program line as
+       such an event is counted here too.
 
 ``make hunt`` on the release commit 121d441 closed with ``600 passed, 0 failed`` in 3030 s of wall
 time and 6675 s of CPU time, beside unit layouts and a full-size simulation. A default run took 13
@@ -1053,6 +1088,87 @@ on 121d441 above.
 
 Before the slicer opened a pattern with its group's first word, seeds 3, 4, 6, 8, 9 and 10 of the
 default configuration and 115 of seeds 11 to 200 failed on that fault alone (status word 3).
+
+The reopening of intervals was measured with ``scripts/run_hunt.sh`` on seeds 1 to 10 of each
+configuration (``HUNT_FIRST=1``, ``HUNT_LAST=10``, ``HUNT_JOBS=3``), once on commit d23a9f8, which
+counts the checks but draws the program as before, and once on commit 8160324, which reopens the
+intervals. Both runs closed with ``30 passed, 0 failed``. The counts are sums over the ten runs of
+each configuration, and the void share is the void checks over all the checks counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - configuration
+     - draw
+     - passed
+     - failed
+     - void
+     - missed
+     - undecided
+     - void share
+   * - default
+     - first interval opened only
+     - 291
+     - 11
+     - 439
+     - 119
+     - 41
+     - 48.7 %
+   * - default
+     - reopened after spoiled intervals
+     - 402
+     - 7
+     - 353
+     - 109
+     - 34
+     - 39.0 %
+   * - weighted
+     - first interval opened only
+     - 321
+     - 7
+     - 645
+     - 104
+     - 133
+     - 53.3 %
+   * - weighted
+     - reopened after spoiled intervals
+     - 564
+     - 3
+     - 594
+     - 124
+     - 146
+     - 41.5 %
+   * - signature
+     - first interval opened only
+     - 1164
+     - 32
+     - 889
+     - 293
+     - 70
+     - 36.3 %
+   * - signature
+     - reopened after spoiled intervals
+     - 1186
+     - 14
+     - 739
+     - 253
+     - 73
+     - 32.6 %
+
+The SIGN packets of the signature draws come from the second generator, so the reopening SIGNs
+move every later signature draw and the totals differ between the two runs. Seed 1 of the default
+configuration was also run on a build that printed the event behind each void check. None of its
+void checks came from a load that started with chain-valid clear, the case that reopening
+removes. Most came from a discarded packet with no pattern open, and the rest from flushes, cut
+packets, bad ENDs, group register writes, aborts and core resets inside the interval that they
+voided.
+
+In the ``make test`` form (``scripts/run_test.sh`` with coverage, on seed 1 or the folder's own
+seed), commit 8160324 closed ``tb_top_hunt`` with ``1666 passed, 0 failed``,
+``tb_top_hunt_weighted`` with ``2611 passed, 0 failed``, ``tb_top_hunt_signature`` with ``1971
+passed, 0 failed``, ``tb_top_hunt_seed3`` with ``1770 passed, 0 failed`` and
+``tb_top_hunt_reset_cut`` with ``1050 passed, 0 failed``. The four drawn programs still hit every
+signature cover point, the fewest being one SIGN_RSP answer with code 1 and two failed checks.
 
 Each top-level testbench closes with its figures, if any, and one line ``N passed, N failed``. You
 can run any of them on another program with ``+program=FILE``, where a name without a leading

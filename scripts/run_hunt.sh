@@ -17,7 +17,8 @@ mkdir -p "$logs"
 # Each configuration is the argument file of a test folder that runs this simulator
 configs=(default:tb_top_hunt weighted:tb_top_hunt_weighted signature:tb_top_hunt_signature)
 
-# Judge a run as run_test.sh does, by its exit status and its closing line, and record it
+# Judge a run as run_test.sh does, by its exit status and its closing line, and record it with
+# its counted signature checks
 judge() {
   local name=$1 seed=$2 status=$3 begin=$4 log=$logs/$1.$2.log last_line checks verdict=FAIL
   last_line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
