@@ -101,7 +101,6 @@ module ctm_ep_rsp
   logic local_send;
   logic sign_begin;
   logic sign_done;
-  logic sign_drop;
   logic [7:0] sign_code_q;
   rsp_src_t sign_src;
   logic status_done;
@@ -109,6 +108,7 @@ module ctm_ep_rsp
   logic send_final_q;
   logic send_prev_q;
   logic send_offered_q;
+  logic send_silent_q;
   logic send_check;
   logic send_commit;
   logic send_drop;
@@ -188,9 +188,7 @@ module ctm_ep_rsp
   assign sign_begin = core_pop && (state_q == ASM_IDLE) && !core_i.last &&
       (core_hdr.ptype == PKT_SIGN_RSP) && head_valid && head_sign;
   assign sign_done = core_pop && (state_q == ASM_SIGN) && core_i.last;
-  // The completion of a SIGN without REPORT retires it as its header is taken
-  assign sign_drop = sign_begin && !head_report;
-  assign query_pop = local_answer || sign_drop || (send_commit && send_final_q);
+  assign query_pop = local_answer || (send_commit && send_final_q);
 
   // A final WRAP_DATA chunk without data words comes as a lone header
   assign empty_chunk = core_pop && (state_q == ASM_IDLE) && core_i.last &&
@@ -202,7 +200,8 @@ module ctm_ep_rsp
   // domain is still up then. A core reset changes the queue's valid and data at any time, so the
   // words taken at that edge can be torn, and the registered up flag tells one edge later. The
   // query is popped and the WRAP chunk counted when the response is committed, so a dropped one
-  // is answered as domain down.
+  // is answered as domain down. The completion of a SIGN without REPORT passes through the same
+  // check but is never offered, so a torn one leaves its SIGN to be missed.
   assign send_check = (state_q == ASM_SEND) && send_prev_q && !send_local_q && !send_offered_q;
   assign send_commit = send_check && ep_up_i;
   assign send_drop = send_check && !ep_up_i;
@@ -273,7 +272,7 @@ module ctm_ep_rsp
           end else if (core_pop && !core_i.last) begin
             if (core_hdr.ptype == PKT_STATUS_RSP && head_valid) begin
               state_q <= ASM_STATUS;
-            end else if (sign_begin && head_report) begin
+            end else if (sign_begin) begin
               sign_code_q <= core_hdr.code;
               state_q     <= ASM_SIGN;
             end else if (core_hdr.ptype inside {PKT_UNLOAD_DATA, PKT_WRAP_DATA}) begin
@@ -325,7 +324,7 @@ module ctm_ep_rsp
           end
         end
         ASM_SEND: begin
-          if (send_drop) begin
+          if (send_drop || (send_commit && send_silent_q)) begin
             state_q <= ASM_IDLE;
           end else if (rsp_valid_o && rsp_ready_i) begin
             read_idx_q <= read_idx_q + 1'b1;
@@ -359,12 +358,14 @@ module ctm_ep_rsp
       send_final_q   <= 1'b0;
       send_prev_q    <= 1'b0;
       send_offered_q <= 1'b0;
+      send_silent_q  <= 1'b0;
     end else begin
       send_prev_q <= state_q == ASM_SEND;
       if (state_q != ASM_SEND) begin
         send_local_q   <= local_answer;
         send_final_q   <= status_done || wrap_final_done || sign_done;
         send_offered_q <= 1'b0;
+        send_silent_q  <= sign_done && !head_report;
       end else if (rsp_valid_o) begin
         send_offered_q <= 1'b1;
       end
@@ -453,7 +454,7 @@ module ctm_ep_rsp
   end
 
   // Offer the complete response, whose length is its last word index
-  assign rsp_valid_o = (state_q == ASM_SEND) &&
+  assign rsp_valid_o = (state_q == ASM_SEND) && !send_silent_q &&
       (send_local_q || send_offered_q || (send_prev_q && ep_up_i));
   assign rsp_o.last = read_idx_q == last_idx_q;
 
@@ -498,14 +499,16 @@ module ctm_ep_rsp
       core_pop && state_q == ASM_IDLE && core_hdr.ptype == PKT_SIGN_RSP |-> head_valid && head_sign && head_bound && (core_hdr.tag == head_id[7:0]))
   `CTM_ASSERT(sign_query_owned, clk_i, rst_ni,
               query_push && query_sign_i |-> query_sign_ctl_i.check || query_sign_ctl_i.report)
-  `CTM_ASSERT(sign_retired_once, clk_i, rst_ni, $onehot0({local_answer, sign_drop,
-                                                          send_commit && send_final_q}))
+  `CTM_ASSERT(sign_retired_once, clk_i, rst_ni, !(local_answer && send_commit))
   `CTM_ASSERT(
       sign_answer_is_final, clk_i, rst_ni,
-      send_commit && (send_type_q == PKT_SIGN_RSP) |-> send_final_q && head_sign && head_report)
+      send_commit && (send_type_q == PKT_SIGN_RSP) |-> send_final_q && head_sign && (head_report != send_silent_q))
   `CTM_ASSERT(
       sign_leaves_one_way, clk_i, rst_ni,
-      query_pop && head_sign |-> local_answer || sign_drop || (send_commit && (send_type_q == PKT_SIGN_RSP)))
+      query_pop && head_sign |-> local_answer || (send_commit && (send_type_q == PKT_SIGN_RSP)))
+  `CTM_ASSERT(
+      silent_never_offered, clk_i, rst_ni,
+      send_silent_q && (state_q == ASM_SEND) |-> !rsp_valid_o && send_final_q && !send_local_q)
   `CTM_ASSERT(sign_entry_owned, clk_i, rst_ni,
               head_valid && head_sign |-> head_check || head_report)
   `CTM_ASSERT(missed_only_for_check, clk_i, rst_ni, missed_check |-> head_valid && head_check)

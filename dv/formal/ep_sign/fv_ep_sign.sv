@@ -94,6 +94,8 @@ module fv_ep_sign
   logic                          answer;
   logic                          status_out;
   logic                          drop;
+  logic                          quiet_done;
+  logic          [          1:0] quiet_q;
   logic                          missed;
   logic                          retire;
 
@@ -217,10 +219,21 @@ module fv_ep_sign
 
   assign answer = rsp_fire && rsp.last && rsp_type == PKT_SIGN_RSP;
   assign status_out = rsp_fire && rsp.last && rsp_type == PKT_STATUS_RSP;
-  assign drop = core_pop && !core_mid_q && !core_i.last && core_hdr.ptype == PKT_SIGN_RSP &&
-      have_head && sign_q[head] && !report_q[head];
+  // A completion without REPORT retires its SIGN only if the domain is still up one edge after
+  // its last word, because a core reset can tear any word taken at its edge
+  assign quiet_done = core_pop && core_mid_q && core_i.last && core_owned_q && ep_up_i &&
+      sign_q[core_q] && !report_q[core_q];
+  assign drop = quiet_q[1] && ep_up_i;
   assign missed = u_dut.missed_check;
   assign retire = answer || status_out || drop || (missed && !report_q[head]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_q <= '0;
+    end else begin
+      quiet_q <= {quiet_q[0], quiet_done};
+    end
+  end
 
   // Follow the queries
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -401,7 +414,7 @@ module fv_ep_sign
     `FV_FAIL
   drop_is_completion :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !drop || (bound_q[head] && !missed_q[head]))
+    !drop || (have_head && sign_q[head] && !report_q[head] && bound_q[head] && !missed_q[head]))
     `FV_FAIL
   missed_is_lost_check :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -517,30 +530,37 @@ module fv_ep_sign
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     settling ||
     ((unit_state != UNIT_CHUNK || u_dut.chunk_type_q == PKT_UNLOAD_DATA) &&
-     (unit_state != UNIT_SIGN || (have_head && sign_q[head] && report_q[head] && bound_q[head] &&
+     (unit_state != UNIT_SIGN || (have_head && sign_q[head] && bound_q[head] &&
                                   !missed_q[head] && u_dut.sign_code_q != SIGN_DOMAIN_DOWN)) &&
      (unit_state != UNIT_STATUS || (have_head && !sign_q[head] && bound_q[head]))))
     `FV_FAIL
   // The core side owes an answer to exactly the bound queries from core_q on. The head alone can
-  // be bound and answered while the unit sends it, and after a dropped completion core_q trails
-  // the head by one until the completion's last word.
+  // be bound and answered while the unit sends it or checks a completion without REPORT.
   logic              done_head;
-  logic              core_lag;
   logic [SLOT_W-1:0] core_offset;
 
   assign done_head   = unit_send && !u_dut.send_local_q && u_dut.send_final_q;
-  assign core_lag    = unit_state == UNIT_SKIP && core_owned_q;
   assign core_offset = core_q - retire_q;
 
   core_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    settling || (core_lag ? (core_q + 1'b1 == retire_q && sign_q[core_q] && !report_q[core_q]) :
-                (core_offset <= held &&
+    settling || (core_offset <= held &&
                  (!(unit_state inside {UNIT_SIGN, UNIT_STATUS}) || (core_owned_q && core_offset == '0)) &&
                  (unit_state != UNIT_CHUNK || !core_owned_q) &&
+                 (unit_state != UNIT_SKIP || !core_owned_q) &&
                  (!done_head || core_offset != '0) &&
                  (!unit_send || !u_dut.send_local_q ||
-                  (core_offset != '0 && !bound_q[head] && !u_dut.send_final_q)))))
+                  (core_offset != '0 && !bound_q[head] && !u_dut.send_final_q))))
+    `FV_FAIL
+
+  // A completion without REPORT sits two cycles in the send state, unoffered, while it is checked
+  quiet_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    settling ||
+    (quiet_q[0] == (unit_send && u_dut.send_silent_q && !u_dut.send_prev_q) &&
+     quiet_q[1] == (unit_send && u_dut.send_silent_q && u_dut.send_prev_q) &&
+     (!u_dut.send_silent_q || !unit_send || (!u_dut.send_local_q && u_dut.send_final_q &&
+                                             !u_dut.send_offered_q))))
     `FV_FAIL
 
   for (genvar k = 0; k < SLOTS; k++) begin : g_window
@@ -565,9 +585,10 @@ module fv_ep_sign
       (u_dut.send_type_q inside {PKT_STATUS_RSP, PKT_SIGN_RSP} &&
        (in_flight || (have_head && !missed_q[head] && u_dut.send_src_q.seq == 16'(head) &&
                      sign_q[head] == (u_dut.send_type_q == PKT_SIGN_RSP) &&
-                     (!sign_q[head] || (report_q[head] && u_dut.last_idx_q == 3'd2 &&
+                     (!sign_q[head] || (report_q[head] != u_dut.send_silent_q &&
+                                        u_dut.last_idx_q == 3'd2 &&
                                         u_dut.send_src_q.code != SIGN_DOMAIN_DOWN)) &&
-                     (sign_q[head] || u_dut.last_idx_q == 3'd6)))))))
+                     (sign_q[head] || (u_dut.last_idx_q == 3'd6 && !u_dut.send_silent_q))))))))
     `FV_FAIL
 
   status_count_matches :
