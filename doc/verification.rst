@@ -538,6 +538,24 @@ Testbenches
        with a SIGN there. Each case fails unless its 20 pulses fire and the stall count of the
        STATUS answers stays as it was. The SIGN cases at dividers 1, 2, 4 and 6 fail, and the one at 8
        passes (Known issues)
+   * - ``tb_ep_sign_reset``
+     - unit
+     - ``ctm_endpoint`` with a SIGN that has CHECK set, REPORT clear and a wrong expected signature,
+       so that every executed check fails, and a status query behind it. Both are queued behind a
+       stopped core clock, so every case has the same core timing once the clock restarts. A core
+       reset asserts at each core cycle from the restart to ten cycles after the query's answer has
+       been written, which covers the SIGN waiting in the queue, its take, verdict and completion
+       words and the query behind. A second pass tears the word that the network side takes at the
+       first edge after the reset into the completion's header, or into its last word once the
+       header has been taken. A completion counts as a verdict only if its last word was taken
+       whole more than one network cycle before the reset, and its code must then be fail. Each
+       case fails unless that verdict and the missed checks of the status answers before and
+       after the reset add up to exactly one, and unless the query behind confirms the failing
+       signature or, answered as domain down, reports the missed count. The header is written at
+       core cycle 10 and the query's answer at 13, and the sweep runs to cycle 23. With the
+       ``ctm_ep_rsp`` of release 1.1 in a copy under ``build/``, which retires the SIGN as it takes
+       the header, it closes with ``481 passed, 13 failed``: every torn header from cycle 0 to 11
+       and the plain reset at cycle 11 leave the SIGN with neither a verdict nor a missed check
    * - ``tb_misr``
      - unit
      - ``ctm_ep_misr`` against the testbench's own model of the MISR step, from random initial
