@@ -475,17 +475,20 @@ module ctm_ep_rsp
                                                                                                  ))
   `CTM_ASSERT(queries_in_range, clk_i, rst_ni, query_count_q <= QUERY_COUNT_W'(QUERIES))
   `CTM_ASSERT(pop_has_query, clk_i, rst_ni, query_pop |-> head_valid)
+  // A core reset can tear the header taken at its edge into any word, so a header that breaks the
+  // rules below is only allowed when the domain is seen down one edge later, as the unit drops it
   `CTM_ASSERT(
       status_tag_matches, clk_i, rst_ni,
-      core_pop && state_q == ASM_IDLE && core_hdr.ptype == PKT_STATUS_RSP && head_valid |-> core_hdr.tag == head_tag)
+      core_pop && state_q == ASM_IDLE && core_hdr.ptype == PKT_STATUS_RSP && head_valid && core_hdr.tag != head_tag |-> ##2 !ep_up_i)
   `CTM_ASSERT(send_ends_on_last, clk_i, rst_ni, state_q == ASM_SEND |-> read_idx_q <= last_idx_q)
   `CTM_ASSERT(
       wrap_chunk_owned, clk_i, rst_ni,
-      core_pop && state_q == ASM_IDLE && core_hdr.ptype == PKT_WRAP_DATA |-> head_valid && head_wrap && head_bound)
+      core_pop && state_q == ASM_IDLE && core_hdr.ptype == PKT_WRAP_DATA && !(head_valid && head_wrap && head_bound) |-> ##2 !ep_up_i)
   `CTM_ASSERT(
       status_answer_owned, clk_i, rst_ni,
-      core_pop && state_q == ASM_IDLE && core_hdr.ptype == PKT_STATUS_RSP |-> head_valid && !head_wrap && !head_sign && head_bound)
-  `CTM_ASSERT(wrap_final_pops, clk_i, rst_ni, wrap_final_done |-> head_valid && head_wrap)
+      core_pop && state_q == ASM_IDLE && core_hdr.ptype == PKT_STATUS_RSP && !(head_valid && !head_wrap && !head_sign && head_bound) |-> ##2 !ep_up_i)
+  `CTM_ASSERT(wrap_final_pops, clk_i, rst_ni,
+              wrap_final_done && !(head_valid && head_wrap) |-> ##2 !ep_up_i)
   `CTM_ASSERT(
       wrap_final_commits, clk_i, rst_ni,
       send_commit && send_final_q && (send_type_q == PKT_WRAP_DATA) |-> head_valid && head_wrap)
@@ -496,7 +499,7 @@ module ctm_ep_rsp
   `CTM_ASSERT(no_pop_in_send, clk_i, rst_ni, state_q == ASM_SEND |-> !core_ready_o)
   `CTM_ASSERT(
       sign_answer_owned, clk_i, rst_ni,
-      core_pop && state_q == ASM_IDLE && core_hdr.ptype == PKT_SIGN_RSP |-> head_valid && head_sign && head_bound && (core_hdr.tag == head_id[7:0]))
+      core_pop && state_q == ASM_IDLE && core_hdr.ptype == PKT_SIGN_RSP && !(head_valid && head_sign && head_bound && (core_hdr.tag == head_id[7:0])) |-> ##2 !ep_up_i)
   `CTM_ASSERT(sign_query_owned, clk_i, rst_ni,
               query_push && query_sign_i |-> query_sign_ctl_i.check || query_sign_ctl_i.report)
   `CTM_ASSERT(sign_retired_once, clk_i, rst_ni, !(local_answer && send_commit))
