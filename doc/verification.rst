@@ -2193,8 +2193,10 @@ eight, which is also the query's tag and signature id, and follows the answers t
 owes. These are the queries taken while the domain was up and not lost since, answered in the order
 they were taken. A core word must be the next word of such an answer or of a chunk of unload data,
 except in the last cycle before the domain is lost, where it can be any word because a core reset
-can tear it. The harness counts the owned SIGNs taken, the SIGN_RSP responses that leave, the
-completions of SIGNs without REPORT that the unit takes, and the missed checks that the unit counts.
+can tear it. A word of any form in that cycle can be torn, the completion that a SIGN waits for
+included. The harness counts the owned SIGNs taken, the SIGN_RSP responses that leave, the
+completions of SIGNs without REPORT whose last word was taken with the domain up and which still
+find it up two cycles later, and the missed checks that the unit counts.
 The SIGNs taken must equal those answered, dropped on completion or missed without REPORT, plus those
 still in the unit's query queue or on its output. The SIGNs taken with REPORT must equal those
 answered plus those still held. Every ending must belong to the oldest query that the harness holds.
@@ -2208,7 +2210,12 @@ starting from the count after the query is taken and adding only the checks miss
 a later CLEAR leaves it alone. Word 4 of every STATUS_RSP must carry that count. Further assertions
 tie each entry of the unit's query queue, its assembly state and the response on its output to the
 harness. With them the properties are inductive, and smtbmc closes the proof by k-induction at
-depth 6.
+depth 6. The ``ctm_ep_rsp`` of release 1.1 pops a SIGN without REPORT as it takes the header of its
+completion. Run in a copy under ``build/``, with the harness's references to the silent send flag
+tied low because that unit has none, the proof fails in the base case at step 4 on
+``sign_accounting``, ``nothing_lost_or_made`` and ``slot_matches``: the query leaves two cycles
+before the harness may count the completion, and a loss in those cycles would leave the SIGN with
+neither ending.
 
 The wrapper proof places one ``ctm_wrapper`` with one input cell, one output cell and two two-bit
 cells, one of them on a clock pin, with test mode tied low. The harness follows the WIR as the
@@ -2303,8 +2310,9 @@ level.
 Each ``.sby`` file also has a cover task, which shows that the marked word reaches each observer,
 that the queues fill, that the bounds of the waiting properties are reached, that the wrapper
 shifts and transfers with its clock pin settled, and that an owned SIGN is answered by the core,
-answered with the domain-down code, dropped on completion and missed without an answer, so none of
-the proofs holds vacuously.
+answered with the domain-down code, dropped on completion and missed without an answer, and that
+the header of a completion without REPORT is taken in the cycle before a loss and its SIGN then
+ends missed, so none of the proofs holds vacuously.
 
 ``make formal`` passed all 27 tasks and the nine testbenches (``36 passed, 0 failed``) in the
 ``.ci/run`` of What was run, beside the other CI jobs on 8 cores. Earlier runs beside the CI
@@ -2322,7 +2330,9 @@ failed on a missed check counted for a SIGN without CHECK, a completion dropped 
 domain-down SIGN_RSP left out, a SIGN_RSP that leaves its query in the queue and a status answer
 that takes word 4 from the live missed check count.
 ``scripts/run_formal.sh ep_sign`` passed (``3 passed, 0 failed``), with the proof in 141 s and the
-cover task in 1 s.
+cover task in 1 s. With the retire rule of Microarchitecture (Command queue) and the torn words of
+every form, the proof passed in 280 s and the cover task in 4 s on a loaded machine, run through
+``sby`` task by task, and the testbench closed with ``3 passed, 0 failed``.
 
 The proofs rest on these assumptions about the inputs. Each harness starts in reset. The broadcast
 root sees one write at a time, at most 17 missed endpoints per branch, and a branch that has reported
@@ -2348,8 +2358,9 @@ and the shift control at 16 chains with QUEUE_DEPTH 16 and patterns of up to 40 
 proof size. The SIGN ownership testbench runs the proof harness for three rounds of 20,000 cycles,
 with the domain up, with losses, and with torn words, stalls on both sides and resets. After each
 round it keeps the domain up and fails unless every query has ended within 400 cycles. Its torn
-words keep the type and tag of the answer that is due, because the unit's own assertions expect
-that of every header it takes.
+words take any type, tag and framing, and one in four is the owed word itself, whole, such as the
+completion of a SIGN without REPORT. The unit's assertions on the headers that it takes allow a
+header that breaks their rules only when the domain is seen down two cycles later.
 
 A clock is a free input under the multiclock model, so one clock cycle takes at least two solver
 steps. The hop inside a branch is proved only to the stated depth, because abc pdr did not close it

@@ -597,6 +597,31 @@ module fv_ep_sign
     u_dut.buffer_q[6][31:16] == status_count_q[head])
     `FV_FAIL
 
+  // A completion header taken in the cycle before a loss may be torn, so its SIGN must end missed
+  logic              cut_take_q;
+  logic [SLOT_W-1:0] cut_slot_q;
+  logic [ SLOTS-1:0] cut_q;
+  logic              cut;
+
+  assign cut = cut_take_q && !ep_up_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_take_q <= 1'b0;
+      cut_slot_q <= '0;
+      cut_q      <= '0;
+    end else begin
+      cut_take_q <= core_pop && !core_mid_q && sign_header && !report_q[core_q] && ep_up_i;
+      cut_slot_q <= core_q;
+      if (cut) begin
+        cut_q[cut_slot_q] <= 1'b1;
+      end
+      if (push) begin
+        cut_q[tail_q] <= 1'b0;
+      end
+    end
+  end
+
   // Cover each ending, and a full queue behind an answer
   answered_by_core :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -607,6 +632,10 @@ module fv_ep_sign
   cover property (@(posedge clk_i) disable iff (!rst_ni) drop);
   missed_unanswered :
   cover property (@(posedge clk_i) disable iff (!rst_ni) missed && !report_q[head]);
+  completion_cut :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cut);
+  cut_completion_missed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) missed && cut_q[head]);
   full_behind_answer :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     in_flight && rsp_type == PKT_SIGN_RSP && unit_count == (QUERY_PTR_W + 1)'(QUERIES));

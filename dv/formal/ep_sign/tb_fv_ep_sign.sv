@@ -37,6 +37,7 @@ module tb_fv_ep_sign
   int unsigned        drops;
   int unsigned        misses;
   int unsigned        losses;
+  int unsigned        cuts;
   int unsigned        undrained;
 
   always #1 clk = !clk;
@@ -100,24 +101,28 @@ module tb_fv_ep_sign
     return word;
   endfunction
 
-  // Tear a word as a core reset can. The unit's own checks expect every header taken to be framed
-  // and tagged as the queue head's answer, so a torn word keeps those fields.
+  // Tear a word as a core reset can, into any type, tag and framing. An owed word may also come
+  // whole, which the unit must not count either, because the domain is lost at the next edge.
   function automatic rsp_t torn_word(input rsp_t word, input bit owed);
     core_rsp_hdr_t header;
-    if (u_harness.core_mid_q) begin
-      word.data = $urandom;
-      word.last = 1'($urandom);
-    end else if (owed && word.data[31:28] != PKT_UNLOAD_DATA) begin
-      header = core_rsp_hdr_t'(word.data);
-      header.code = 8'($urandom);
-      header.reserved = 11'($urandom);
-      header.final_chunk = 1'($urandom);
-      word.data = word_t'(header);
-    end else begin
+    if (owed && $urandom_range(3) == 0) begin
+      return word;
+    end
+    word.data = $urandom;
+    word.last = 1'($urandom);
+    if (!u_harness.core_mid_q && $urandom_range(3) != 0) begin
       header = core_rsp_hdr_t'($urandom);
-      header.ptype = PKT_UNLOAD_DATA;
+      case ($urandom_range(4))
+        0: header.ptype = PKT_STATUS_RSP;
+        1: header.ptype = PKT_SIGN_RSP;
+        2: header.ptype = PKT_UNLOAD_DATA;
+        3: header.ptype = PKT_WRAP_DATA;
+        default: ;
+      endcase
+      if ($urandom_range(1) == 0) begin
+        header.tag = 8'(u_harness.core_q + 3'($urandom_range(1)));
+      end
       word.data = word_t'(header);
-      word.last = 1'($urandom);
     end
     return word;
   endfunction
@@ -179,6 +184,7 @@ module tb_fv_ep_sign
       answers += int'(u_harness.answer);
       drops += int'(u_harness.drop);
       misses += int'(u_harness.missed);
+      cuts += int'(u_harness.cut);
     end
   end
 
@@ -189,11 +195,12 @@ module tb_fv_ep_sign
 
   function automatic string round_counts();
     return $sformatf(
-        "%0d SIGN answers, %0d dropped completions, %0d missed checks, %0d losses",
+        "%0d SIGN answers, %0d dropped completions, %0d missed checks, %0d losses, %0d cut completions",
         answers,
         drops,
         misses,
-        losses
+        losses,
+        cuts
     );
   endfunction
 
