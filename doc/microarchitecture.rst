@@ -142,8 +142,8 @@ cycle after the reset ends.
      - ``queue_up_q`` of ``ctm_ep_core``, whose flush clears the status, chunk and wrapper state
        that the ready reaches. On the network side ``queue_up_q`` of ``ctm_endpoint``, and
        ``ctm_ep_rsp`` offers a response built from core words only if ``ep_up`` is still high in
-       the cycle after its last word. Otherwise it drops the response and answers the query as
-       domain down.
+       the cycle after its last word, and retires a SIGN without REPORT by its completion under the
+       same check. Otherwise it drops the response and answers the query as domain down.
      - ``tb_endpoint`` phases "core reset in a WRAP" and "network reset during traffic"
    * - core alive, heartbeat and write acknowledge, core to network (``ctm_endpoint``,
        ``u_core_up_sync``, ``u_heartbeat_sync``, ``u_ack_sync``)
@@ -404,11 +404,23 @@ come in chunks of at most five words, and the network side numbers the chunks.
 ``ctm_ep_rsp`` keeps each SIGN with CHECK or REPORT set in its four-entry list of status queries and
 WRAP packets (see `Wrapper controller`_), with the signature id and both flags. The entry is pushed
 as the SIGN is handed to the slicer and is bound when the domain is up then. The core's completion
-retires a bound entry. With REPORT set its data word becomes a SIGN_RSP of length 2, and without
-REPORT the entry leaves as the completion's header is taken and the data word is skipped. An unbound
-entry at the head of the list is retired locally once the slicer is idle. It counts one missed check
-when CHECK is set and is answered with code 3 and data word 0 when REPORT is set. The lane waits at
-a SIGN only while the list is full, which the local answers drain while the domain is down.
+retires a bound entry. With REPORT set its data word becomes a SIGN_RSP of length 2. Without
+REPORT the completion is assembled in the same way but never offered. An unbound entry at the head
+of the list is retired locally once the slicer is idle. It counts one missed check when CHECK is set
+and is answered with code 3 and data word 0 when REPORT is set. The lane waits at a SIGN only while
+the list is full, which the local answers drain while the domain is down.
+
+A completion retires its SIGN only when ``ep_up`` is still high in the second cycle after its last
+word was taken, which is the check that every response built from core words passes before it is
+offered. A core reset that asserts at the edge where the network side takes a word can tear that
+word into anything, also into the header of the completion that the head entry waits for, and the
+registered up flag shows the reset one edge later. If the check fails, the unit returns to idle
+without popping the entry, so the entry is unbound and retired locally with its missed check. Every
+SIGN with CHECK set therefore ends either in a verdict on the core side that the network side has
+confirmed, or in exactly one missed check. The rule also counts a missed check for a completion that
+was taken whole less than one network cycle before the reset, whose verdict the reset clears. A SIGN
+without REPORT holds the head of the list for two cycles after its completion, and no core word is
+taken in them.
 
 The missed check count is held in ``ctm_ep_rsp``. ``ctm_ep_net`` flags a CLEAR that selects the
 endpoint while the domain is up as the write passes, and a check missed in the same network cycle
