@@ -475,8 +475,8 @@ module ctm_ep_rsp
                                                                                                  ))
   `CTM_ASSERT(queries_in_range, clk_i, rst_ni, query_count_q <= QUERY_COUNT_W'(QUERIES))
   `CTM_ASSERT(pop_has_query, clk_i, rst_ni, query_pop |-> head_valid)
-  // A core reset can tear the header taken at its edge into any word, so a header that breaks the
-  // rules below is only allowed when the domain is seen down one edge later, as the unit drops it
+  // A core reset can tear the word taken at its edge into any header, which the unit then drops. A
+  // header that breaks the rules below is allowed only where ep_up_i is low two cycles later.
   `CTM_ASSERT(
       status_tag_matches, clk_i, rst_ni,
       core_pop && state_q == ASM_IDLE && core_hdr.ptype == PKT_STATUS_RSP && head_valid && core_hdr.tag != head_tag |-> ##2 !ep_up_i)
