@@ -2330,9 +2330,10 @@ failed on a missed check counted for a SIGN without CHECK, a completion dropped 
 domain-down SIGN_RSP left out, a SIGN_RSP that leaves its query in the queue and a status answer
 that takes word 4 from the live missed check count.
 ``scripts/run_formal.sh ep_sign`` passed (``3 passed, 0 failed``), with the proof in 141 s and the
-cover task in 1 s. With the retire rule of Microarchitecture (Command queue) and the torn words of
-every form, the proof passed in 280 s and the cover task in 4 s on a loaded machine, run through
-``sby`` task by task, and the testbench closed with ``3 passed, 0 failed``.
+cover task in 1 s. With the retire rule of Microarchitecture (Command queue) and torn words of
+every form it passed again (``3 passed, 0 failed``), with the proof in 255 s and the cover task in
+2 s on a loaded machine. On seed 1 the testbench took 6 and then 9 completion headers of SIGNs
+without REPORT in the cycle before a loss, in its rounds with losses and with torn words.
 
 The proofs rest on these assumptions about the inputs. Each harness starts in reset. The broadcast
 root sees one write at a time, at most 17 missed endpoints per branch, and a branch that has reported
