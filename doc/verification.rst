@@ -543,8 +543,8 @@ Testbenches
      - ``ctm_endpoint`` with a SIGN that has CHECK set, REPORT clear and a wrong expected signature,
        so that every executed check fails, and a status query behind it. Both are queued behind a
        stopped core clock, so every case has the same core timing once the clock restarts. A core
-       reset asserts at each core cycle from the restart to ten cycles after the query's answer has
-       been written, which covers the SIGN waiting in the queue, its take, verdict and completion
+       reset asserts at each core cycle from the restart to ten cycles after the core side starts
+       the query's answer, which covers the SIGN waiting in the queue, its take, verdict and completion
        words and the query behind. A second pass tears the word that the network side takes at the
        first edge after the reset into the completion's header, or into its last word once the
        header has been taken. A completion counts as a verdict only if its last word was taken
