@@ -99,6 +99,7 @@ module ctm_ep_core
   logic                             shift_valid;
   logic                             shift_ready;
   logic                             shift_busy;
+  logic                             shift_head_valid;
   logic                             shift_pipe_busy;
   logic                             cfg_take;
   logic                             status_begin;
@@ -416,6 +417,11 @@ module ctm_ep_core
       .common_o    (common_o)
   );
 
+  // Count a running SIGN as a head entry, as a running wrapper operation is. Its take pops both
+  // of its entries from the full buffer, so the buffer is empty in the next cycle although the
+  // data behind it has arrived.
+  assign shift_head_valid = head_valid || wrap_busy || sign_busy;
+
   ctm_ep_shift #(
       .CHANS      (CHANS),
       .QUEUE_DEPTH(QUEUE_DEPTH)
@@ -427,7 +433,7 @@ module ctm_ep_core
       .cmd_valid_i    (shift_valid),
       .cmd_i          (head),
       .cmd_ready_o    (shift_ready),
-      .head_valid_i   (head_valid || wrap_busy),
+      .head_valid_i   (shift_head_valid),
       .queue_level_i  (queue_level_q),
       .unload_room_i  (unload_room),
       .busy_o         (shift_busy),
@@ -1003,6 +1009,7 @@ module ctm_ep_core
   `CTM_ASSERT(misr_moves_on_sample_or_sign, core_clk_i, core_rst_ni,
               $changed(misr) |-> $past(sample && compact_q) || $past(sign_take))
   `CTM_ASSERT(no_step_during_sign, core_clk_i, core_rst_ni, sign_busy |-> !misr_step)
+  `CTM_ASSERT(no_stall_during_sign, core_clk_i, core_rst_ni, sign_busy |-> !stall)
   `CTM_ASSERT(owned_sign_answers, core_clk_i, core_rst_ni,
               sign_valid_q && sign_answer_q && !flush |=> sign_rsp_active_q)
   `CTM_ASSERT(sign_answer_held, core_clk_i, core_rst_ni,
