@@ -515,10 +515,13 @@ module ctm_ep_core
     end
   end
 
+  // Stop compacting at an abort, in line with the samples ahead of it
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
       compact_q     <= 1'b0;
       misr_chains_q <= 5'd1;
+    end else if (flush || discard) begin
+      compact_q <= 1'b0;
     end else if (start) begin
       compact_q     <= start_compact;
       misr_chains_q <= misr_chains_d;
@@ -1010,6 +1013,7 @@ module ctm_ep_core
               $changed(misr) |-> $past(sample && compact_q) || $past(sign_take))
   `CTM_ASSERT(no_step_during_sign, core_clk_i, core_rst_ni, sign_busy |-> !misr_step)
   `CTM_ASSERT(no_stall_during_sign, core_clk_i, core_rst_ni, sign_busy |-> !stall)
+  `CTM_ASSERT(no_compaction_after_abort, core_clk_i, core_rst_ni, discard |=> !compact_q)
   `CTM_ASSERT(owned_sign_answers, core_clk_i, core_rst_ni,
               sign_valid_q && sign_answer_q && !flush |=> sign_rsp_active_q)
   `CTM_ASSERT(sign_answer_held, core_clk_i, core_rst_ni,

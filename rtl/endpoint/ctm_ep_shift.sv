@@ -152,6 +152,8 @@ module ctm_ep_shift
   logic                             do_abort;
   logic                             do_launch;
   logic                             do_unload;
+  logic                             unload_shifts;
+  logic                             unload_abort;
   logic                             abort_now;
   logic                             chain_valid_at_start;
   logic                             start_sign;
@@ -260,6 +262,7 @@ module ctm_ep_shift
   assign do_abort = accept && (cmd_i.cmd == CMD_ABORT);
   assign do_launch = accept && (cmd_i.cmd == CMD_LAUNCH) && !aborted_q;
   assign do_unload = accept && (cmd_i.cmd == CMD_UNLOAD);
+  assign unload_shifts = do_unload && (unload_arg.cycles != '0);
 
   assign unload_issue = unload_q && unload_slot && unload_room_i && !flush_i;
 
@@ -267,8 +270,10 @@ module ctm_ep_shift
   assign stall_o = pattern_live && !first_hold_q && pattern_slot && !head_valid_i && !unload_q &&
                    (launch_state_q == LAUNCH_IDLE) && !flush_i;
 
-  // Abort on flush, a bad END or an ABORT
-  assign abort_now = flush_i || do_abort || (do_end && !cmd_i.arg[0]);
+  // Abort on flush, a bad END, an ABORT or an unload that meets an open pattern. The unload runs
+  // after the abort, with the pattern's further data and launch skipped as after any other abort.
+  assign unload_abort = unload_shifts && open_q;
+  assign abort_now = flush_i || do_abort || (do_end && !cmd_i.arg[0]) || unload_abort;
   assign abort_o = abort_now && open_q;
   assign chain_valid_at_start = chain_valid_q && !open_q;
   assign unchecked_o = do_start && (start_arg.mode != MODE_OFF) && !chain_valid_at_start;
@@ -331,7 +336,7 @@ module ctm_ep_shift
       end
 
       // Shifting zeros through the chains leaves no captured response behind
-      if (do_unload && (unload_arg.cycles != 0)) begin
+      if (unload_shifts) begin
         chain_valid_q <= 1'b0;
       end
     end
@@ -412,7 +417,7 @@ module ctm_ep_shift
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scan_en_q <= 1'b0;
-    end else if (do_start || (do_unload && (unload_arg.cycles != 0))) begin
+    end else if (do_start || unload_shifts) begin
       scan_en_q <= 1'b1;
     end else if (do_launch) begin
       scan_en_q <= 1'b0;
@@ -460,7 +465,7 @@ module ctm_ep_shift
     issue_d.compact = start_sign && chain_valid_at_start;
     issue_d.chains  = start_arg.chains;
     issue_d.commit  = do_end && cmd_i.arg[0];
-    issue_d.discard = do_abort || (do_end && !cmd_i.arg[0]);
+    issue_d.discard = do_abort || (do_end && !cmd_i.arg[0]) || unload_abort;
     issue_d.sample  = pattern_issue;
     issue_d.unload  = unload_issue;
     issue_d.last    = unload_left_q == 16'd1;
@@ -536,5 +541,12 @@ module ctm_ep_shift
   `CTM_ASSERT(compact_or_check, clk_i, rst_ni, !(issue_d.compact && issue_d.check))
   `CTM_ASSERT(pack_matches_pattern, clk_i, rst_ni,
               pattern_issue && (cmd_i.cmd == CMD_PACK) |-> lanes_q != 3'd1)
+  `CTM_ASSERT(unload_aborts_open_pattern, clk_i, rst_ni,
+              unload_shifts && open_q |-> abort_o && void_o && issue_d.discard)
+  `CTM_ASSERT(unload_leaves_pattern_closed, clk_i, rst_ni,
+              unload_shifts && !flush_i |=> !open_q && !chain_valid_q && unload_q)
+  `CTM_ASSERT(empty_unload_keeps_pattern, clk_i, rst_ni,
+              do_unload && (unload_arg.cycles == '0) && !flush_i |=> $stable(open_q) && !unload_q)
+  `CTM_ASSERT(no_pattern_pulse_in_unload, clk_i, rst_ni, unload_q |-> !pattern_issue)
 
 endmodule

@@ -285,6 +285,11 @@ module fv_ep_shift
           CMD_UNLOAD: begin
             unload_q      <= head_unload.cycles != '0;
             unload_left_q <= head_unload.cycles;
+            if (head_unload.cycles != '0 && open_q) begin
+              open_q    <= 1'b0;
+              aborted_q <= 1'b1;
+              lane_q    <= '0;
+            end
           end
           default:    ;
         endcase
@@ -345,6 +350,11 @@ module fv_ep_shift
     !(flush_i || (pop && (head.cmd == CMD_ABORT || (head.cmd == CMD_END && !head.arg[0])))) ||
     void_set)
     `FV_FAIL
+  unload_aborts_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(pop && head.cmd == CMD_UNLOAD && head_unload.cycles != '0) ||
+    (void_set == open_q && abort == open_q && u_dut.issue_d.discard == open_q))
+    `FV_FAIL
 
   // Check that a load is compacted or compared only when it starts with chain-valid set
   compact_needs_chain_valid :
@@ -356,7 +366,8 @@ module fv_ep_shift
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(start && start_check && start_compact))
     `FV_FAIL
 
-  // Cover a packed pattern to its end, a pulse after a full queue, a stall and an unload to its end
+  // Cover a packed pattern to its end, a pulse after a full queue, a stall, an unload to its end
+  // and an unload inside a pattern
   packed_pattern_done :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     pulse && lanes_q == 3'd2 && open_q && cycles_q == length_q && length_q == 16'd3);
@@ -367,5 +378,8 @@ module fv_ep_shift
   cover property (@(posedge clk_i) disable iff (!rst_ni) stall && live && cycles_q == 16'd2);
   unload_done :
   cover property (@(posedge clk_i) disable iff (!rst_ni) unload_issued && unload_left_q == 16'd1);
+  unload_in_pattern :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    pop && head.cmd == CMD_UNLOAD && head_unload.cycles != '0 && open_q && cycles_q == 16'd1);
 
 endmodule
