@@ -17,6 +17,8 @@ ${CTM_ROOT}/rtl/endpoint/ctm_ep_compare.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_misr.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_cfg.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_wrap.sv
+${CTM_ROOT}/rtl/endpoint/ctm_ep_unload.sv
+${CTM_ROOT}/rtl/endpoint/ctm_ep_sign.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_core.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_endpoint.sv
 ${CTM_ROOT}/rtl/egress/ctm_egress.sv

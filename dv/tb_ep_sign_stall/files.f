@@ -5,5 +5,7 @@ ${CTM_ROOT}/rtl/endpoint/ctm_ep_compare.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_misr.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_shift.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_wrap.sv
+${CTM_ROOT}/rtl/endpoint/ctm_ep_unload.sv
+${CTM_ROOT}/rtl/endpoint/ctm_ep_sign.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_core.sv
 ${CTM_ROOT}/dv/tb_ep_sign_stall/tb_ep_sign_stall.sv

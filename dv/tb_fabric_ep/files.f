@@ -11,6 +11,8 @@ ${CTM_ROOT}/rtl/endpoint/ctm_ep_compare.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_misr.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_shift.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_wrap.sv
+${CTM_ROOT}/rtl/endpoint/ctm_ep_unload.sv
+${CTM_ROOT}/rtl/endpoint/ctm_ep_sign.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_core.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_net.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_slicer.sv

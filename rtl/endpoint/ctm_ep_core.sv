@@ -60,20 +60,6 @@ module ctm_ep_core
   localparam int unsigned LEVEL_W = $clog2(QUEUE_DEPTH) + 2;
   localparam int unsigned BUFFER_DEPTH = 2;
   localparam int unsigned STATUS_WORDS = 4;
-  localparam int unsigned CHUNK_WORDS = 5;
-  localparam int unsigned WORD_DEPTH = 8;
-  localparam int unsigned WORD_PTR_W = $clog2(WORD_DEPTH);
-  localparam int unsigned WORD_COUNT_W = WORD_PTR_W + 1;
-  localparam int unsigned PACK_LOW_W = CHANS + 7;
-  localparam int unsigned PACK_W = PACK_LOW_W + 24;
-  localparam int unsigned SIZE_W = 20;
-  localparam int unsigned CHUNK_BITS = CHUNK_WORDS * 32;
-
-  typedef enum logic [1:0] {
-    CHUNK_IDLE,
-    CHUNK_HEADER,
-    CHUNK_DATA
-  } chunk_state_e;
 
   // Resets and flush
   logic                             flush;
@@ -112,9 +98,6 @@ module ctm_ep_core
   logic                             wrap_busy;
   logic                             wrck_enable;
   cmd_cfg_t                         cfg_arg;
-  cmd_unload_t                      unload_arg;
-  cmd_sign_t                        sign_arg;
-  cmd_sexpect_t                     sexpect_arg;
 
   // Common registers
   logic                             cfg_write_q;
@@ -164,29 +147,15 @@ module ctm_ep_core
   logic          [             4:0] misr_chains_q;
   logic          [             4:0] misr_chains_d;
   logic                             misr_step;
-  word_t                            misr;
   logic                             misr_void;
   logic                             sign_take;
   logic                             sign_busy;
-  logic                             sign_valid_q;
-  logic                             sign_answer_q;
-  logic                             sign_check_q;
-  logic          [            15:0] sign_id_q;
-  word_t                            sign_expected_q;
-  word_t                            sign_misr_q;
-  logic                             sign_void_q;
-  logic                             verdict_valid_q;
-  logic                             verdict_check_q;
-  logic                             verdict_fail_q;
-  logic                             verdict_void_q;
-  logic          [            15:0] verdict_id_q;
-  sign_code_e                       verdict_code_q;
-  word_t                            verdict_misr_q;
-  logic                             sign_rsp_active_q;
-  logic                             sign_rsp_data_q;
-  core_rsp_hdr_t                    sign_header;
+  logic                             verdict_check;
+  logic                             verdict_fail;
+  logic                             verdict_void;
+  logic          [            15:0] verdict_id;
+  logic                             sign_rsp_valid;
   rsp_t                             sign_rsp;
-  logic                             sign_rsp_sent;
 
   // Status answer
   logic                             status_active_q;
@@ -199,50 +168,9 @@ module ctm_ep_core
   sts_word3_t                       status_word3;
   rsp_t                             status_rsp;
 
-  // Unload packing
-  logic                             unload_active_q;
-  logic          [             4:0] unload_chains_q;
-  logic          [             4:0] unload_chains_d;
-  logic          [       CHANS-1:0] unload_mask_q;
-  logic          [       CHANS-1:0] unload_mask_d;
-  logic          [            15:0] unload_cycles_q;
-  logic                             operands_valid_q;
-  logic                             partial_valid_q;
-  logic          [      SIZE_W-1:0] partial_low_q;
-  logic          [      SIZE_W-1:0] partial_high_q;
-  logic                             sized_q;
-  logic          [      SIZE_W-1:0] bits_left_q;
+  // Unload
+  logic                             unload_active;
   logic                             unload_room;
-  logic          [    WORD_PTR_W:0] inflight_q;
-  logic          [             4:0] pack_pos_q;
-  logic          [             5:0] pack_sum;
-  logic                             pack_valid_q;
-  logic          [  PACK_LOW_W-1:0] pack_low_q;
-  logic          [             1:0] pack_high_q;
-  logic                             pack_wrap_q;
-  logic                             pack_last_q;
-  logic                             pack_rest_q;
-  logic          [      PACK_W-1:0] pack_merged;
-  word_t                            pack_acc_q;
-  logic                             pack_flush_q;
-  logic                             packed_done_q;
-  logic                             word_write;
-  word_t                            word_write_data;
-
-  // Unload words and chunks
-  word_t         [  WORD_DEPTH-1:0] words_q;
-  logic          [  WORD_PTR_W-1:0] word_write_ptr_q;
-  logic          [  WORD_PTR_W-1:0] word_read_ptr_q;
-  logic          [WORD_COUNT_W-1:0] word_count_q;
-  logic                             word_read;
-  chunk_state_e                     chunk_state_q;
-  logic                             chunk_final_q;
-  logic          [             2:0] chunk_left_q;
-  logic                             chunk_final;
-  logic          [             7:0] final_bits;
-  logic          [             2:0] final_words;
-  logic                             chunk_sent;
-  core_rsp_hdr_t                    chunk_header;
   logic                             chunk_valid;
   rsp_t                             chunk_rsp;
 
@@ -349,7 +277,7 @@ module ctm_ep_core
 
   // Dispatch in queue order
   assign pipe_busy = shift_pipe_busy || compare_busy;
-  assign blocked   = flush || shift_busy || status_active_q || unload_active_q || cfg_write_q ||
+  assign blocked   = flush || shift_busy || status_active_q || unload_active || cfg_write_q ||
                      wrap_busy || sign_busy;
 
   always_comb begin
@@ -381,11 +309,8 @@ module ctm_ep_core
   // pulse of the commands ahead of it.
   assign wrap_head = (head.cmd == CMD_WRAP) || (head.cmd == CMD_WDATA);
   assign wrap_valid = head_valid && wrap_head && !flush && !shift_busy && !pipe_busy &&
-                      !status_active_q && !unload_active_q && !cfg_write_q && !sign_busy;
+                      !status_active_q && !unload_active && !cfg_write_q && !sign_busy;
   assign cfg_arg = cmd_cfg_t'(head.arg);
-  assign unload_arg = cmd_unload_t'(head.arg);
-  assign sign_arg = cmd_sign_t'(head.arg);
-  assign sexpect_arg = cmd_sexpect_t'(buffer_q[1].arg);
 
   // Register the write one cycle ahead of the common registers
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
@@ -488,10 +413,10 @@ module ctm_ep_core
       .expect_i       (expect_bits),
       .mask_i         (mask_bits),
       .busy_o         (compare_busy),
-      .sign_check_i   (verdict_valid_q && verdict_check_q),
-      .sign_fail_i    (verdict_fail_q),
-      .sign_void_i    (verdict_void_q),
-      .sign_id_i      (verdict_id_q),
+      .sign_check_i   (verdict_check),
+      .sign_fail_i    (verdict_fail),
+      .sign_void_i    (verdict_void),
+      .sign_id_i      (verdict_id),
       .fail_o         (fail),
       .fail_count_o   (fail_count),
       .first_pattern_o(first_pattern),
@@ -530,106 +455,30 @@ module ctm_ep_core
 
   assign misr_step = sample && compact_q;
 
-  ctm_ep_misr #(
+  ctm_ep_sign #(
       .CHANS(CHANS)
-  ) u_misr (
-      .clk_i        (core_clk_i),
-      .rst_ni       (core_rst_ni),
-      .step_i       (misr_step),
-      .sample_bits_i(sample_bits),
-      .mask_i       (mask_bits),
-      .chains_i     (misr_chains_q),
-      .void_set_i   (void_set),
-      .take_i       (sign_take),
-      .misr_o       (misr),
-      .void_o       (misr_void)
+  ) u_sign (
+      .clk_i          (core_clk_i),
+      .rst_ni         (core_rst_ni),
+      .flush_i        (flush),
+      .take_i         (sign_take),
+      .cmd_i          (head),
+      .expected_i     (buffer_q[1]),
+      .busy_o         (sign_busy),
+      .step_i         (misr_step),
+      .sample_bits_i  (sample_bits),
+      .mask_i         (mask_bits),
+      .chains_i       (misr_chains_q),
+      .void_set_i     (void_set),
+      .void_o         (misr_void),
+      .verdict_check_o(verdict_check),
+      .verdict_fail_o (verdict_fail),
+      .verdict_void_o (verdict_void),
+      .verdict_id_o   (verdict_id),
+      .rsp_valid_o    (sign_rsp_valid),
+      .rsp_o          (sign_rsp),
+      .rsp_ready_i    (rsp_ready_i)
   );
-
-  // Take the signature and the expected value
-  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
-    if (!core_rst_ni) begin
-      sign_valid_q  <= 1'b0;
-      sign_answer_q <= 1'b0;
-    end else begin
-      sign_valid_q  <= sign_take;
-      sign_answer_q <= sign_take && (sign_arg.check || sign_arg.report);
-    end
-  end
-
-  always_ff @(posedge core_clk_i) begin
-    if (sign_take) begin
-      sign_check_q    <= sign_arg.check;
-      sign_id_q       <= sign_arg.sig_id;
-      sign_expected_q <= sexpect_arg.expected;
-      sign_misr_q     <= misr;
-      sign_void_q     <= misr_void;
-    end
-  end
-
-  // Decide the verdict
-  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
-    if (!core_rst_ni) begin
-      verdict_valid_q <= 1'b0;
-      verdict_check_q <= 1'b0;
-      verdict_fail_q  <= 1'b0;
-      verdict_void_q  <= 1'b0;
-    end else begin
-      verdict_valid_q <= sign_valid_q;
-      verdict_check_q <= sign_valid_q && sign_check_q;
-      verdict_fail_q  <= sign_check_q && !sign_void_q && (sign_misr_q != sign_expected_q);
-      verdict_void_q  <= sign_check_q && sign_void_q;
-    end
-  end
-
-  always_ff @(posedge core_clk_i) begin
-    if (sign_valid_q) begin
-      verdict_id_q   <= sign_id_q;
-      verdict_misr_q <= sign_misr_q;
-      if (sign_void_q) begin
-        verdict_code_q <= SIGN_VOID;
-      end else if (!sign_check_q) begin
-        verdict_code_q <= SIGN_UNCHECKED;
-      end else if (sign_misr_q == sign_expected_q) begin
-        verdict_code_q <= SIGN_PASS;
-      end else begin
-        verdict_code_q <= SIGN_FAIL;
-      end
-    end
-  end
-
-  // Write the completion, header then signature. A flush drops it, because the network side
-  // forgets its SIGNs in the same reset.
-  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
-    if (!core_rst_ni) begin
-      sign_rsp_active_q <= 1'b0;
-      sign_rsp_data_q   <= 1'b0;
-    end else if (flush) begin
-      sign_rsp_active_q <= 1'b0;
-      sign_rsp_data_q   <= 1'b0;
-    end else if (sign_valid_q) begin
-      sign_rsp_active_q <= sign_answer_q;
-      sign_rsp_data_q   <= 1'b0;
-    end else if (sign_rsp_active_q && rsp_ready_i) begin
-      sign_rsp_data_q <= !sign_rsp_data_q;
-      if (sign_rsp_data_q) begin
-        sign_rsp_active_q <= 1'b0;
-      end
-    end
-  end
-
-  assign sign_busy = sign_valid_q || verdict_valid_q || sign_rsp_active_q;
-  assign sign_rsp_sent = sign_rsp_active_q && rsp_ready_i && sign_rsp_data_q && !flush;
-
-  always_comb begin
-    sign_header = '0;
-    sign_header.ptype = PKT_SIGN_RSP;
-    sign_header.code = verdict_code_q;
-    sign_header.tag = verdict_id_q[7:0];
-    sign_rsp = rsp_t'{
-        last: sign_rsp_data_q,
-        data: sign_rsp_data_q ? verdict_misr_q : word_t'(sign_header)
-    };
-  end
 
   // Answer a status query from the committed results
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
@@ -689,238 +538,24 @@ module ctm_ep_core
     endcase
   end
 
-  // Track the unload from its command to its final chunk
-  always_comb begin
-    unload_chains_d = unload_arg.chains;
-    if (unload_arg.chains == '0) begin
-      unload_chains_d = 5'd1;
-    end else if (unload_arg.chains > 5'(CHANS)) begin
-      unload_chains_d = 5'(CHANS);
-    end
-    for (int chain = 0; chain < CHANS; chain++) begin
-      unload_mask_d[chain] = 5'(chain) < unload_chains_d;
-    end
-  end
-
-  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
-    if (!core_rst_ni) begin
-      unload_active_q <= 1'b0;
-      unload_chains_q <= 5'd1;
-      unload_mask_q   <= '0;
-    end else if (flush) begin
-      unload_active_q <= 1'b0;
-    end else if (unload_take) begin
-      unload_active_q <= 1'b1;
-      unload_chains_q <= unload_chains_d;
-      unload_mask_q   <= unload_mask_d;
-    end else if (chunk_sent && chunk_final_q) begin
-      unload_active_q <= 1'b0;
-    end
-  end
-
-  // Keep the cycle count for sizing
-  always_ff @(posedge core_clk_i) begin
-    if (unload_take) begin
-      unload_cycles_q <= unload_arg.cycles;
-    end
-  end
-
-  // Size the unload in bits, cycles times chains, in two steps of one add each
-  always_ff @(posedge core_clk_i) begin
-    partial_low_q <= (unload_chains_q[0] ? SIZE_W'(unload_cycles_q) : '0) +
-                     (unload_chains_q[1] ? SIZE_W'(unload_cycles_q) << 1 : '0);
-    if (unload_chains_q[4]) begin
-      partial_high_q <= SIZE_W'(unload_cycles_q) << 4;
-    end else begin
-      partial_high_q <= (unload_chains_q[2] ? SIZE_W'(unload_cycles_q) << 2 : '0) +
-                        (unload_chains_q[3] ? SIZE_W'(unload_cycles_q) << 3 : '0);
-    end
-  end
-
-  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
-    if (!core_rst_ni) begin
-      operands_valid_q <= 1'b0;
-      partial_valid_q  <= 1'b0;
-      sized_q          <= 1'b0;
-      bits_left_q      <= '0;
-    end else if (flush) begin
-      operands_valid_q <= 1'b0;
-      partial_valid_q  <= 1'b0;
-      sized_q          <= 1'b0;
-    end else begin
-      operands_valid_q <= unload_take;
-      partial_valid_q  <= operands_valid_q;
-      if (unload_take) begin
-        sized_q <= 1'b0;
-      end else if (partial_valid_q) begin
-        sized_q     <= 1'b1;
-        bits_left_q <= partial_low_q + partial_high_q;
-      end else if ((chunk_state_q == CHUNK_HEADER) && rsp_ready_i && !chunk_final_q) begin
-        bits_left_q <= bits_left_q - SIZE_W'(CHUNK_BITS);
-      end
-    end
-  end
-
-  // Issue an unload pulse only when its word and a final partial word both have room
-  assign unload_room = (WORD_COUNT_W + 1)'(word_count_q) + (WORD_COUNT_W + 1)'(inflight_q) +
-                       (WORD_COUNT_W + 1)'(2) <= (WORD_COUNT_W + 1)'(WORD_DEPTH);
-
-  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
-    if (!core_rst_ni) begin
-      inflight_q <= '0;
-    end else if (flush) begin
-      inflight_q <= '0;
-    end else begin
-      inflight_q <= inflight_q + (WORD_PTR_W + 1)'(unload_issue) - (WORD_PTR_W + 1)'(pack_valid_q);
-    end
-  end
-
-  // Place each sample at the bit position, first by the low three bits of the offset
-  assign pack_sum = {1'b0, pack_pos_q} + {1'b0, unload_chains_q};
-
-  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
-    if (!core_rst_ni) begin
-      pack_pos_q   <= '0;
-      pack_valid_q <= 1'b0;
-    end else if (flush || unload_take) begin
-      pack_pos_q   <= '0;
-      pack_valid_q <= 1'b0;
-    end else begin
-      pack_valid_q <= unload_sample;
-      if (unload_sample) begin
-        pack_pos_q <= pack_sum[4:0];
-      end
-    end
-  end
-
-  always_ff @(posedge core_clk_i) begin
-    pack_low_q  <= PACK_LOW_W'(sample_bits & unload_mask_q) << pack_pos_q[2:0];
-    pack_high_q <= pack_pos_q[4:3];
-    pack_wrap_q <= pack_sum[5];
-    pack_last_q <= unload_last;
-    pack_rest_q <= pack_sum[4:0] != '0;
-  end
-
-  // Then by whole bytes, and emit each completed word
-  assign pack_merged = PACK_W'(pack_acc_q) | (PACK_W'(pack_low_q) << {pack_high_q, 3'b000});
-
-  always_comb begin
-    word_write      = 1'b0;
-    word_write_data = pack_merged[31:0];
-    if (pack_flush_q) begin
-      word_write      = 1'b1;
-      word_write_data = pack_acc_q;
-    end else if (pack_valid_q) begin
-      word_write = pack_wrap_q || (pack_last_q && pack_rest_q);
-    end
-  end
-
-  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
-    if (!core_rst_ni) begin
-      pack_acc_q    <= '0;
-      pack_flush_q  <= 1'b0;
-      packed_done_q <= 1'b0;
-    end else if (flush) begin
-      pack_acc_q    <= '0;
-      pack_flush_q  <= 1'b0;
-      packed_done_q <= 1'b0;
-    end else if (unload_take) begin
-      pack_acc_q    <= '0;
-      pack_flush_q  <= 1'b0;
-      packed_done_q <= unload_arg.cycles == '0;
-    end else if (pack_flush_q) begin
-      pack_acc_q    <= '0;
-      pack_flush_q  <= 1'b0;
-      packed_done_q <= 1'b1;
-    end else if (pack_valid_q) begin
-      if (pack_last_q) begin
-        pack_acc_q    <= pack_wrap_q ? 32'(pack_merged[PACK_W-1:32]) : '0;
-        pack_flush_q  <= pack_wrap_q && pack_rest_q;
-        packed_done_q <= !(pack_wrap_q && pack_rest_q);
-      end else begin
-        pack_acc_q <= pack_wrap_q ? 32'(pack_merged[PACK_W-1:32]) : pack_merged[31:0];
-      end
-    end
-  end
-
-  // Hold unload words until a chunk can go out
-  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
-    if (!core_rst_ni) begin
-      word_write_ptr_q <= '0;
-      word_read_ptr_q  <= '0;
-      word_count_q     <= '0;
-    end else if (flush || unload_take) begin
-      word_write_ptr_q <= '0;
-      word_read_ptr_q  <= '0;
-      word_count_q     <= '0;
-    end else begin
-      word_write_ptr_q <= word_write_ptr_q + WORD_PTR_W'(word_write);
-      word_read_ptr_q  <= word_read_ptr_q + WORD_PTR_W'(word_read);
-      word_count_q     <= word_count_q + WORD_COUNT_W'(word_write) - WORD_COUNT_W'(word_read);
-    end
-  end
-
-  always_ff @(posedge core_clk_i) begin
-    if (word_write) begin
-      words_q[word_write_ptr_q] <= word_write_data;
-    end
-  end
-
-  // Open each chunk as soon as the unload is sized and pass its words on as they are packed. The
-  // network side holds a chunk until it is whole, so only the final flag needs the size.
-  assign chunk_final = bits_left_q <= SIZE_W'(CHUNK_BITS);
-  assign final_bits  = bits_left_q[7:0] + 8'd31;
-  assign final_words = final_bits[7:5];
-
-  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
-    if (!core_rst_ni) begin
-      chunk_state_q <= CHUNK_IDLE;
-      chunk_final_q <= 1'b0;
-      chunk_left_q  <= '0;
-    end else if (flush) begin
-      chunk_state_q <= CHUNK_IDLE;
-    end else begin
-      case (chunk_state_q)
-        CHUNK_IDLE: begin
-          if (unload_active_q && sized_q) begin
-            chunk_state_q <= CHUNK_HEADER;
-            chunk_final_q <= chunk_final;
-            chunk_left_q  <= chunk_final ? final_words : 3'(CHUNK_WORDS);
-          end
-        end
-        CHUNK_HEADER: begin
-          if (rsp_ready_i) begin
-            chunk_state_q <= (chunk_left_q == '0) ? CHUNK_IDLE : CHUNK_DATA;
-          end
-        end
-        CHUNK_DATA: begin
-          if (word_read) begin
-            chunk_left_q <= chunk_left_q - 3'd1;
-            if (chunk_left_q == 3'd1) begin
-              chunk_state_q <= CHUNK_IDLE;
-            end
-          end
-        end
-        default: chunk_state_q <= CHUNK_IDLE;
-      endcase
-    end
-  end
-
-  assign word_read = (chunk_state_q == CHUNK_DATA) && (word_count_q != '0) && rsp_ready_i && !flush;
-  assign chunk_sent = chunk_valid && rsp_ready_i && chunk_rsp.last;
-
-  always_comb begin
-    chunk_header = '0;
-    chunk_header.ptype = PKT_UNLOAD_DATA;
-    chunk_header.final_chunk = chunk_final_q;
-    chunk_valid              = (chunk_state_q == CHUNK_HEADER) ||
-                               ((chunk_state_q == CHUNK_DATA) && (word_count_q != '0));
-    if (chunk_state_q == CHUNK_HEADER) begin
-      chunk_rsp = rsp_t'{last: chunk_left_q == '0, data: word_t'(chunk_header)};
-    end else begin
-      chunk_rsp = rsp_t'{last: chunk_left_q == 3'd1, data: words_q[word_read_ptr_q]};
-    end
-  end
+  ctm_ep_unload #(
+      .CHANS(CHANS)
+  ) u_unload (
+      .clk_i        (core_clk_i),
+      .rst_ni       (core_rst_ni),
+      .flush_i      (flush),
+      .take_i       (unload_take),
+      .cmd_i        (head),
+      .active_o     (unload_active),
+      .room_o       (unload_room),
+      .issue_i      (unload_issue),
+      .sample_i     (unload_sample),
+      .last_i       (unload_last),
+      .sample_bits_i(sample_bits),
+      .rsp_valid_o  (chunk_valid),
+      .rsp_o        (chunk_rsp),
+      .rsp_ready_i  (rsp_ready_i)
+  );
 
   // Run wrapper operations. A lost domain's clear resets the controller without a clock, so
   // wrstn_o and every control fall with the core clock stopped.
@@ -949,7 +584,7 @@ module ctm_ep_core
   );
 
   // Drive the response queue
-  assign rsp_valid_o = status_active_q || chunk_valid || wrap_rsp_valid || sign_rsp_active_q;
+  assign rsp_valid_o = status_active_q || chunk_valid || wrap_rsp_valid || sign_rsp_valid;
   assign status_rsp  = rsp_t'{last: status_word_q == 3'(STATUS_WORDS), data: status_data};
 
   always_comb begin
@@ -957,43 +592,29 @@ module ctm_ep_core
       rsp_o = status_rsp;
     end else if (chunk_valid) begin
       rsp_o = chunk_rsp;
-    end else if (sign_rsp_active_q) begin
+    end else if (sign_rsp_valid) begin
       rsp_o = sign_rsp;
     end else begin
       rsp_o = wrap_rsp;
     end
   end
 
-  assign unused_inputs = ^{cfg_arg.reserved, cfg_arg.tag, unload_arg.reserved, unload_arg.divider,
-                           unload_arg.reserved_mode, final_bits[4:0], sign_arg.reserved,
-                           sexpect_arg.reserved};
+  assign unused_inputs = ^{cfg_arg.reserved, cfg_arg.tag};
 
   // Checks
   `CTM_ASSERT_INIT(queue_depth_fits_fill, (QUEUE_DEPTH >= 2) && (QUEUE_DEPTH <= 64))
   `CTM_ASSERT(buffer_in_range, core_clk_i, core_rst_ni, buffer_count_q <= 2'(BUFFER_DEPTH))
   `CTM_ASSERT(consume_needs_head, core_clk_i, core_rst_ni, consume |-> head_valid)
   `CTM_ASSERT(one_response_source, core_clk_i, core_rst_ni,
-              $onehot0({status_active_q, chunk_valid, wrap_rsp_valid, sign_rsp_active_q}))
+              $onehot0({status_active_q, chunk_valid, wrap_rsp_valid, sign_rsp_valid}))
   `CTM_ASSERT(wrap_alone, core_clk_i, core_rst_ni,
-              wrap_busy |-> !status_active_q && !unload_active_q && !cfg_write_q)
+              wrap_busy |-> !status_active_q && !unload_active && !cfg_write_q)
   `CTM_ASSERT(no_wrck_with_scan_pulse, core_clk_i, core_rst_ni, wrck_enable |-> !shift_pipe_busy)
   `CTM_ASSERT(wrap_after_shift_pipe, core_clk_i, core_rst_ni,
               wrap_valid && wrap_ready |-> !shift_pipe_busy && !shift_busy)
   `CTM_ASSERT(response_held, core_clk_i, core_rst_ni,
               rsp_valid_o && !rsp_ready_i && !flush |=> rsp_valid_o && $stable(rsp_o))
   `CTM_ASSERT(no_response_before_up, core_clk_i, core_rst_ni, !up_q |-> !rsp_valid_o)
-  `CTM_ASSERT(words_in_range, core_clk_i, core_rst_ni, word_count_q <= WORD_COUNT_W'(WORD_DEPTH))
-  `CTM_ASSERT(word_fifo_no_overflow, core_clk_i, core_rst_ni,
-              word_write && !word_read |-> word_count_q < WORD_COUNT_W'(WORD_DEPTH))
-  `CTM_ASSERT(chunk_waits_for_size, core_clk_i, core_rst_ni,
-              chunk_state_q != CHUNK_IDLE |-> sized_q && unload_active_q)
-  `CTM_ASSERT(chunk_not_final_early, core_clk_i, core_rst_ni,
-              chunk_state_q == CHUNK_HEADER && !chunk_final_q |-> !chunk_final)
-  `CTM_ASSERT(last_word_ends_packing, core_clk_i, core_rst_ni,
-              word_read && chunk_final_q && chunk_rsp.last |-> packed_done_q && word_count_q == 1)
-  `CTM_ASSERT(no_wait_after_packing, core_clk_i, core_rst_ni,
-              chunk_state_q == CHUNK_DATA |-> !packed_done_q || word_count_q != '0)
-  `CTM_ASSERT(flush_and_last_apart, core_clk_i, core_rst_ni, !(pack_flush_q && pack_valid_q))
   `CTM_ASSERT(no_pop_while_queue_down, core_clk_i, core_rst_ni, !queue_up_q |-> !cmd_ready_o)
   `CTM_ASSERT(no_write_while_queue_down, core_clk_i, core_rst_ni, !queue_up_q |-> !cfg_write)
   `CTM_ASSERT(common_still_after_domain_loss, core_clk_i, core_rst_ni, !hard_clear_n |=> $stable
@@ -1001,7 +622,7 @@ module ctm_ep_core
   `CTM_ASSERT(buffer_clear_after_queue_down, core_clk_i, core_rst_ni,
               !queue_up_q |=> buffer_count_q == '0 && !cfg_write_q)
   `CTM_ASSERT(answers_clear_after_queue_down, core_clk_i, core_rst_ni,
-              !queue_up_q |=> !status_active_q && !unload_active_q && chunk_state_q == CHUNK_IDLE)
+              !queue_up_q |=> !status_active_q && !unload_active && !chunk_valid)
   `CTM_ASSERT(
       sign_takes_its_expected, core_clk_i, core_rst_ni,
       head_valid && (head.cmd == CMD_SIGN) && (buffer_count_q == 2'(BUFFER_DEPTH)) |-> buffer_q[1].cmd == CMD_SEXPECT)
@@ -1009,20 +630,10 @@ module ctm_ep_core
               head_valid |-> head.cmd != CMD_SEXPECT)
   `CTM_ASSERT(sign_after_drain, core_clk_i, core_rst_ni,
               sign_take |-> !pipe_busy && !shift_pipe_busy && !misr_step)
-  `CTM_ASSERT(misr_moves_on_sample_or_sign, core_clk_i, core_rst_ni,
-              $changed(misr) |-> $past(sample && compact_q) || $past(sign_take))
-  `CTM_ASSERT(no_step_during_sign, core_clk_i, core_rst_ni, sign_busy |-> !misr_step)
   `CTM_ASSERT(no_stall_during_sign, core_clk_i, core_rst_ni, sign_busy |-> !stall)
   `CTM_ASSERT(no_compaction_after_abort, core_clk_i, core_rst_ni, discard |=> !compact_q)
-  `CTM_ASSERT(owned_sign_answers, core_clk_i, core_rst_ni,
-              sign_valid_q && sign_answer_q && !flush |=> sign_rsp_active_q)
-  `CTM_ASSERT(sign_answer_held, core_clk_i, core_rst_ni,
-              sign_rsp_active_q && !sign_rsp_sent && !flush |=> sign_rsp_active_q)
-  `CTM_ASSERT(sign_answer_once, core_clk_i, core_rst_ni, sign_rsp_sent |=> !sign_rsp_active_q)
-  `CTM_ASSERT(sign_answer_after_take, core_clk_i, core_rst_ni, $rose(sign_rsp_active_q) |-> $past
-                                                               (sign_valid_q && sign_answer_q))
   `CTM_ASSERT(sign_answer_alone, core_clk_i, core_rst_ni,
-              sign_rsp_active_q |-> !status_active_q && !unload_active_q && !wrap_busy)
+              sign_rsp_valid |-> !status_active_q && !unload_active && !wrap_busy)
   `CTM_ASSERT(heartbeat_period, core_clk_i, core_rst_ni, heartbeat_q != $past(heartbeat_q)
                                                          |-> $past(heartbeat_count_q) == 2'd3)
 
