@@ -1336,7 +1336,7 @@ that a signal is known can never fail here. The RAM wrapper therefore checks its
 a model of its rows instead.
 
 The table lists the assertions of the primitives, of the host's reset hand-over, of the network
-core and of the two tops.
+core, of the two tops and of the dispatcher of the endpoint core side.
 
 .. list-table::
    :header-rows: 1
@@ -1396,6 +1396,11 @@ core and of the two tops.
      - ``push_refused_in_network_reset``
      - a DESC_PUSH that acts while the network is in reset, or in the first cycle after it, ends
        with ``s_pslverr_o`` high
+   * - ``ctm_ep_core``
+     - ``no_dispatch_after_sign_take``, ``no_dispatch_during_sign_answer``
+     - no command is handed to a unit (shift control, CFG, STATUS, WRAP, SIGN or a dropped entry)
+       in the two cycles after the take of a SIGN or while its completion is offered, so nothing
+       is dispatched from the take until the completion has been written
 
 The interface specification (Memory-fed build, Resets) lets every APB transfer other than
 DESC_PUSH complete normally under NET_SRST, and lets the AXI channels finish their bursts through a
@@ -1475,6 +1480,18 @@ fired on the same copy are listed too.
      - in ``ctm_apb_regs``, ``net_ready_q &&`` taken out of the DESC_PUSH rule
      - ``push_refused_in_network_reset``, and the test's own check of the refusal
      - ``tb_mem_errors``
+   * - ``ctm_ep_core``
+     - ``wrap_busy || sign_busy;`` at the end of ``blocked`` made ``wrap_busy;``, so the dispatcher
+       no longer waits for a running SIGN
+     - ``no_dispatch_after_sign_take``, ``no_dispatch_during_sign_answer``, ``one_response_source``
+       and ``sign_answer_alone``
+     - ``tb_ep_core``, ``tb_ep_sign_stall``
+
+On the ``ctm_ep_core`` copy, ``tb_ep_core`` fired each of the four assertions once and ended at
+its watchdog in test ``wrap_waits`` with ``30 passed, 9 failed``. ``tb_ep_sign_stall`` fired
+``no_dispatch_after_sign_take`` 5 times and ``no_dispatch_during_sign_answer`` 10 times and closed
+with ``15 passed, 0 failed``, because its own checks count only pulses and stalls. Both tests pass
+on the design.
 
 The faults in reset values fire during the power-on reset, between the point at which the harness
 turns the assertions on (Power-on) and the release of the resets inside the block.
@@ -2167,7 +2184,10 @@ running, must carry the lane of that entry that the reference expects (zeros for
 must come with scan enable high. A data entry of a live pattern leaves the queue only with the pulse
 of its last lane or of the pattern's last cycle. The first pulse of a pattern waits until the queue
 holds the pattern's entries or the hold level (QUEUE_DEPTH - 1 entries, or QUEUE_DEPTH / 2 for a
-packed group), unless the hold has timed out.
+packed group), unless the hold has timed out. An UNLOAD of one or more cycles taken while the reference holds a pattern open
+must void the signature, count an abort and discard the pending results, and the reference then
+closes the pattern as aborted. One taken with no pattern open does none of these. A cover property
+reaches such an UNLOAD after the first pulse of a pattern.
 
 The SIGN ownership proof places ``ctm_ep_rsp`` alone, with its queries, core answers, domain state
 and response backpressure as free inputs. The harness numbers each query by its slot in a ring of
@@ -2372,9 +2392,9 @@ Both copies get the same inputs and start in reset. You can run one proof alone,
      - k-induction of depth 3 with a written invariant
      - every output
    * - M074
-     - ``ctm_ep_core``
+     - ``ctm_ep_sign``
      - k-induction of depth 3 with a written invariant
-     - every output
+     - every output, and ``rsp_o`` while ``rsp_valid_o`` is high
    * - M090
      - ``ctm_sequencer``
      - k-induction of depth 3 with a written invariant
@@ -2405,19 +2425,15 @@ differ only while the network side is not yet up and no burst is open, because t
 until then clears the flag. On a shared machine it took 350 s. With the reset value of the
 open-burst flag changed instead, the same miter fails in its base case.
 
-The M074 miter holds the whole core side, with its shift control, compare, MISR, configuration and
-wrapper units. It assumes the same power-up contents in both copies for the flops without a reset
-and for the latches of the two clock gates. Its invariant names every other flop and latch and lets
-the data flag of the SIGN completion differ only while no completion is active, because each
-completion clears the flag as it starts. The core clock is the only clock, so the gated scan and
-wrapper clocks are compared as outputs. Yosys turns the case statement that decodes the head
-command into a ROM, which the SMT model holds as state that the induction step leaves free, so the
-proof script maps ROMs to logic (``memory_map -rom-only``) after ``prep``. Without that step the
-induction failed on two identical copies. The M090 miter assumes the same power-up contents of the
+The M074 miter holds ``ctm_ep_sign`` with its MISR, and every input is free. It assumes the same
+power-up contents in both copies for the flops without a reset. Its invariant names every other
+flop and lets the data flag of the SIGN completion differ only while no completion is active,
+because each completion clears the flag as it starts. The completion word is compared only while
+it is valid, because ``ctm_ep_core`` forwards it only then. The proof takes under a second. The M090 miter assumes the same power-up contents of the
 packet buffer in both copies. Its invariant keeps every flop equal and states that a LAUNCH or SIGN
 never reaches the mask step, which is the only step that loads the branch mask. Each miter was also
 run once on a fault that changes behavior, and both runs failed in the induction step: the M074
-miter with the completion's own clear of the flag set to 1 (line 602), and the M090 miter with the
+miter with the completion's own clear of the flag set to 1 (``ctm_ep_sign.sv`` line 150), and the M090 miter with the
 endpoint selection of UNLOAD inverted (line 235), which took 1236 s.
 
 The table holds 88 rows, 63 of them in control logic. Their tests kill 80 rows, six survive and
@@ -2513,15 +2529,17 @@ with control lines, and 22 of the 24 rows are in control logic. The rows end as 
      - a void event clears the void flag
      - killed by assertion ``void_set_wins`` of the MISR
    * - M072
-     - ``ctm_ep_core.sv`` 505
+     - ``ctm_ep_core.sv`` 436
      - the MISR takes one chain for every load with chains, and none for a count of zero
      - killed by the SIGN answers of ``tb_ep_core`` (13 checks fail)
    * - M073
-     - ``ctm_ep_core.sv`` 522
+     - ``ctm_ep_core.sv`` 456
      - the MISR steps on every sample, including those of compare loads
-     - killed by assertion ``misr_moves_on_sample_or_sign`` of the core side
+     - killed by the SIGN answers and status words of ``tb_ep_core`` (14 of 64 tests fail). Before
+       the split of ``ctm_ep_core`` it was killed by assertion ``misr_moves_on_sample_or_sign``,
+       which now sits in ``ctm_ep_sign`` and sees only the step that it is given
    * - M074
-     - ``ctm_ep_core.sv`` 596
+     - ``ctm_ep_sign.sv`` 144
      - the data flag of the SIGN completion leaves reset set
      - survives, proved equivalent by ``M074.sby``
    * - M075
@@ -2537,15 +2555,15 @@ with control lines, and 22 of the 24 rows are in control logic. The rows end as 
      - the signature counts move in every cycle without a check and never at a check
      - killed by the status words of ``tb_ep_core``
    * - M078
-     - ``ctm_ep_shift.sv`` 278
+     - ``ctm_ep_shift.sv`` 283
      - every pattern start voids the signature
      - killed by the status words of ``tb_ep_core`` (16 checks fail)
    * - M079
-     - ``ctm_ep_shift.sv`` 461
+     - ``ctm_ep_shift.sv`` 465
      - a signature load without chain-valid is still compacted
      - killed by the signature word of a void SIGN answer in ``tb_ep_core``
    * - M080
-     - ``ctm_ep_shift.sv`` 274
+     - ``ctm_ep_shift.sv`` 279
      - a load with response mode off counts as unchecked when chain-valid is clear
      - killed by the status words of ``tb_ep_core`` (42 checks fail)
    * - M081

@@ -601,6 +601,13 @@ module ctm_ep_core
 
   assign unused_inputs = ^{cfg_arg.reserved, cfg_arg.tag};
 
+`ifndef SYNTHESIS
+  logic dispatch;
+
+  // Note every command handed to a unit
+  assign dispatch = shift_valid || cfg_take || status_begin || drop || wrap_valid || sign_take;
+`endif
+
   // Checks
   `CTM_ASSERT_INIT(queue_depth_fits_fill, (QUEUE_DEPTH >= 2) && (QUEUE_DEPTH <= 64))
   `CTM_ASSERT(buffer_in_range, core_clk_i, core_rst_ni, buffer_count_q <= 2'(BUFFER_DEPTH))
@@ -632,6 +639,9 @@ module ctm_ep_core
               sign_take |-> !pipe_busy && !shift_pipe_busy && !misr_step)
   `CTM_ASSERT(no_stall_during_sign, core_clk_i, core_rst_ni, sign_busy |-> !stall)
   `CTM_ASSERT(no_compaction_after_abort, core_clk_i, core_rst_ni, discard |=> !compact_q)
+  `CTM_ASSERT(no_dispatch_after_sign_take, core_clk_i, core_rst_ni,
+              sign_take |=> !dispatch ##1 !dispatch)
+  `CTM_ASSERT(no_dispatch_during_sign_answer, core_clk_i, core_rst_ni, sign_rsp_valid |-> !dispatch)
   `CTM_ASSERT(sign_answer_alone, core_clk_i, core_rst_ni,
               sign_rsp_valid |-> !status_active_q && !unload_active && !wrap_busy)
   `CTM_ASSERT(heartbeat_period, core_clk_i, core_rst_ni, heartbeat_q != $past(heartbeat_q)
