@@ -425,32 +425,63 @@ had only partly left would block the merges of the return path. The buffer holds
 words. The header and source words are rebuilt as they leave, from the stored packet type, sequence
 number and code, with the length taken from the index of the last word.
 
-An unload is sized when it starts. The core side multiplies its cycle count by its chain count in
-two steps of one add each and keeps the bits still to be sent. Each chunk is opened at once with
-its final flag, which is set when 160 bits or fewer remain, and its words are written to the
-response queue as the packer completes them. A chunk's words therefore cross while the chains shift,
-and the network side sends the chunk once it is whole. The packer feeds an 8-word buffer, and an
-unload pulse is issued only while that buffer has room for the words of every pulse in flight plus
-a final partial word. Four queue entries cover the pointer round trip while the network side sends
-the previous chunk.
+The core side is ``ctm_ep_core``. It holds a two-entry command buffer in front of the queue's read
+side, answers status queries from the committed results, and dispatches the head entry in queue
+order to the unit that executes it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - executes
+   * - ``ctm_ep_shift``
+     - pattern starts, shift data, ENDs, aborts, launches and the pulses of unloads
+   * - ``ctm_ep_compare``
+     - compares and the committed results
+   * - ``ctm_ep_sign``
+     - SIGNs, with the MISR (see `Signature register`_)
+   * - ``ctm_ep_unload``
+     - sizing, packing and chunks of unloads
+   * - ``ctm_ep_wrap``
+     - wrapper operations (see `Wrapper controller`_)
+   * - ``ctm_ep_cfg``
+     - writes to the common registers
+
+``ctm_ep_unload`` sizes an unload when the dispatcher hands it the ``CMD_UNLOAD``. It multiplies the
+cycle count by the chain count in two steps of one add each and keeps the bits still to be sent.
+Each chunk is opened at once with its final flag, which is set when 160 bits or fewer remain, and
+its words are written to the response queue as the packer completes them. A chunk's words therefore
+cross while the chains shift, and the network side sends the chunk once it is whole. The packer
+feeds an 8-word buffer, and an unload pulse is issued only while that buffer has room for the words
+of every pulse in flight plus a final partial word. Four queue entries cover the pointer round trip
+while the network side sends the previous chunk.
 
 Signature register
 ------------------
 
-``ctm_ep_misr`` sits in the core domain beside ``ctm_ep_compare`` and takes the same aligned sample
-stream from ``ctm_ep_shift``: the sample of the edge that carries each pulse and the mask bits of
-the same shift cycle. At ``CMD_START`` the shift control marks the load compacted when its mode is a
-signature mode and chain-valid is set, and the core side keeps that flag and the chain count (0 read
-as 1, above 16 as 16) from the start event until the next one. The register steps on every sample
-of a compacted load. A step is one AND of sample, mask and chain decode and one XOR of up to three
-inputs per bit, all from flops, so the input word is not registered.
+``ctm_ep_sign`` holds the MISR (``ctm_ep_misr``) and executes SIGNs. The MISR sits beside
+``ctm_ep_compare`` and takes the same aligned sample stream from ``ctm_ep_shift``: the sample of the
+edge that carries each pulse and the mask bits of the same shift cycle. At ``CMD_START`` the shift
+control marks the load compacted when its mode is a signature mode and chain-valid is set, and
+``ctm_ep_core`` keeps that flag and the chain count (0 read as 1, above 16 as 16) from the start
+event until the next one. The discard event of an abort and a flush clear the flag, in line with the
+samples ahead of them. The register steps on every sample of a compacted load. A step is one AND of
+sample, mask and chain decode and one XOR of up to three inputs per bit, all from flops, so the
+input word is not registered.
 
 The shift control raises ``void_o`` when it dispatches a ``CMD_ABORT`` or a ``CMD_END`` with verdict
-0, during a flush, and when a signature load starts with chain-valid clear. This is the dispatch
-cycle of the command, so the void flag follows command order against a SIGN.
+0, during a flush, when it takes a ``CMD_UNLOAD`` of one or more cycles while a pattern is open, and
+when a signature load starts with chain-valid clear. This is the dispatch cycle of the command, so
+the void flag follows command order against a SIGN.
+
+Such an UNLOAD aborts the open pattern in the cycle that takes it, as a ``CMD_ABORT`` would. The
+abort is counted, the discard event drops the pending results, chain-valid clears, and the pattern
+is marked aborted, so its later shift entries are popped without a pulse and its LAUNCH is skipped.
+The unload starts in the same cycle. An UNLOAD of zero cycles leaves the pattern alone.
 
 A SIGN executes in four steps, and the dispatcher takes no other command from the first step until
-the completion has been written.
+the completion has been written. The assertions ``no_dispatch_after_sign_take`` and
+``no_dispatch_during_sign_answer`` of ``ctm_ep_core`` check this.
 
 .. list-table::
    :header-rows: 1
@@ -475,6 +506,10 @@ the completion has been written.
 Because no command is dispatched during these steps, a commit of compare results never meets a
 merge, and a STATUS or CLEAR behind the SIGN sees its outcome. A SIGN in the middle of a pattern
 therefore delays the next pulse by the pipeline drain and the SIGN steps, without counting a stall.
+The take leaves the buffer empty in the next cycle, because both entries leave a full buffer at
+once, so the dispatcher passes a running SIGN to the shift control as a head entry, as it does a
+running wrapper operation. Otherwise the first pulse slot after the take would count a stall
+although the next shift entry has arrived.
 A flush after the take drops the completion, but the check still counts in the committed results.
 Nothing waits for the dropped completion, because a network reset clears the network side's list of
 SIGNs with the rest of its state, and a loss of domain has already unbound them there, so they are
