@@ -687,7 +687,7 @@ class ctm_ref_model;
         s.chain_valid = 1;
         s.state = PatIdle;
         s.captured_pulses = 0;
-        if (s.stimulus_ok && s.chain_known && holds_stimulus(s) && patterns.has(
+        if (s.stimulus_ok && s.chain_known && patterns.has(
                 s.chains, s.tile_length, s.pattern, pulses
             )) begin
           for (int c = 0; c < s.tile_chains; c++) begin
@@ -696,9 +696,6 @@ class ctm_ref_model;
           if (s.fault_en) s.chain[s.fault_chain][s.fault_flop] = s.fault_value;
           else s.captured_pulses = pulses;
         end else begin
-          if (s.stimulus_ok && s.chain_known && !holds_stimulus(s)) begin
-            hit("capture of a stimulus moved by an unload");
-          end
           s.chain_known = 0;
         end
       end
@@ -730,15 +727,6 @@ class ctm_ref_model;
     endcase
   endfunction
 
-  // An unload inside the pattern moves its stimulus along the chains, and the patterns hold no
-  // response for what the chains then capture
-  function bit holds_stimulus(ctm_ep_model s);
-    for (int c = 0; c < s.chains; c++) begin
-      for (int f = 0; f < s.tile_length; f++) if (s.chain[c][f] != s.loaded[c][f]) return 0;
-    end
-    return 1;
-  endfunction
-
   // Capture that validates nothing and counts no abort
   function void blind_capture(ctm_ep_model s, string cause);
     s.launches++;
@@ -767,9 +755,12 @@ class ctm_ref_model;
     // Shift nothing and answer nothing for zero cycles
     if (cycles == 0) return;
 
-    // Run at once inside an open pattern, which stays open with its void flag, and whose later
-    // cycles compare or compact what the unload leaves in the chains
-    if (s.is_open()) hit("unload inside an open pattern");
+    // Abort an open pattern first, as a discarded packet does. The group's further data and its
+    // LAUNCH are then skipped, so the chains keep what the unload leaves in them.
+    if (s.is_open()) begin
+      hit("unload inside an open pattern");
+      abort(e);
+    end
     rsp = new(RspUnload, e, $sformatf("UNLOAD_DATA of endpoint %0d", e));
     value = 0;
     mask = 0;
