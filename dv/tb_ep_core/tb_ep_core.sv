@@ -276,7 +276,7 @@ module tb_ep_core;
       error($sformatf("pulses %0d cycles apart with divider %0d", gap, expected.divider));
     end
     if (!expected.unload && (expected.index > 0) && (expected.load == last_pulse_load) &&
-        !expected.wrap_gap) begin
+        !expected.wrap_gap && !expected.sign_gap) begin
       if (expected.plain_gap) begin
         if (gap % expected.divider != 0) begin
           error($sformatf("gap %0d off the divider %0d grid", gap, expected.divider));

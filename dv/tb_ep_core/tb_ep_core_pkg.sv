@@ -36,6 +36,7 @@ package tb_ep_core_pkg;
     int               hold_level;
     int               start_entry;
     bit               wrap_gap;
+    bit               sign_gap;
     int               wrcks_before;
   } pulse_t;
 
@@ -241,6 +242,7 @@ package tb_ep_core_pkg;
     int                       captures;
     bit                       wrstn_high;
     bit                       after_wrap;
+    bit                       after_sign;
     wrck_exp_t                wrcks               [$];
     item_t                    wrap_items          [$];
     word_t                    wrap_words          [$];
@@ -288,6 +290,7 @@ package tb_ep_core_pkg;
       dr = '0;
       wrstn_high = 0;
       after_wrap = 0;
+      after_sign = 0;
       wrcks.delete();
       wrap_items.delete();
       wrap_words.delete();
@@ -361,6 +364,7 @@ package tb_ep_core_pkg;
       stream.push_back(item);
       serial++;
       if ((kind != CMD_SHIFT) && (kind != CMD_PACK)) plain_gap = 0;
+      if (!(kind inside {CMD_SHIFT, CMD_PACK, CMD_SIGN, CMD_SEXPECT})) after_sign = 0;
     endfunction
 
     // Every abort event voids the interval, also with no pattern open
@@ -506,8 +510,10 @@ package tb_ep_core_pkg;
       pulse.hold_level = first_pulse ? hold_entries(length, chains) : -1;
       pulse.start_entry = start_entry;
       pulse.wrap_gap = after_wrap && (delay == 0);
+      pulse.sign_gap = after_sign && (delay == 0);
       pulse.wrcks_before = built_wrcks;
       after_wrap = 0;
+      after_sign = 0;
       pulses.push_back(pulse);
       built_pulses++;
       first_pulse = 0;
@@ -629,6 +635,10 @@ package tb_ep_core_pkg;
       expected_arg.expected = match ? misr : misr ^ (32'd1 << $urandom_range(31));
       push(CMD_SIGN, CMD_ARG_W'(arg), delay);
       push(CMD_SEXPECT, CMD_ARG_W'(expected_arg), expect_delay);
+
+      // The next shift cycle is queued before the SIGN completes unless an entry comes late, so
+      // the pulse slots that the SIGN takes count no stall
+      after_sign = (delay == 0) && (expect_delay == 0);
 
       if (void_flag) code = SIGN_VOID;
       else if (!check_flag) code = SIGN_UNCHECKED;
