@@ -71,6 +71,10 @@ class ep_model;
   int aborts;
   int unchecked;
 
+  // Set by a phase whose patterns are all queued ahead of their pulses, after a CLEAR, so that
+  // every status answer must report no stall
+  bit stalls_checked;
+
   // Wrapper state and WRAP packets
   logic [3:0] wir;
   logic [WRAP_DR_LEN-1:0] dr;
@@ -132,6 +136,7 @@ class ep_model;
     skip = 0;
     aborts = 0;
     unchecked = 0;
+    stalls_checked = 0;
     // Every reset and flush sets the void flag and leaves the register at a count of cycles that
     // the model cannot know
     misr = '0;
@@ -310,6 +315,7 @@ class ep_model;
       rsp.words[5] = word_t'(word3);
       rsp.care[5] = '1;
     end
+    if (from_core && stalls_checked) rsp.care[4] = 32'hFFFF_0000;
     return rsp;
   endfunction
 
@@ -730,6 +736,10 @@ class ep_model;
           unload.divider = (shape.divider == 0) ? 8'd1 : shape.divider;
           emit(CMD_UNLOAD, CMD_ARG_W'(unload));
           if (up) unload_rsp(hdr.arg);
+
+          // An unload of one or more cycles aborts an open pattern on the core side. The network
+          // side cannot see that, so it goes on slicing the rest of the pattern into the queue.
+          if (up && hdr.arg != 0 && open) abort_pattern();
           if (up && hdr.arg != 0) chain_valid = 0;
         end
       end

@@ -1374,10 +1374,13 @@ module tb_endpoint;
     int pushed_before = signs_pushed;
     $display("[%0d] SIGN behind a full command queue", cycle);
     set_group_mode(1'b1, 4'd4, 16, MODE_SIGN, 64, 40, "sign queue");
+    cfg(REG_CLEAR, 32'd0, 1, "sign queue: clear");
+    model.stalls_checked = 1;
     for (int i = 0; i < 40; i++) stream.push_back($urandom());
     one_free_waits = 0;
     send_shift(1, 0, 4'd4, 1, 16'h4401, stream, 1);
     for (int i = 0; i < 3; i++) send_sign(16'h0010, 1'b0, 1'b0, 16'h4410 + 16'(i), $urandom());
+    send_status(8'h44);
     wait_quiet("sign queue");
     $display("[%0d] %0d SIGNs pushed, %0d cycles waited with one entry free", cycle,
              signs_pushed - pushed_before, one_free_waits);
@@ -1387,6 +1390,8 @@ module tb_endpoint;
     // Let the slow pattern drain before the next phase
     while (dut.core_cmd_fill != 0) @(posedge net_clk);
     repeat (200) @(posedge net_clk);
+    wait_responses("sign queue");
+    model.stalls_checked = 0;
   endtask
 
   // Owned SIGNs to a down domain, the missed check count and CLEAR while down and up
@@ -1553,6 +1558,8 @@ module tb_endpoint;
     word_t stream[$];
     $display("[%0d] signature intervals", cycle);
     set_group_mode(1'b1, 4'd11, 3, MODE_SIGN, 1, 4, "intervals");
+    cfg(REG_CLEAR, 32'd0, 1, "intervals: clear");
+    model.stalls_checked = 1;
     send_sign(own_mask, 1'b0, 1'b1, 16'h5101, $urandom());
     expect_sign_code(SIGN_VOID, "intervals: first SIGN after the shape write");
     sign_pattern(4'd11, 1, 16'h5001);
@@ -1583,6 +1590,7 @@ module tb_endpoint;
     send_abort();
     send_sign(own_mask, 1'b1, 1'b1, 16'h5108, model.misr);
     expect_sign_code(SIGN_VOID, "intervals: abort inside the interval");
+    send_status(8'h50);
     wait_quiet("intervals: aborts");
     wait_responses("intervals: aborts");
 
@@ -1607,6 +1615,7 @@ module tb_endpoint;
     send_status(8'h51);
     wait_quiet("intervals: unmasked");
     wait_responses("intervals: unmasked");
+    model.stalls_checked = 0;
   endtask
 
   // A pattern start while the group's last pattern is still open, inside an interval
@@ -1615,6 +1624,8 @@ module tb_endpoint;
     word_t stream[$];
     $display("[%0d] pattern start with the last pattern open", cycle);
     set_group_mode(1'b1, 4'd9, 5, MODE_SIGN, 2, 6, "open start");
+    cfg(REG_CLEAR, 32'd0, 1, "open start: clear");
+    model.stalls_checked = 1;
     sign_pattern(4'd9, 2, 16'h5201);
     send_sign(own_mask, 1'b0, 1'b0, 16'h5301, $urandom());
 
@@ -1634,8 +1645,10 @@ module tb_endpoint;
     sign_pattern(4'd9, 2, 16'h5204);
     send_sign(own_mask, 1'b1, 1'b1, 16'h5304, model.misr);
     expect_sign_code(SIGN_PASS, "open start: load after the launch of the later pattern");
+    send_status(8'h52);
     wait_quiet("open start");
     wait_responses("open start");
+    model.stalls_checked = 0;
   endtask
 
   // Owned SIGNs of every flag combination held behind a full command queue
@@ -1647,6 +1660,8 @@ module tb_endpoint;
     int missed_before;
     $display("[%0d] owned SIGNs behind a full command queue", cycle);
     set_group_mode(1'b1, 4'd4, 16, MODE_SIGN, 64, 40, "owned sign queue");
+    cfg(REG_CLEAR, 32'd0, 1, "owned sign queue: clear");
+    model.stalls_checked = 1;
     wait_quiet("owned sign queue setup");
     wait_responses("owned sign queue setup");
     answers_before = sign_answers;
@@ -1693,6 +1708,66 @@ module tb_endpoint;
     check(status_missed_seen == model.missed_checks, $sformatf(
           "owned sign queue: STATUS reports %0d missed checks, model %0d", status_missed_seen,
           model.missed_checks));
+    model.stalls_checked = 0;
+  endtask
+
+  // A SIGN between the two packets of a pattern that is queued before its first pulse. The data
+  // behind the SIGN has arrived, so no stall may be counted at any divider.
+  task automatic phase_sign_stall();
+    logic [15:0] own_mask = 16'h2000;
+    int dividers[5] = '{1, 2, 4, 6, 8};
+    word_t stream[$];
+    string what;
+    $display("[%0d] SIGN in the middle of a queued pattern", cycle);
+    foreach (dividers[d]) begin
+      what = $sformatf("sign stall at divider %0d", dividers[d]);
+      set_group_mode(1'b1, 4'd13, 16, MODE_SIGN, dividers[d], 20, what);
+      cfg(REG_CLEAR, 32'd0, 1, {what, ": clear"});
+      model.stalls_checked = 1;
+      sign_pattern(4'd13, 20, 16'h5400 + 16'(d));
+      send_sign(own_mask, 1'b0, 1'b0, 16'h5500 + 16'(d), $urandom());
+
+      // Send the pattern in two packets of ten cycles with a SIGN between them
+      stream.delete();
+      for (int i = 0; i < 10; i++) stream.push_back($urandom());
+      send_shift(1, 0, 4'd13, 1, 16'h5410 + 16'(d), stream, 1);
+      send_sign(own_mask, 1'b1, 1'b1, 16'h5510 + 16'(d), model.misr);
+      expect_sign_code(SIGN_PASS, {what, ": first half of the pattern"});
+      stream.delete();
+      for (int i = 0; i < 10; i++) stream.push_back($urandom());
+      send_shift(1, 0, 4'd13, 0, 16'h5410 + 16'(d), stream, 1);
+      send_launch(own_mask, 2'd1);
+      send_sign(own_mask, 1'b1, 1'b1, 16'h5520 + 16'(d), model.misr);
+      expect_sign_code(SIGN_PASS, {what, ": second half of the pattern"});
+      send_status(8'h54);
+      wait_quiet(what);
+      wait_responses(what);
+    end
+
+    // An UNLOAD between the two packets aborts the pattern, which then voids two checks
+    what = "unload inside an open pattern";
+    stream.delete();
+    for (int i = 0; i < 10; i++) stream.push_back($urandom());
+    send_shift(1, 0, 4'd13, 1, 16'h5430, stream, 1);
+    send_unload(5);
+    check(model.counts_known && model.aborts == 1 && !model.open, {what, ": model aborts"});
+    send_status(8'h55);
+    stream.delete();
+    for (int i = 0; i < 10; i++) stream.push_back($urandom());
+    send_shift(1, 0, 4'd13, 0, 16'h5430, stream, 1);
+    send_launch(own_mask, 2'd1);
+    send_sign(own_mask, 1'b1, 1'b1, 16'h5530, model.misr);
+    expect_sign_code(SIGN_VOID, {what, ": check of the aborted pattern"});
+    sign_pattern(4'd13, 20, 16'h5431);
+    send_sign(own_mask, 1'b1, 1'b1, 16'h5531, model.misr);
+    expect_sign_code(SIGN_VOID, {what, ": check of the load after the skipped LAUNCH"});
+    sign_pattern(4'd13, 20, 16'h5432);
+    send_sign(own_mask, 1'b1, 1'b1, 16'h5532, model.misr);
+    expect_sign_code(SIGN_PASS, {what, ": next check"});
+    send_status(8'h56);
+    wait_quiet(what);
+    wait_responses(what);
+    model.stalls_checked = 0;
   endtask
 
   initial begin
@@ -1733,6 +1808,7 @@ module tb_endpoint;
     random_patterns(60, "random signatures", 1);
     phase_sign_open_start();
     phase_sign_owned_queue();
+    phase_sign_stall();
     $display("[%0d] %0d SIGN_RSP answers, %0d with the code and %0d with the MISR value checked",
              cycle, sign_answers, sign_codes_checked, sign_values_checked);
     $display("[%0d] %0d commands and %0d responses checked", cycle, commands_seen, responses_seen);
