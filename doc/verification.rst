@@ -512,7 +512,14 @@ Testbenches
        alone) wait behind two slow loads at a divider of 64, and each must be held first by a full
        queue and then with one entry free. The phase fails unless the three SIGNs with REPORT are
        answered once each with the code of the unit model (void, pass and not checked), no missed
-       check is counted and the next STATUS reports the failed check
+       check is counted and the next STATUS reports the failed check. Each SIGN phase starts with a
+       CLEAR, and its status answers must report no stall, because its patterns are queued ahead
+       of their pulses. A final phase sends a SIGN between the two packets of a 20-cycle pattern
+       of 16 chains in signature mode at dividers 1, 2, 4, 6 and 8, where no stall may be counted
+       and both checks must pass. Then an UNLOAD of 5 cycles between the two packets must abort
+       the pattern (one abort, no pattern open and chain-valid clear in the next status answer),
+       the check of that pattern and of the next load must be void and the check after them
+       must pass
    * - ``tb_ep_core``
      - unit
      - chains of length 1 to 3, dividers 1, 2 and 5, stalls, the first-pulse hold (also across a
@@ -530,7 +537,10 @@ Testbenches
        without a pattern open, a bad END with and without a pattern open, a signature load that
        starts with chain-valid clear, a flush that meets an executing SIGN or one still queued and
        a core reset, SIGN against CLEAR, the 8-bit counts saturating after 260 failing and 260 void
-       checks, and six rounds of random loads in every mode with SIGNs between and inside patterns
+       checks, and six rounds of random loads in every mode with SIGNs between and inside patterns.
+       The stall count of each status answer is checked against the stalls of the unit model. A
+       gap on the divider grid counts exactly its empty slots, and a SIGN in mid-pattern whose two
+       entries and the next shift entry arrive without delay adds none. Other gaps give a range
    * - ``tb_ep_sign_stall``
      - unit
      - ``ctm_ep_core`` with a pattern of 20 shift cycles of 16 chains, every entry queued before its
@@ -658,14 +668,15 @@ Testbenches
        SIGN with aux set. Groups 8 and 15, 16-bit signature ids, and SIGN answers queued while the
        tester clock pauses. Last, an UNLOAD of one tile and one core in the middle of a load, in
        compare mode with fewer cycles than the response left in the chains, in signature mode with
-       more, and in signature unmasked mode with more cycles than the chain holds. A status query
-       while the pattern is open must show it open with chain-valid clear and the void flag clear.
-       The UNLOAD_DATA, the failing bits of the rest of the load, the failing checks and the
-       chain-valid set by its LAUNCH must match the model, and the other endpoints must pass. The
-       next load must be compared or compacted, not counted as unchecked, and its check must not be
-       void. The patterns hold no response for the moved stimulus that those two endpoints then
-       capture, so the model takes a pass or a fail for that check and leaves the failing bits of
-       that load open
+       more, and in signature unmasked mode with more cycles than the chain holds. The UNLOAD must
+       abort the pattern, so a status query right after it shows one abort, no pattern open,
+       chain-valid clear and the void flag set. The rest of the load and its LAUNCH are skipped,
+       which the scan pulse and capture counts check. In compare mode a capture fault gives one
+       failing bit in the first packet, and the fail count must stay at that bit. The check of the
+       aborted pattern is void in all three modes, the next load counts as unchecked and its check
+       is void in the signature modes, and the check after that passes. UNLOADs of zero cycles to
+       two other endpoints inside the same pattern must abort nothing, and a tile with a capture
+       fault in the signature unmasked interval must fail beside the two void checks
    * - ``tb_top_bcast``
      - 2 x 3
      - five domains written with 'h26e one at a time and with 'h34d in one broadcast, both times
@@ -2935,13 +2946,39 @@ because no port shows that the SIGN is still queued when the write lands. The CF
 the tester right behind the SIGN, while the 24 shift cycles ahead of it take 3.84 us with the
 5 ns core clock of the harness.
 
-With ``unload_open.tam`` added and the reference model changed to predict no capture once an
-unload has moved a pattern's stimulus, ``tb_top_sign_meet`` was run the same way on the RTL of
-commit 372d645. It closed with ``2623 passed, 0 failed`` on seeds 1, 2 and 3, so the design gave
-the outcome of the interface specification (Unload) for an UNLOAD in the middle of a load in all
-three response modes. On the same simulator ``tb_top_sign_smoke`` closed with
-``167 passed, 0 failed``, ``tb_top_sign_void`` with ``574 passed, 0 failed`` and
-``tb_top_errors`` with ``727 passed, 0 failed`` on seed 1, and ``tb_top_hunt_signature`` closed with
-``2039 passed, 0 failed`` on seeds 1 and 2. The changed environment passed Verilator ``-Wall`` on
-``tb_top_smoke`` as ``make lint-tb-small`` runs it. Neither hunt run sent an UNLOAD inside an
-open pattern.
+The reference model now aborts an open pattern at an UNLOAD of one or more cycles, as the
+interface specification (Unload) gives it, and ``unload_open.tam`` checks that outcome in the three
+response modes. ``tb_ep_core`` checks the exact stall count around a SIGN in mid-pattern, and
+``tb_endpoint`` checks the stall count in its SIGN phases. These three tests were run alone with
+``scripts/run_test.sh`` and ``CTM_COVERAGE=0``, one build at a time. On the RTL of commit 20de1a2,
+which has neither endpoint fix, they fail in the two known ways, and nowhere else.
+
+.. list-table::
+   :header-rows: 1
+
+   * - testbench
+     - RTL of 20de1a2, seed 1
+     - with the fixes of 4584265 and e9f12cc, seeds 1, 2 and 3
+   * - ``tb_ep_core``
+     - ``61 passed, 3 failed``: one stall too many per SIGN in mid-pattern in three rounds of
+       ``random_signs``
+     - ``64 passed, 0 failed`` on each seed
+   * - ``tb_endpoint``
+     - ``20330 passed, 9 failed``: one stall after the SIGN between two packets at dividers 1,
+       2, 4 and 6 and in ``signature intervals``, and the UNLOAD inside an open pattern neither
+       aborts it nor voids its checks
+     - ``20339 passed``, ``17955 passed`` and ``16878 passed``, each with 0 failed
+   * - ``tb_top_sign_meet``
+     - ``2665 passed, 96 failed``: every failure is at an endpoint that unloads inside an open
+       pattern, whose pattern stays open, whose rest of the load is compared or compacted and
+       whose LAUNCH captures
+     - ``2761 passed, 0 failed`` on each seed
+
+With both fixes, the other tests that use the reference model were run on seed 1 in the same way:
+``tb_top_sign_smoke`` closed with ``167 passed, 0 failed``, ``tb_top_sign_void`` with
+``574 passed, 0 failed``, ``tb_top_sign_queue`` with ``306 passed, 0 failed``,
+``tb_top_sign_resets`` with ``613 passed, 0 failed``, ``tb_top_unload_pause`` with
+``1738 passed, 0 failed``, ``tb_top_shift`` with ``241 passed, 0 failed``, ``tb_top_smoke`` with
+``230 passed, 0 failed`` and ``tb_mem_sign`` with ``773 passed, 0 failed``. None of them sends an
+UNLOAD inside an open pattern, so the model change does not reach them. Neither ``make test``
+nor ``.ci/run`` nor a hunt was run with these changes, and no test was run with coverage on.
