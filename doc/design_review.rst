@@ -10,8 +10,9 @@ reading of the RTL against the specification, the full-size target run and the m
 Rows 29 to 53 were found in the sign-off work on known weaknesses, in the design and its tests.
 Rows from 54 on come from the review of signature compaction, held before its design work by a
 reviewer who had only the requirements, the plan and the interface specification of the block as
-built. Rows from 59 on come from a review of the signature compaction RTL against the interface
+built. Rows 59 and 60 come from a review of the signature compaction RTL against the interface
 specification and the Microarchitecture document, during the release sign-off, with the RTL frozen.
+Rows 61 and 62 come from the known weaknesses of release 1.1.
 The last column names the test or run that was written to cover the case.
 
 .. list-table::
@@ -588,10 +589,13 @@ The last column names the test or run that was written to cover the case.
        slot of the open pattern, and the shift control counts a stall because it sees no head
        entry, although the data has arrived. The stall count is one too high for every such SIGN.
      - minor
-     - None, because the RTL is frozen for the release. The fault is listed in the known issues,
-       with a fix that treats the SIGN execution like a running wrapper operation in the head
-       valid of the shift control.
-     - ``tb_ep_sign_stall`` (fails at dividers 1, 2, 4 and 6)
+     - None in release 1.1, whose RTL was frozen. Release 1.1.1 fixes it: the shift control
+       counts a running SIGN as a head entry, as it counts a running wrapper operation, so the slot
+       after the take counts no stall.
+     - ``tb_ep_sign_stall`` (failed at dividers 1, 2, 4 and 6 in release 1.1, passes at 1, 2, 4,
+       6 and 8), ``tb_ep_core`` (the exact stall count around a SIGN in mid-pattern),
+       ``tb_endpoint`` (a SIGN between two packets of a queued pattern at dividers 1, 2, 4, 6 and
+       8)
    * - 60
      - An UNLOAD reaches an endpoint in the middle of a load in a signature mode. It clears
        chain-valid but leaves the pattern open, and the rest of the load is still compacted, now
@@ -599,10 +603,29 @@ The last column names the test or run that was written to cover the case.
        Nothing sets the void flag, so the check of the interval fails on a good core instead of
        being void.
      - minor
-     - None in the design. An UNLOAD inside an open pattern disturbs the pattern's stimulus as well,
-       so no verdict of that load or the next one means anything. The interface specification
-       (Unload, Where requests meet) now gives the outcome and says to send an UNLOAD only between a
-       LAUNCH and the group's next pattern start.
+     - None in release 1.1, whose RTL was frozen. Release 1.1.1 fixes it: an UNLOAD of one or
+       more cycles that reaches an endpoint while a pattern is open aborts that pattern first. The
+       abort is counted, chain-valid clears, the void flag is set and the group's further data and
+       LAUNCH are skipped until its next pattern start (interface specification, Unload).
      - ``tb_top_sign_meet`` (an UNLOAD in the middle of a load in compare, signature and signature
-       unmasked mode, each followed by the rest of the pattern, its LAUNCH, the next load, SIGNs
-       with CHECK and REPORT and a status query)
+       unmasked mode, with the abort, void, unchecked, fail, pulse and capture counts of the model,
+       and UNLOADs of zero cycles that abort nothing), ``tb_endpoint``
+   * - 61
+     - A core reset asserts at the network edge that takes the header of the completion of a SIGN
+       with CHECK set and REPORT clear. The torn word reads as that header, the response unit
+       retires the SIGN as it takes it, and the SIGN ends with neither a verdict nor a missed
+       check. A tile that is reset between its final SIGN and its final STATUS can then pass.
+     - serious
+     - Fixed in release 1.1.1. The completion retires its SIGN only if the domain is still up two
+       network cycles after its last word, as every response built from core words does.
+       Otherwise the SIGN is retired with a missed check.
+     - ``tb_ep_sign_reset`` (a core reset at every core cycle around the completion, 13 failures
+       on the release 1.1 unit), the ``ep_sign`` proof of ``make formal`` with torn completion
+       words
+   * - 62
+     - The assertions of ``ctm_ep_rsp`` on the header words that it takes fire on a word torn by a
+       core reset, which the unit then drops correctly.
+     - minor
+     - Fixed in release 1.1.1. Each assertion allows a header that breaks its rule only when the
+       domain is down two network cycles later.
+     - ``tb_fv_ep_sign`` (torn words of every type and tag)

@@ -15,9 +15,6 @@ form ``:tb_name: reason`` are read by ``make test``.
    the first read beat 500 cycles after its request (Targets not met).
 :tb_axi_rate: the same measurement on the reader alone misses one word per cycle in the same way
    (Targets not met).
-:tb_ep_sign_stall: a SIGN in the middle of a pattern counts one stall at dividers 1, 2, 4 and 6,
-   although every shift entry of the pattern is queued (Weaknesses, stall counted after a SIGN in
-   mid-pattern).
 
 Targets not met
 ---------------
@@ -53,10 +50,8 @@ measurement that moves in steps of 2 network cycles, and the measured figure is 
 Features not built or not passing
 ---------------------------------
 
-Every feature of the interface specification is built, signature compaction included. Release 1.1
-has been through the sign-off runs that the README's Release status gives. Two faults of signature
-compaction are not fixed in it (Weaknesses, stall counted after a SIGN in mid-pattern, and UNLOAD
-inside an open pattern).
+Every feature of the interface specification is built, signature compaction included. The
+README's Release status gives the release and its sign-off runs.
 
 Weaknesses
 ----------
@@ -72,70 +67,35 @@ Weaknesses
        therefore leaves at least six core cycles without a pulse, more while the response queue is
        full. The stall target of the interface specification is measured without SIGNs inside
        patterns.
-   * - stall counted after a SIGN in mid-pattern
-     - the take of a SIGN pops both of its entries from the two-entry command buffer of
-       ``ctm_ep_core`` at once (``consume_pair``), and the buffer takes no entry in that cycle
-       because it is full, so it is empty in the next core cycle. ``ctm_ep_shift`` counts a stall at
-       a pulse slot where ``head_valid_i`` is low, and ``head_valid_i`` covers a running wrapper
-       operation but not ``sign_busy``. The take waits for the shift and compare pipelines to drain,
-       so at dividers up to 6 the cycle after it is a pulse slot, and one stall is counted although
-       the next shift entry is already in the queue. ``tb_ep_sign_stall`` finds one such stall at
-       dividers 1, 2, 4 and 6 and none at 8, and none for a STATUS in the same place, whose take
-       leaves an entry in the buffer. The interface specification (Scan shifting) counts a stall
-       only where the data has not arrived, so the stall count of a core with SIGNs inside its
-       patterns is one too high per SIGN. The unit model of ``tb_ep_core`` accepts a range of stalls
-       around such a SIGN and ``tb_endpoint`` does not check the stall count, so both pass. A fix,
-       such as treating ``sign_busy`` like a running wrapper operation in ``head_valid_i``, is not
-       made because the RTL is frozen for the release.
-   * - UNLOAD inside an open pattern
-     - ``ctm_ep_shift`` accepts an UNLOAD in the middle of a load. The unload clears chain-valid but
-       leaves the pattern open, and ``compact_q`` of ``ctm_ep_core`` stays set from the pattern
-       start, so the rest of the load compares, or steps the MISR with, scan-out that the unload
-       replaced, and nothing sets the void flag. The check of that interval fails on a good core,
-       and a load in compare mode counts failing bits. The interface specification (Unload) now
-       gives this outcome and says to send an UNLOAD only between a LAUNCH and the group's next
-       pattern start, because the unload also disturbs the pattern's stimulus. Aborting the pattern
-       and setting the void flag would report such a program better. ``tb_top_sign_meet``
-       (``unload_open.tam``) sends one in the middle of a load in each of the three response modes,
-       and the design gave the outcome of the specification on seeds 1, 2 and 3. The patterns hold
-       no response for the moved stimulus that the LAUNCH captures, so the test checks the next
-       load only for being compared or compacted and for a check that is not void, and not for its
-       failing bits.
-   * - formatting and assertions of the signature RTL
-     - ``verible-verilog-format`` with its default options would rewrite 14 lines of
-       ``ctm_ep_misr.sv``, 18 of ``ctm_ep_core.sv`` (2 before signature compaction) and 11 of
-       ``ctm_sequencer.sv`` (6 before), mostly the port list of ``ctm_ep_misr`` and wrapped
-       assertions, while ``ctm_ep_compare.sv``, ``ctm_ep_slicer.sv``, ``ctm_ep_net.sv`` and ``ctm_ep_rsp.sv`` are
-       unchanged by it. ``ctm_ep_shift.sv`` differed from it before signature compaction as well. No
-       assertion states that the dispatcher of ``ctm_ep_core`` takes no command from the take of a
-       SIGN until its completion has been written, which the Microarchitecture document (Signature
-       register) relies on. The RTL is frozen for the release, so neither is changed.
    * - signature tests
      - no proof covers the MISR or SIGN execution on the core side. ``tb_misr`` tests the MISR
        against its own model, and ``tb_ep_core``, ``tb_endpoint`` and the top-level signature tests
        check every verdict against a model. The top-level signature tests run on the CI fabric
        (four tiles and two cores), apart from the signature run of ``tb_top_targets`` (signature
        mode at full size). The mutant table holds 24 rows on the
-       signature logic.
+       signature logic, and 10 more on the endpoint lines changed for release 1.1.1. The assertion
+       ``misr_moves_on_sample_or_sign`` sits in ``ctm_ep_sign`` and sees only the step that it is
+       given, so mutant M073 is killed by the SIGN answers of ``tb_ep_core`` rather than by an
+       assertion. The dispatcher assertions of ``ctm_ep_core`` rest on the busy flag of
+       ``ctm_ep_sign``, so they would not catch a busy flag that ends too early.
    * - environment of the SIGN ownership proof
      - the proof has no WRAP queries and offers no core word while the domain is down. After a
        heartbeat time-out the core side's response queue can still hold words until the flush
        clears it, and those cycles are not covered. The harness reads the unit's missed check
        pulse, query queue, assembly state and send flags by name, and the assembly states by their
-       encoding, so a renamed signal or a reordered state makes the proof fail until the harness is
-       updated.
-   * - completion taken at a core reset
-     - ``ctm_ep_rsp`` retires a SIGN without REPORT as soon as it takes the header word of its
-       completion, with no check one edge later as for the answers that it sends. If a core reset
-       tears the word taken at its edge into such a header, the SIGN counts neither a verdict nor a
-       missed check. The SIGN ownership proof counts such a word as a completion.
-   * - response assembly checks and torn words
-     - the assertions of ``ctm_ep_rsp`` on the header words that it takes (``status_tag_matches``,
-       ``wrap_chunk_owned``, ``status_answer_owned``, ``sign_answer_owned`` and ``wrap_final_pops``)
-       expect every header to be framed and tagged as the answer of the queue head. A torn word of
-       another form fires them, although the unit then drops what it took, as ``wrap_final_pops``
-       did in a run of ``tb_fv_ep_sign`` with random torn words. ``tb_fv_ep_sign`` keeps the type and
-       tag of its torn words for this reason.
+       encoding. It also counts a completion without REPORT by the unit's own rule (the domain is
+       still up two cycles after the last word). A renamed signal, a reordered state or a change
+       to the timing of that rule makes the proof fail until the harness is updated.
+   * - missed check at a clean completion
+     - ``ctm_ep_rsp`` counts a missed check for the completion of a SIGN that was taken whole less
+       than one network cycle before a core reset, as it does for a torn one, because it cannot
+       tell the two apart. The reset clears that SIGN's verdict, so the SIGN still ends in exactly
+       one outcome. ``tb_ep_sign_reset`` forces torn words into the unit's inputs, because a
+       simulation without delays cannot tear them.
+   * - failed checks in the drawn hunt programs
+     - the drawn programs of the four ``tb_top_hunt`` folders reach a failed signature check twice
+       and a SIGN_RSP with code 1 once, on their ``make test`` seeds. A change to the signature
+       draws can leave either cover point unhit.
    * - hold slack on ports before layout
      - ``make timing`` and ``make synth`` report negative hold slack on ports, because the
        constraints give the ports a hold window of 83 ps against the ideal clock, which the flops
@@ -353,10 +313,9 @@ Weaknesses
    * - expected signatures of the ATE compiler
      - the compiler enters a group's load only when the group launched a pattern before it, and
        does not follow aborts, unloads or domain losses. The check of an interval with an abort, a
-       domain loss or an unload between patterns is void in the model and in the design, so the
-       expected value sent with it has no effect. An unload inside an open pattern makes the check
-       fail instead (UNLOAD inside an open pattern). The compiler does not warn when a program
-       checks an interval that cannot pass.
+       domain loss or an unload is void in the model and in the design, so the expected value sent
+       with it has no effect. The compiler does not warn when a program checks an interval that
+       cannot pass.
    * - one MISR function
      - the ATE compiler and the reference model step the signature with the same function, which
        only the worked example of the interface specification checks at the start of each test. The

@@ -2785,6 +2785,22 @@ objects, which is six minutes at two rows at a time, and 163 s once it does. The
 53 to 73 s and the M090 proof 213 to 259 s. Both start ahead of the other rows, as the earlier
 proofs do, and M045 remains the longest of them.
 
+The rows M093 to M102 were drawn on the endpoint lines that changed for release 1.1.1, since the
+Verible formatting of commit ab6d4e3, two rows per file. The new files ``ctm_ep_unload.sv`` and
+``ctm_ep_sign.sv`` count as changed in every line:
+
+.. code-block:: sh
+
+   for pair in rtl/endpoint/ctm_ep_core.sv=tb_ep_core rtl/endpoint/ctm_ep_shift.sv=tb_ep_core \
+       rtl/endpoint/ctm_ep_sign.sv=tb_ep_core rtl/endpoint/ctm_ep_unload.sv=tb_endpoint \
+       rtl/endpoint/ctm_ep_rsp.sv=tb_endpoint; do
+     scripts/draw_mutants.sh -r ab6d4e3 -n 2 "$pair"
+   done
+
+No changed line of these files carries data that an operator changes, so all ten rows are in
+control logic. ``MUTANT_TABLE`` with these ten rows and ``MUTANT_JOBS=3 scripts/run_mutants.sh``
+closed with ``10 passed, 0 failed``, every row killed by its test.
+
 What was run
 ------------
 

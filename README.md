@@ -124,12 +124,12 @@ and half an hour of CI on two cores), the failing tests and the other known weak
 
 | command | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds and on the wrapper, with the waivers and reasons in `rtl/lint_waivers.vlt` and the Makefile, and Verilator `-Wall` on the testbenches with the waivers in `dv/lint_waivers.vlt`, `tb_top_targets` at full size and `gate_smoke` against a stand-in for its netlist |
+| `make lint` | Verilator `-Wall` and slang on both builds and on the wrapper, with the waivers and reasons in `rtl/lint_waivers.vlt` and the Makefile, Verilator `-Wall` on the testbenches with the waivers in `dv/lint_waivers.vlt`, `tb_top_targets` at full size and `gate_smoke` against a stand-in for its netlist, and a check that every file of `rtl/` is as `verible-verilog-format` writes it with its default options |
 | `make test` | every testbench in `dv/tb_*`, closing with `N passed, N failed`. A test listed under Failing tests in the Known issues document is reported and does not fail the run |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets (the memory-fed build with two hops per branch) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy, with the equivalence proofs of `dv/mutants/proofs` for the survivors marked proved |
 | `make targets-full` | `tb_top_targets` with `+full`: the mixed pattern set at full size, again with the tiles in signature mode, and the serial writes, on the seed in `SEED` (1 by default) |
-| `make hunt` | `tb_top_hunt` built once without coverage and run on seeds 1 to 200 in its default configuration and in those of `tb_top_hunt_weighted` and `tb_top_hunt_signature`, `HUNT_JOBS` runs at a time (4 by default), with one log per run in `build/hunt/logs` and every failing run named |
+| `make hunt` | `tb_top_hunt` built once without coverage and run on seeds 1 to 200 in its default configuration and in those of `tb_top_hunt_weighted` and `tb_top_hunt_signature`, `HUNT_JOBS` runs at a time (4 by default), with one log per run in `build/hunt/logs`, every failing run named, and the signature checks of each configuration summed as passed, failed, void, missed and undecided |
 | `make mutants-ci` | the mutants that CI runs, which are every row of `dv/mutants/mutants.tsv` |
 | `make model` | the Murphi models of `model/` (installs the Debian package rumur) |
 | `make synth` | full-size synthesis of the pin-fed build on ASAP7 in three parts, timed at the slow and fast corners (`build/synth/cells.txt`, `build/synth/timing.txt`) |
@@ -140,7 +140,7 @@ and half an hour of CI on two cores), the failing tests and the other known weak
 | `make gate` | `tb_top_smoke` on the synthesized netlist in Verilator, and a reset check of the netlist from unknown state in Icarus |
 
 The test command is `make test`. `.ci/run` installs zlib, ccache, lcov and kyupy,
-checks that Verilator, slang, Yosys and SymbiYosys are on the path, and runs `make lint`, `make elab` with `make misr-distance`, `make formal`, `make mutants-ci` and `make test` side by side,
+checks that Verilator, slang, Yosys, SymbiYosys and Verible are on the path, and runs `make lint`, `make elab` with `make misr-distance`, `make formal`, `make mutants-ci` and `make test` side by side,
 then `make coverage` on the data of the tests, with a log of each in `build/ci/`. The build of
 `tb_top_targets`, the longest single job, starts first at normal priority, and lint, formal and the
 mutants run two nice steps below it, with two parts of lint at a time and four mutants at a time. It fails when any
