@@ -631,7 +631,14 @@ Testbenches
        alone) wait behind two slow loads at a divider of 64, and each must be held first by a full
        queue and then with one entry free. The phase fails unless the three SIGNs with REPORT are
        answered once each with the code of the unit model (void, pass and not checked), no missed
-       check is counted and the next STATUS reports the failed check
+       check is counted and the next STATUS reports the failed check. Each SIGN phase starts with a
+       CLEAR, and its status answers must report no stall, because its patterns are queued ahead
+       of their pulses. A final phase sends a SIGN between the two packets of a 20-cycle pattern
+       of 16 chains in signature mode at dividers 1, 2, 4, 6 and 8, where no stall may be counted
+       and both checks must pass. Then an UNLOAD of 5 cycles between the two packets must abort
+       the pattern (one abort, no pattern open and chain-valid clear in the next status answer),
+       the check of that pattern and of the next load must be void and the check after them
+       must pass
    * - ``tb_ep_core``
      - unit
      - chains of length 1 to 3, dividers 1, 2 and 5, stalls, the first-pulse hold (also across a
@@ -649,7 +656,10 @@ Testbenches
        without a pattern open, a bad END with and without a pattern open, a signature load that
        starts with chain-valid clear, a flush that meets an executing SIGN or one still queued and
        a core reset, SIGN against CLEAR, the 8-bit counts saturating after 260 failing and 260 void
-       checks, and six rounds of random loads in every mode with SIGNs between and inside patterns
+       checks, and six rounds of random loads in every mode with SIGNs between and inside patterns.
+       The stall count of each status answer is checked against the stalls of the unit model. A
+       gap on the divider grid counts exactly its empty slots, and a SIGN in mid-pattern whose two
+       entries and the next shift entry arrive without delay adds none. Other gaps give a range
    * - ``tb_ep_sign_stall``
      - unit
      - ``ctm_ep_core`` with a pattern of 20 shift cycles of 16 chains, every entry queued before its
@@ -657,6 +667,24 @@ Testbenches
        with a SIGN there. Each case fails unless its 20 pulses fire and the stall count of the
        STATUS answers stays as it was. The SIGN cases at dividers 1, 2, 4 and 6 fail, and the one at 8
        passes (Known issues)
+   * - ``tb_ep_sign_reset``
+     - unit
+     - ``ctm_endpoint`` with a SIGN that has CHECK set, REPORT clear and a wrong expected signature,
+       so that every executed check fails, and a status query behind it. Both are queued behind a
+       stopped core clock, so every case has the same core timing once the clock restarts. A core
+       reset asserts at each core cycle from the restart to ten cycles after the core side starts
+       the query's answer, which covers the SIGN waiting in the queue, its take, verdict and completion
+       words and the query behind. A second pass tears the word that the network side takes at the
+       first edge after the reset into the completion's header, or into its last word once the
+       header has been taken. A completion counts as a verdict only if its last word was taken
+       whole more than one network cycle before the reset, and its code must then be fail. Each
+       case fails unless that verdict and the missed checks of the status answers before and
+       after the reset add up to exactly one, and unless the query behind confirms the failing
+       signature or, answered as domain down, reports the missed count. The header is written at
+       core cycle 10 and the query's answer at 13, and the sweep runs to cycle 23. With the
+       ``ctm_ep_rsp`` of release 1.1 in a copy under ``build/``, which retires the SIGN as it takes
+       the header, it closes with ``481 passed, 13 failed``: every torn header from cycle 0 to 11
+       and the plain reset at cycle 11 leave the SIGN with neither a verdict nor a missed check
    * - ``tb_misr``
      - unit
      - ``ctm_ep_misr`` against the testbench's own model of the MISR step, from random initial
@@ -777,14 +805,15 @@ Testbenches
        SIGN with aux set. Groups 8 and 15, 16-bit signature ids, and SIGN answers queued while the
        tester clock pauses. Last, an UNLOAD of one tile and one core in the middle of a load, in
        compare mode with fewer cycles than the response left in the chains, in signature mode with
-       more, and in signature unmasked mode with more cycles than the chain holds. A status query
-       while the pattern is open must show it open with chain-valid clear and the void flag clear.
-       The UNLOAD_DATA, the failing bits of the rest of the load, the failing checks and the
-       chain-valid set by its LAUNCH must match the model, and the other endpoints must pass. The
-       next load must be compared or compacted, not counted as unchecked, and its check must not be
-       void. The patterns hold no response for the moved stimulus that those two endpoints then
-       capture, so the model takes a pass or a fail for that check and leaves the failing bits of
-       that load open
+       more, and in signature unmasked mode with more cycles than the chain holds. The UNLOAD must
+       abort the pattern, so a status query right after it shows one abort, no pattern open,
+       chain-valid clear and the void flag set. The rest of the load and its LAUNCH are skipped,
+       which the scan pulse and capture counts check. In compare mode a capture fault gives one
+       failing bit in the first packet, and the fail count must stay at that bit. The check of the
+       aborted pattern is void in all three modes, the next load counts as unchecked and its check
+       is void in the signature modes, and the check after that passes. UNLOADs of zero cycles to
+       two other endpoints inside the same pattern must abort nothing, and a tile with a capture
+       fault in the signature unmasked interval must fail beside the two void checks
    * - ``tb_top_bcast``
      - 2 x 3
      - five domains written with 'h26e one at a time and with 'h34d in one broadcast, both times
@@ -1101,7 +1130,8 @@ a seed gives the same program with or without them.
    * - ``+launch_crc=P``
      - 5
      - percent of LAUNCH packets with a CRC error, except those that launch every loaded group
-       ahead of a reset, a regroup or the end
+       ahead of a reset, a regroup or the end, and those that a SIGN follows to open or reopen an
+       interval
    * - ``+broadcast=P``
      - 50
      - percent of common-register writes sent to all domains in broadcast
@@ -1153,13 +1183,25 @@ a seed gives the same program with or without them.
 Every signature choice is drawn from a second generator, so the groups, patterns and events of a
 seed are those of the compare-mode program, with some groups in a signature mode and SIGN packets
 placed between them. With ``+signature=0 +sign=0 +sign_domain=0 +noise=0`` a seed draws the
-program of the release without signature compaction. A group in a signature mode gets a SIGN with
-CHECK clear right after its first LAUNCH since it was drawn, and that LAUNCH never carries a CRC
-error, so its first interval is opened as the interface specification requires. Later draws make no
-such effort. A SIGN can land in the middle of a pattern, behind a SHIFT packet with a CRC error,
-while a domain is down, or before an unload, and the reference model gives the verdict of each
-check, void included. At the end every opened signature group gets a SIGN with CHECK and REPORT set
-before the last status query.
+program of the release without signature compaction. A SIGN can land in the middle of a pattern,
+behind a SHIFT packet with a CRC error, while a domain is down, or before an unload, and the
+reference model gives the verdict of each check, void included. At the end every opened signature
+group gets a SIGN with CHECK and REPORT set before the last status query.
+
+An abort, a reset, a lost domain, a group register write or an unload voids the interval in which
+it falls. Because it also leaves the group's next load uncompacted, through a skipped LAUNCH or a
+cleared chain-valid, it voids the interval after it as well unless that interval is opened again
+after a LAUNCH. The program therefore looks at each signature group in every LAUNCH that it draws,
+and follows the LAUNCH with a SIGN with CHECK clear to the group in two cases:
+
+* the group has not had such a SIGN since it was drawn, which opens its first interval
+* at an up member the model holds the void flag set or unknown, the MISR unknown, or an open load
+  that is not compacted, which reopens the interval
+
+Such a LAUNCH never carries a CRC error. A LAUNCH that the endpoints skip leaves the next load
+uncompacted again, so the group is reopened once more after its following LAUNCH. A drawn SIGN with
+CHECK set that falls between the event and that LAUNCH still closes a void interval, which is where
+the void verdict is tested.
 
 ``make hunt`` runs ``tb_top_hunt`` outside CI on seeds 1 to 200 in its default configuration and
 in those of ``tb_top_hunt_weighted`` and ``tb_top_hunt_signature``, 600 runs in all, with any
@@ -1169,6 +1211,28 @@ in ``build/hunt`` and runs ``HUNT_JOBS`` at a time (4 by default). Each run writ
 by its exit status and its closing line. The target names every failing run and closes with
 ``N passed, N failed``. ``HUNT_FIRST`` and ``HUNT_LAST`` set another range of seeds, and a run that
 takes more than ``HUNT_TIMEOUT`` seconds (1800 by default) fails.
+
+A drawn program ends with a line ``signature checks: N passed, N failed, N void, N missed, N
+undecided``, which counts the checks of its SIGNs by the outcome that the reference model predicts.
+A SIGN with CHECK set counts once for each endpoint that it selects. ``make hunt`` shows these
+counts beside each run's verdict and, before its closing line, prints their sums for each
+configuration, so that you can see a configuration whose checks are nearly all void. The
+scoreboard still checks every answer and count of the design against the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - count
+     - checks
+   * - passed, failed, void
+     - at an up endpoint, where the model allows exactly this outcome
+   * - missed
+     - at a domain that the model holds down when the SIGN arrives
+   * - undecided
+     - where the model allows more than one outcome: the SIGN reaches a domain that may still be
+       coming up, its void flag or MISR is unknown to the model, or a flush or a loss of domain
+       overtakes it before an answer confirms it. A SIGN confirmed in the same program line as
+       such an event is counted here too.
 
 ``make hunt`` on the release commit 121d441 closed with ``600 passed, 0 failed`` in 3030 s of wall
 time and 6675 s of CPU time, beside unit layouts and a full-size simulation. A default run took 13
@@ -1214,6 +1278,87 @@ on 121d441 above.
 
 Before the slicer opened a pattern with its group's first word, seeds 3, 4, 6, 8, 9 and 10 of the
 default configuration and 115 of seeds 11 to 200 failed on that fault alone (status word 3).
+
+The reopening of intervals was measured with ``scripts/run_hunt.sh`` on seeds 1 to 10 of each
+configuration (``HUNT_FIRST=1``, ``HUNT_LAST=10``, ``HUNT_JOBS=3``), once on commit d23a9f8, which
+counts the checks but draws the program as before, and once on commit 8160324, which reopens the
+intervals. Both runs closed with ``30 passed, 0 failed``. The counts are sums over the ten runs of
+each configuration, and the void share is the void checks over all the checks counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - configuration
+     - draw
+     - passed
+     - failed
+     - void
+     - missed
+     - undecided
+     - void share
+   * - default
+     - first interval opened only
+     - 291
+     - 11
+     - 439
+     - 119
+     - 41
+     - 48.7 %
+   * - default
+     - reopened after spoiled intervals
+     - 402
+     - 7
+     - 353
+     - 109
+     - 34
+     - 39.0 %
+   * - weighted
+     - first interval opened only
+     - 321
+     - 7
+     - 645
+     - 104
+     - 133
+     - 53.3 %
+   * - weighted
+     - reopened after spoiled intervals
+     - 564
+     - 3
+     - 594
+     - 124
+     - 146
+     - 41.5 %
+   * - signature
+     - first interval opened only
+     - 1164
+     - 32
+     - 889
+     - 293
+     - 70
+     - 36.3 %
+   * - signature
+     - reopened after spoiled intervals
+     - 1186
+     - 14
+     - 739
+     - 253
+     - 73
+     - 32.6 %
+
+The SIGN packets of the signature draws come from the second generator, so the reopening SIGNs
+move every later signature draw and the totals differ between the two runs. Seed 1 of the default
+configuration was also run on a build that printed the event behind each void check. None of its
+void checks came from a load that started with chain-valid clear, the case that reopening
+removes. Most came from a discarded packet with no pattern open, and the rest from flushes, cut
+packets, bad ENDs, group register writes, aborts and core resets inside the interval that they
+voided.
+
+In the ``make test`` form (``scripts/run_test.sh`` with coverage, on seed 1 or the folder's own
+seed), commit 8160324 closed ``tb_top_hunt`` with ``1666 passed, 0 failed``,
+``tb_top_hunt_weighted`` with ``2611 passed, 0 failed``, ``tb_top_hunt_signature`` with ``1971
+passed, 0 failed``, ``tb_top_hunt_seed3`` with ``1770 passed, 0 failed`` and
+``tb_top_hunt_reset_cut`` with ``1050 passed, 0 failed``. The four drawn programs still hit every
+signature cover point, the fewest being one SIGN_RSP answer with code 1 and two failed checks.
 
 Each top-level testbench closes with its figures, if any, and one line ``N passed, N failed``. You
 can run any of them on another program with ``+program=FILE``, where a name without a leading
@@ -1497,7 +1642,7 @@ that a signal is known can never fail here. The RAM wrapper therefore checks its
 a model of its rows instead.
 
 The table lists the assertions of the primitives, of the host's reset hand-over, of the network
-core and of the two tops.
+core, of the two tops and of the dispatcher of the endpoint core side.
 
 .. list-table::
    :header-rows: 1
@@ -1557,6 +1702,11 @@ core and of the two tops.
      - ``push_refused_in_network_reset``
      - a DESC_PUSH that acts while the network is in reset, or in the first cycle after it, ends
        with ``s_pslverr_o`` high
+   * - ``ctm_ep_core``
+     - ``no_dispatch_after_sign_take``, ``no_dispatch_during_sign_answer``
+     - no command is handed to a unit (shift control, CFG, STATUS, WRAP, SIGN or a dropped entry)
+       in the two cycles after the take of a SIGN or while its completion is offered, so nothing
+       is dispatched from the take until the completion has been written
 
 The interface specification (Memory-fed build, Resets) lets every APB transfer other than
 DESC_PUSH complete normally under NET_SRST, and lets the AXI channels finish their bursts through a
@@ -1636,6 +1786,18 @@ fired on the same copy are listed too.
      - in ``ctm_apb_regs``, ``net_ready_q &&`` taken out of the DESC_PUSH rule
      - ``push_refused_in_network_reset``, and the test's own check of the refusal
      - ``tb_mem_errors``
+   * - ``ctm_ep_core``
+     - ``wrap_busy || sign_busy;`` at the end of ``blocked`` made ``wrap_busy;``, so the dispatcher
+       no longer waits for a running SIGN
+     - ``no_dispatch_after_sign_take``, ``no_dispatch_during_sign_answer``, ``one_response_source``
+       and ``sign_answer_alone``
+     - ``tb_ep_core``, ``tb_ep_sign_stall``
+
+On the ``ctm_ep_core`` copy, ``tb_ep_core`` fired each of the four assertions once and ended at
+its watchdog in test ``wrap_waits`` with ``30 passed, 9 failed``. ``tb_ep_sign_stall`` fired
+``no_dispatch_after_sign_take`` 5 times and ``no_dispatch_during_sign_answer`` 10 times and closed
+with ``15 passed, 0 failed``, because its own checks count only pulses and stalls. Both tests pass
+on the design.
 
 The faults in reset values fire during the power-on reset, between the point at which the harness
 turns the assertions on (Power-on) and the release of the resets inside the block.
@@ -2328,7 +2490,10 @@ running, must carry the lane of that entry that the reference expects (zeros for
 must come with scan enable high. A data entry of a live pattern leaves the queue only with the pulse
 of its last lane or of the pattern's last cycle. The first pulse of a pattern waits until the queue
 holds the pattern's entries or the hold level (QUEUE_DEPTH - 1 entries, or QUEUE_DEPTH / 2 for a
-packed group), unless the hold has timed out.
+packed group), unless the hold has timed out. An UNLOAD of one or more cycles taken while the reference holds a pattern open
+must void the signature, count an abort and discard the pending results, and the reference then
+closes the pattern as aborted. One taken with no pattern open does none of these. A cover property
+reaches such an UNLOAD after the first pulse of a pattern.
 
 The SIGN ownership proof places ``ctm_ep_rsp`` alone, with its queries, core answers, domain state
 and response backpressure as free inputs. The harness numbers each query by its slot in a ring of
@@ -2336,8 +2501,10 @@ eight, which is also the query's tag and signature id, and follows the answers t
 owes. These are the queries taken while the domain was up and not lost since, answered in the order
 they were taken. A core word must be the next word of such an answer or of a chunk of unload data,
 except in the last cycle before the domain is lost, where it can be any word because a core reset
-can tear it. The harness counts the owned SIGNs taken, the SIGN_RSP responses that leave, the
-completions of SIGNs without REPORT that the unit takes, and the missed checks that the unit counts.
+can tear it. A word of any form in that cycle can be torn, the completion that a SIGN waits for
+included. The harness counts the owned SIGNs taken, the SIGN_RSP responses that leave, the
+completions of SIGNs without REPORT whose last word was taken with the domain up and which still
+find it up two cycles later, and the missed checks that the unit counts.
 The SIGNs taken must equal those answered, dropped on completion or missed without REPORT, plus those
 still in the unit's query queue or on its output. The SIGNs taken with REPORT must equal those
 answered plus those still held. Every ending must belong to the oldest query that the harness holds.
@@ -2351,7 +2518,12 @@ starting from the count after the query is taken and adding only the checks miss
 a later CLEAR leaves it alone. Word 4 of every STATUS_RSP must carry that count. Further assertions
 tie each entry of the unit's query queue, its assembly state and the response on its output to the
 harness. With them the properties are inductive, and smtbmc closes the proof by k-induction at
-depth 6.
+depth 6. The ``ctm_ep_rsp`` of release 1.1 pops a SIGN without REPORT as it takes the header of its
+completion. Run in a copy under ``build/``, with the harness's references to the silent send flag
+tied low because that unit has none, the proof fails in the base case at step 4 on
+``sign_accounting``, ``nothing_lost_or_made`` and ``slot_matches``: the query leaves two cycles
+before the harness may count the completion, and a loss in those cycles would leave the SIGN with
+neither ending.
 
 The wrapper proof places one ``ctm_wrapper`` with one input cell, one output cell and two two-bit
 cells, one of them on a clock pin, with test mode tied low. The harness follows the WIR as the
@@ -2446,8 +2618,9 @@ level.
 Each ``.sby`` file also has a cover task, which shows that the marked word reaches each observer,
 that the queues fill, that the bounds of the waiting properties are reached, that the wrapper
 shifts and transfers with its clock pin settled, and that an owned SIGN is answered by the core,
-answered with the domain-down code, dropped on completion and missed without an answer, so none of
-the proofs holds vacuously.
+answered with the domain-down code, dropped on completion and missed without an answer, and that
+the header of a completion without REPORT is taken in the cycle before a loss and its SIGN then
+ends missed, so none of the proofs holds vacuously.
 
 ``make formal`` passed all 27 tasks and the nine testbenches (``36 passed, 0 failed``) in the
 ``.ci/run`` of What was run, beside the other CI jobs on 8 cores. Earlier runs beside the CI
@@ -2465,7 +2638,10 @@ failed on a missed check counted for a SIGN without CHECK, a completion dropped 
 domain-down SIGN_RSP left out, a SIGN_RSP that leaves its query in the queue and a status answer
 that takes word 4 from the live missed check count.
 ``scripts/run_formal.sh ep_sign`` passed (``3 passed, 0 failed``), with the proof in 141 s and the
-cover task in 1 s.
+cover task in 1 s. With the retire rule of Microarchitecture (Command queue) and torn words of
+every form it passed again (``3 passed, 0 failed``), with the proof in 255 s and the cover task in
+2 s on a loaded machine. On seed 1 the testbench took 6 and then 9 completion headers of SIGNs
+without REPORT in the cycle before a loss, in its rounds with losses and with torn words.
 
 The proofs rest on these assumptions about the inputs. Each harness starts in reset. The broadcast
 root sees one write at a time, at most 17 missed endpoints per branch, and a branch that has reported
@@ -2491,8 +2667,9 @@ and the shift control at 16 chains with QUEUE_DEPTH 16 and patterns of up to 40 
 proof size. The SIGN ownership testbench runs the proof harness for three rounds of 20,000 cycles,
 with the domain up, with losses, and with torn words, stalls on both sides and resets. After each
 round it keeps the domain up and fails unless every query has ended within 400 cycles. Its torn
-words keep the type and tag of the answer that is due, because the unit's own assertions expect
-that of every header it takes.
+words take any type, tag and framing, and one in four is the owed word itself, whole, such as the
+completion of a SIGN without REPORT. The unit's assertions on the headers that it takes allow a
+header that breaks their rules only when the domain is seen down two cycles later.
 
 A clock is a free input under the multiclock model, so one clock cycle takes at least two solver
 steps. The hop inside a branch is proved only to the stated depth, because abc pdr did not close it
@@ -2533,9 +2710,9 @@ Both copies get the same inputs and start in reset. You can run one proof alone,
      - k-induction of depth 3 with a written invariant
      - every output
    * - M074
-     - ``ctm_ep_core``
+     - ``ctm_ep_sign``
      - k-induction of depth 3 with a written invariant
-     - every output
+     - every output, and ``rsp_o`` while ``rsp_valid_o`` is high
    * - M090
      - ``ctm_sequencer``
      - k-induction of depth 3 with a written invariant
@@ -2566,19 +2743,15 @@ differ only while the network side is not yet up and no burst is open, because t
 until then clears the flag. On a shared machine it took 350 s. With the reset value of the
 open-burst flag changed instead, the same miter fails in its base case.
 
-The M074 miter holds the whole core side, with its shift control, compare, MISR, configuration and
-wrapper units. It assumes the same power-up contents in both copies for the flops without a reset
-and for the latches of the two clock gates. Its invariant names every other flop and latch and lets
-the data flag of the SIGN completion differ only while no completion is active, because each
-completion clears the flag as it starts. The core clock is the only clock, so the gated scan and
-wrapper clocks are compared as outputs. Yosys turns the case statement that decodes the head
-command into a ROM, which the SMT model holds as state that the induction step leaves free, so the
-proof script maps ROMs to logic (``memory_map -rom-only``) after ``prep``. Without that step the
-induction failed on two identical copies. The M090 miter assumes the same power-up contents of the
+The M074 miter holds ``ctm_ep_sign`` with its MISR, and every input is free. It assumes the same
+power-up contents in both copies for the flops without a reset. Its invariant names every other
+flop and lets the data flag of the SIGN completion differ only while no completion is active,
+because each completion clears the flag as it starts. The completion word is compared only while
+it is valid, because ``ctm_ep_core`` forwards it only then. The proof takes under a second. The M090 miter assumes the same power-up contents of the
 packet buffer in both copies. Its invariant keeps every flop equal and states that a LAUNCH or SIGN
 never reaches the mask step, which is the only step that loads the branch mask. Each miter was also
 run once on a fault that changes behavior, and both runs failed in the induction step: the M074
-miter with the completion's own clear of the flag set to 1 (line 602), and the M090 miter with the
+miter with the completion's own clear of the flag set to 1 (``ctm_ep_sign.sv`` line 150), and the M090 miter with the
 endpoint selection of UNLOAD inverted (line 235), which took 1236 s.
 
 The table holds 88 rows, 63 of them in control logic. Their tests kill 80 rows, six survive and
@@ -2674,15 +2847,17 @@ with control lines, and 22 of the 24 rows are in control logic. The rows end as 
      - a void event clears the void flag
      - killed by assertion ``void_set_wins`` of the MISR
    * - M072
-     - ``ctm_ep_core.sv`` 505
+     - ``ctm_ep_core.sv`` 436
      - the MISR takes one chain for every load with chains, and none for a count of zero
      - killed by the SIGN answers of ``tb_ep_core`` (13 checks fail)
    * - M073
-     - ``ctm_ep_core.sv`` 522
+     - ``ctm_ep_core.sv`` 456
      - the MISR steps on every sample, including those of compare loads
-     - killed by assertion ``misr_moves_on_sample_or_sign`` of the core side
+     - killed by the SIGN answers and status words of ``tb_ep_core`` (14 of 64 tests fail). Before
+       the split of ``ctm_ep_core`` it was killed by assertion ``misr_moves_on_sample_or_sign``,
+       which now sits in ``ctm_ep_sign`` and sees only the step that it is given
    * - M074
-     - ``ctm_ep_core.sv`` 596
+     - ``ctm_ep_sign.sv`` 144
      - the data flag of the SIGN completion leaves reset set
      - survives, proved equivalent by ``M074.sby``
    * - M075
@@ -2698,15 +2873,15 @@ with control lines, and 22 of the 24 rows are in control logic. The rows end as 
      - the signature counts move in every cycle without a check and never at a check
      - killed by the status words of ``tb_ep_core``
    * - M078
-     - ``ctm_ep_shift.sv`` 278
+     - ``ctm_ep_shift.sv`` 283
      - every pattern start voids the signature
      - killed by the status words of ``tb_ep_core`` (16 checks fail)
    * - M079
-     - ``ctm_ep_shift.sv`` 461
+     - ``ctm_ep_shift.sv`` 465
      - a signature load without chain-valid is still compacted
      - killed by the signature word of a void SIGN answer in ``tb_ep_core``
    * - M080
-     - ``ctm_ep_shift.sv`` 274
+     - ``ctm_ep_shift.sv`` 279
      - a load with response mode off counts as unchecked when chain-valid is clear
      - killed by the status words of ``tb_ep_core`` (42 checks fail)
    * - M081
@@ -2770,6 +2945,22 @@ The 24 rows add 712 s of build and test time to a run whose compiler cache does 
 objects, which is six minutes at two rows at a time, and 163 s once it does. The M074 proof adds
 53 to 73 s and the M090 proof 213 to 259 s. Both start ahead of the other rows, as the earlier
 proofs do, and M045 remains the longest of them.
+
+The rows M093 to M102 were drawn on the endpoint lines that changed for release 1.1.1, since the
+Verible formatting of commit ab6d4e3, two rows per file. The new files ``ctm_ep_unload.sv`` and
+``ctm_ep_sign.sv`` count as changed in every line:
+
+.. code-block:: sh
+
+   for pair in rtl/endpoint/ctm_ep_core.sv=tb_ep_core rtl/endpoint/ctm_ep_shift.sv=tb_ep_core \
+       rtl/endpoint/ctm_ep_sign.sv=tb_ep_core rtl/endpoint/ctm_ep_unload.sv=tb_endpoint \
+       rtl/endpoint/ctm_ep_rsp.sv=tb_endpoint; do
+     scripts/draw_mutants.sh -r ab6d4e3 -n 2 "$pair"
+   done
+
+No changed line of these files carries data that an operator changes, so all ten rows are in
+control logic. ``MUTANT_TABLE`` with these ten rows and ``MUTANT_JOBS=3 scripts/run_mutants.sh``
+closed with ``10 passed, 0 failed``, every row killed by its test.
 
 What was run
 ------------
@@ -3096,13 +3287,39 @@ because no port shows that the SIGN is still queued when the write lands. The CF
 the tester right behind the SIGN, while the 24 shift cycles ahead of it take 3.84 us with the
 5 ns core clock of the harness.
 
-With ``unload_open.tam`` added and the reference model changed to predict no capture once an
-unload has moved a pattern's stimulus, ``tb_top_sign_meet`` was run the same way on the RTL of
-commit 372d645. It closed with ``2623 passed, 0 failed`` on seeds 1, 2 and 3, so the design gave
-the outcome of the interface specification (Unload) for an UNLOAD in the middle of a load in all
-three response modes. On the same simulator ``tb_top_sign_smoke`` closed with
-``167 passed, 0 failed``, ``tb_top_sign_void`` with ``574 passed, 0 failed`` and
-``tb_top_errors`` with ``727 passed, 0 failed`` on seed 1, and ``tb_top_hunt_signature`` closed with
-``2039 passed, 0 failed`` on seeds 1 and 2. The changed environment passed Verilator ``-Wall`` on
-``tb_top_smoke`` as ``make lint-tb-small`` runs it. Neither hunt run sent an UNLOAD inside an
-open pattern.
+The reference model now aborts an open pattern at an UNLOAD of one or more cycles, as the
+interface specification (Unload) gives it, and ``unload_open.tam`` checks that outcome in the three
+response modes. ``tb_ep_core`` checks the exact stall count around a SIGN in mid-pattern, and
+``tb_endpoint`` checks the stall count in its SIGN phases. These three tests were run alone with
+``scripts/run_test.sh`` and ``CTM_COVERAGE=0``, one build at a time. On the RTL of commit 20de1a2,
+which has neither endpoint fix, they fail in the two known ways, and nowhere else.
+
+.. list-table::
+   :header-rows: 1
+
+   * - testbench
+     - RTL of 20de1a2, seed 1
+     - with the fixes of 4584265 and e9f12cc, seeds 1, 2 and 3
+   * - ``tb_ep_core``
+     - ``61 passed, 3 failed``: one stall too many per SIGN in mid-pattern in three rounds of
+       ``random_signs``
+     - ``64 passed, 0 failed`` on each seed
+   * - ``tb_endpoint``
+     - ``20330 passed, 9 failed``: one stall after the SIGN between two packets at dividers 1,
+       2, 4 and 6 and in ``signature intervals``, and the UNLOAD inside an open pattern neither
+       aborts it nor voids its checks
+     - ``20339 passed``, ``17955 passed`` and ``16878 passed``, each with 0 failed
+   * - ``tb_top_sign_meet``
+     - ``2665 passed, 96 failed``: every failure is at an endpoint that unloads inside an open
+       pattern, whose pattern stays open, whose rest of the load is compared or compacted and
+       whose LAUNCH captures
+     - ``2761 passed, 0 failed`` on each seed
+
+With both fixes, the other tests that use the reference model were run on seed 1 in the same way:
+``tb_top_sign_smoke`` closed with ``167 passed, 0 failed``, ``tb_top_sign_void`` with
+``574 passed, 0 failed``, ``tb_top_sign_queue`` with ``306 passed, 0 failed``,
+``tb_top_sign_resets`` with ``613 passed, 0 failed``, ``tb_top_unload_pause`` with
+``1738 passed, 0 failed``, ``tb_top_shift`` with ``241 passed, 0 failed``, ``tb_top_smoke`` with
+``230 passed, 0 failed`` and ``tb_mem_sign`` with ``773 passed, 0 failed``. None of them sends an
+UNLOAD inside an open pattern, so the model change does not reach them. Neither ``make test``
+nor ``.ci/run`` nor a hunt was run with these changes, and no test was run with coverage on.

@@ -101,7 +101,6 @@ module ctm_ep_rsp
   logic local_send;
   logic sign_begin;
   logic sign_done;
-  logic sign_drop;
   logic [7:0] sign_code_q;
   rsp_src_t sign_src;
   logic status_done;
@@ -109,6 +108,7 @@ module ctm_ep_rsp
   logic send_final_q;
   logic send_prev_q;
   logic send_offered_q;
+  logic send_silent_q;
   logic send_check;
   logic send_commit;
   logic send_drop;
@@ -188,9 +188,7 @@ module ctm_ep_rsp
   assign sign_begin = core_pop && (state_q == ASM_IDLE) && !core_i.last &&
       (core_hdr.ptype == PKT_SIGN_RSP) && head_valid && head_sign;
   assign sign_done = core_pop && (state_q == ASM_SIGN) && core_i.last;
-  // The completion of a SIGN without REPORT retires it as its header is taken
-  assign sign_drop = sign_begin && !head_report;
-  assign query_pop = local_answer || sign_drop || (send_commit && send_final_q);
+  assign query_pop = local_answer || (send_commit && send_final_q);
 
   // A final WRAP_DATA chunk without data words comes as a lone header
   assign empty_chunk = core_pop && (state_q == ASM_IDLE) && core_i.last &&
@@ -202,7 +200,8 @@ module ctm_ep_rsp
   // domain is still up then. A core reset changes the queue's valid and data at any time, so the
   // words taken at that edge can be torn, and the registered up flag tells one edge later. The
   // query is popped and the WRAP chunk counted when the response is committed, so a dropped one
-  // is answered as domain down.
+  // is answered as domain down. The completion of a SIGN without REPORT passes through the same
+  // check but is never offered, so a torn one leaves its SIGN to be missed.
   assign send_check = (state_q == ASM_SEND) && send_prev_q && !send_local_q && !send_offered_q;
   assign send_commit = send_check && ep_up_i;
   assign send_drop = send_check && !ep_up_i;
@@ -273,7 +272,7 @@ module ctm_ep_rsp
           end else if (core_pop && !core_i.last) begin
             if (core_hdr.ptype == PKT_STATUS_RSP && head_valid) begin
               state_q <= ASM_STATUS;
-            end else if (sign_begin && head_report) begin
+            end else if (sign_begin) begin
               sign_code_q <= core_hdr.code;
               state_q     <= ASM_SIGN;
             end else if (core_hdr.ptype inside {PKT_UNLOAD_DATA, PKT_WRAP_DATA}) begin
@@ -325,7 +324,7 @@ module ctm_ep_rsp
           end
         end
         ASM_SEND: begin
-          if (send_drop) begin
+          if (send_drop || (send_commit && send_silent_q)) begin
             state_q <= ASM_IDLE;
           end else if (rsp_valid_o && rsp_ready_i) begin
             read_idx_q <= read_idx_q + 1'b1;
@@ -359,12 +358,14 @@ module ctm_ep_rsp
       send_final_q   <= 1'b0;
       send_prev_q    <= 1'b0;
       send_offered_q <= 1'b0;
+      send_silent_q  <= 1'b0;
     end else begin
       send_prev_q <= state_q == ASM_SEND;
       if (state_q != ASM_SEND) begin
         send_local_q   <= local_answer;
         send_final_q   <= status_done || wrap_final_done || sign_done;
         send_offered_q <= 1'b0;
+        send_silent_q  <= sign_done && !head_report;
       end else if (rsp_valid_o) begin
         send_offered_q <= 1'b1;
       end
@@ -453,7 +454,7 @@ module ctm_ep_rsp
   end
 
   // Offer the complete response, whose length is its last word index
-  assign rsp_valid_o = (state_q == ASM_SEND) &&
+  assign rsp_valid_o = (state_q == ASM_SEND) && !send_silent_q &&
       (send_local_q || send_offered_q || (send_prev_q && ep_up_i));
   assign rsp_o.last = read_idx_q == last_idx_q;
 
@@ -474,17 +475,20 @@ module ctm_ep_rsp
                                                                                                  ))
   `CTM_ASSERT(queries_in_range, clk_i, rst_ni, query_count_q <= QUERY_COUNT_W'(QUERIES))
   `CTM_ASSERT(pop_has_query, clk_i, rst_ni, query_pop |-> head_valid)
+  // A core reset can tear the word taken at its edge into any header, which the unit then drops. A
+  // header that breaks the rules below is allowed only where ep_up_i is low two cycles later.
   `CTM_ASSERT(
       status_tag_matches, clk_i, rst_ni,
-      core_pop && state_q == ASM_IDLE && core_hdr.ptype == PKT_STATUS_RSP && head_valid |-> core_hdr.tag == head_tag)
+      core_pop && state_q == ASM_IDLE && core_hdr.ptype == PKT_STATUS_RSP && head_valid && core_hdr.tag != head_tag |-> ##2 !ep_up_i)
   `CTM_ASSERT(send_ends_on_last, clk_i, rst_ni, state_q == ASM_SEND |-> read_idx_q <= last_idx_q)
   `CTM_ASSERT(
       wrap_chunk_owned, clk_i, rst_ni,
-      core_pop && state_q == ASM_IDLE && core_hdr.ptype == PKT_WRAP_DATA |-> head_valid && head_wrap && head_bound)
+      core_pop && state_q == ASM_IDLE && core_hdr.ptype == PKT_WRAP_DATA && !(head_valid && head_wrap && head_bound) |-> ##2 !ep_up_i)
   `CTM_ASSERT(
       status_answer_owned, clk_i, rst_ni,
-      core_pop && state_q == ASM_IDLE && core_hdr.ptype == PKT_STATUS_RSP |-> head_valid && !head_wrap && !head_sign && head_bound)
-  `CTM_ASSERT(wrap_final_pops, clk_i, rst_ni, wrap_final_done |-> head_valid && head_wrap)
+      core_pop && state_q == ASM_IDLE && core_hdr.ptype == PKT_STATUS_RSP && !(head_valid && !head_wrap && !head_sign && head_bound) |-> ##2 !ep_up_i)
+  `CTM_ASSERT(wrap_final_pops, clk_i, rst_ni,
+              wrap_final_done && !(head_valid && head_wrap) |-> ##2 !ep_up_i)
   `CTM_ASSERT(
       wrap_final_commits, clk_i, rst_ni,
       send_commit && send_final_q && (send_type_q == PKT_WRAP_DATA) |-> head_valid && head_wrap)
@@ -495,17 +499,19 @@ module ctm_ep_rsp
   `CTM_ASSERT(no_pop_in_send, clk_i, rst_ni, state_q == ASM_SEND |-> !core_ready_o)
   `CTM_ASSERT(
       sign_answer_owned, clk_i, rst_ni,
-      core_pop && state_q == ASM_IDLE && core_hdr.ptype == PKT_SIGN_RSP |-> head_valid && head_sign && head_bound && (core_hdr.tag == head_id[7:0]))
+      core_pop && state_q == ASM_IDLE && core_hdr.ptype == PKT_SIGN_RSP && !(head_valid && head_sign && head_bound && (core_hdr.tag == head_id[7:0])) |-> ##2 !ep_up_i)
   `CTM_ASSERT(sign_query_owned, clk_i, rst_ni,
               query_push && query_sign_i |-> query_sign_ctl_i.check || query_sign_ctl_i.report)
-  `CTM_ASSERT(sign_retired_once, clk_i, rst_ni, $onehot0({local_answer, sign_drop,
-                                                          send_commit && send_final_q}))
+  `CTM_ASSERT(sign_retired_once, clk_i, rst_ni, !(local_answer && send_commit))
   `CTM_ASSERT(
       sign_answer_is_final, clk_i, rst_ni,
-      send_commit && (send_type_q == PKT_SIGN_RSP) |-> send_final_q && head_sign && head_report)
+      send_commit && (send_type_q == PKT_SIGN_RSP) |-> send_final_q && head_sign && (head_report != send_silent_q))
   `CTM_ASSERT(
       sign_leaves_one_way, clk_i, rst_ni,
-      query_pop && head_sign |-> local_answer || sign_drop || (send_commit && (send_type_q == PKT_SIGN_RSP)))
+      query_pop && head_sign |-> local_answer || (send_commit && (send_type_q == PKT_SIGN_RSP)))
+  `CTM_ASSERT(
+      silent_never_offered, clk_i, rst_ni,
+      send_silent_q && (state_q == ASM_SEND) |-> !rsp_valid_o && send_final_q && !send_local_q)
   `CTM_ASSERT(sign_entry_owned, clk_i, rst_ni,
               head_valid && head_sign |-> head_check || head_report)
   `CTM_ASSERT(missed_only_for_check, clk_i, rst_ni, missed_check |-> head_valid && head_check)
