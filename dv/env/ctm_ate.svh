@@ -93,6 +93,11 @@ class ctm_ate;
   longint plain_words;
   longint coded_words;
 
+  // Mask only the responses that are unknown (the first load of a group), and pad with zero
+  // words, for pattern sets measured under run-length coding
+  bit known_masks;
+  bit zero_padding;
+
   function new(ctm_patterns patterns, int num_ep);
     this.patterns = patterns;
     this.num_ep = num_ep;
@@ -259,7 +264,7 @@ class ctm_ate;
       case (g.mode)
         ModeCompare: begin
           for (int c = 0; c < g.chains; c++) cycle.push_back(response[c][flop]);
-          for (int c = 0; c < g.chains; c++) cycle.push_back((random_word() & 7) != 0);
+          for (int c = 0; c < g.chains; c++) cycle.push_back(mask_bit(g));
         end
 
         // Masked positions enter the signature as 0
@@ -268,7 +273,7 @@ class ctm_ate;
           entered = 0;
           for (int c = 0; c < g.chains; c++) begin
             bit mask;
-            mask = (random_word() & 7) != 0;
+            mask = mask_bit(g);
             cycle.push_back(mask);
             entered[c] = response[c][flop] & mask;
           end
@@ -293,6 +298,12 @@ class ctm_ate;
       end
     end
     if (filled != 0) g.stream.push_back(word);
+  endfunction
+
+  // One position in eight masked at random, or with known masks only where the response is unknown
+  function bit mask_bit(ctm_group g);
+    if (known_masks) return g.last_pattern >= 0;
+    return (random_word() & 7) != 0;
   endfunction
 
   // Packet length for a frame layout, up to the last real word
@@ -496,7 +507,7 @@ class ctm_ate;
               g.sent++;
               taken[k]++;
             end else begin
-              payload.push_back(random_word());
+              payload.push_back(zero_padding ? 32'h0 : random_word());
             end
           end
           offset += w[k];

@@ -1428,6 +1428,8 @@ class ctm_env;
         endcase
       end
       "rlshift": ate.run_length = run_length_setting(tokens[1]);
+      "masks": ate.known_masks = tokens[1] == "known";
+      "padding": ate.zero_padding = tokens[1] == "zero";
       "window": window_on = tokens[1] == "on";
       "mark": mark_next = 1;
       default: check(0, {"unknown command: ", text});
