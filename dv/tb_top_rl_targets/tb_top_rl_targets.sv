@@ -12,7 +12,7 @@ module tb_top_rl_targets;
   localparam int unsigned NumTiles = Branches;
 
   localparam logic [135:0][4:0] Chains = banded_chains('{NumTiles, NumEp, NumEp}, '{16, 4, 4});
-  localparam logic [135:0][11:0] Lengths = banded_lengths('{NumTiles, NumEp, NumEp}, '{412, 412, 412});
+  localparam logic [135:0][11:0] Lengths = banded_lengths('{NumTiles, NumEp, NumEp}, '{412, 1980, 1980});
 
   ctm_tb_if tbif ();
 
@@ -33,7 +33,8 @@ module tb_top_rl_targets;
     ctm_env_cfg cfg;
     ctm_env env;
     string text;
-    int stalls;
+    string programs[$];
+    string lines[$];
     int packets;
     cfg = new("tb_top_rl_targets", Branches, Hops);
     cfg.watchdog_cycles = 600000;
@@ -44,27 +45,32 @@ module tb_top_rl_targets;
     env.power_on();
     env.run("ir TAM_EN\nsync");
 
-    // Mixed set with run-length coding and the ingress at full rate
-    text = "rl_targets.tam";
+    // Mixed sets with run-length coding and the ingress at full rate, each from a CLEAR
+    text = "rl_targets.tam,rl_targets_full.tam";
     void'($value$plusargs("program=%s", text));
+    split(text, ",", programs);
     env.model.stalls_zero = 1;
     env.ate.run_length = RlShorter;
-    env.run_file(text);
-    stalls = env.max_stalls();
+    foreach (programs[i]) begin
+      env.window_words = 0;
+      env.window_bits = 0;
+      env.run_file(programs[i]);
+      lines.push_back($sformatf(
+                      "%s: shift stalls %0d at most per endpoint, target 0, %0d tester words in the window",
+                      programs[i],
+                      env.max_stalls(),
+                      env.window_words
+                      ));
+      env.check(env.max_stalls() == 0, {"no shift stalls with run-length coding in ", programs[i]});
+    end
     packets = hits(env, "RLSHIFT packet");
-
+    foreach (lines[i]) env.say(lines[i]);
     env.say($sformatf(
-            "run-length coding: %0d tester words in the window, %0d RLSHIFT packets, SHIFT packets of %0d words sent in %0d",
-            env.window_words,
-            packets,
-            env.ate.plain_words,
-            env.ate.coded_words
-            ));
-    env.say($sformatf("run-length coding: shift stalls %0d at most per endpoint, target 0", stalls));
+            "%0d RLSHIFT packets, SHIFT packets of %0d words sent in %0d", packets,
+            env.ate.plain_words, env.ate.coded_words));
     env.check(packets > 0, "RLSHIFT packets sent");
     env.check(hits(env, "RLSHIFT expanded to its compiled SHIFT") == packets,
               "every RLSHIFT expanded to its compiled SHIFT");
-    env.check(stalls == 0, "no shift stalls with run-length coding");
     env.end_test();
   end
 endmodule
