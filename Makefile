@@ -117,8 +117,9 @@ misr-distance:
 coverage:
 	scripts/run_coverage.sh $(TESTS)
 
-# The full-size target measurement, outside CI
+# The full-size target measurement and run-length figures, outside CI
 targets-full:
+	TEST_ARGS=+full scripts/run_test.sh tb_rl_figures
 	TEST_ARGS=+full scripts/run_test.sh tb_top_targets
 
 # Random programs of tb_top_hunt on seeds 1 to 200 in its default, weighted and signature

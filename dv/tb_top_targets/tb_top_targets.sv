@@ -167,9 +167,13 @@ module tb_top_targets;
     int sign_stalls;
     longint sign_words;
     bit signature;
+    int rl_stalls;
+    longint rl_words;
+    bit run_length;
     bit full;
     full = $test$plusargs("full");
     signature = !$test$plusargs("no_signature");
+    run_length = full || $test$plusargs("rl_program=");
     cfg = new("tb_top_targets", Branches, Hops);
     cfg.watchdog_cycles = 600000;
     slowest = 0.0;
@@ -231,6 +235,24 @@ module tb_top_targets;
       report_stalls(env);
     end
 
+    // Run the mixed set once more with run-length coding, in the full run only because the
+    // CI size is covered by tb_top_rl_targets
+    rl_stalls = 0;
+    rl_words = 0;
+    if (run_length) begin
+      text = full ? "targets_rl_full.tam" : "targets_rl_ci.tam";
+      void'($value$plusargs("rl_program=%s", text));
+      env.window_words = 0;
+      env.window_bits = 0;
+      foreach (stall_count[e, p]) stall_count[e][p] = 0;
+      env.ate.run_length = RlShorter;
+      env.run_file(text);
+      env.ate.run_length = RlOff;
+      rl_words = env.window_words;
+      rl_stalls = env.max_stalls();
+      report_stalls(env);
+    end
+
     env.say($sformatf(
             "payload efficiency: %0.2f %% (%0d of %0d words), target >= 94 %%",
             100.0 * efficiency,
@@ -271,10 +293,20 @@ module tb_top_targets;
     end else begin
       env.say("signature mode: not run, deselected by +no_signature");
     end
+    if (run_length) begin
+      env.say($sformatf(
+              "run-length coding: shift stalls %0d at most per endpoint, target 0, %0d tester words",
+              rl_stalls,
+              rl_words
+              ));
+    end else begin
+      env.say("run-length coding: not run, select it with +full or +rl_program=FILE");
+    end
     env.check(efficiency >= 0.94, "payload efficiency of at least 94 %");
     env.check(broadcast <= target, "broadcast write latency");
     env.check(stalls == 0, "no shift stalls");
     if (signature) env.check(sign_stalls == 0, "no shift stalls in signature mode");
+    if (run_length) env.check(rl_stalls == 0, "no shift stalls with run-length coding");
     env.end_test();
   end
 endmodule
