@@ -46,6 +46,11 @@ package tb_top_hunt_pkg;
     int sign_error;
     int noise;
 
+    // Run-length coding, drawn from a third generator
+    int rlshift;
+    int sparse;
+    int rl_error;
+
     function new();
       step_names = '{
           "pattern",
@@ -79,6 +84,9 @@ package tb_top_hunt_pkg;
       sign_crc = 5;
       sign_error = 2;
       noise = 50;
+      rlshift = 30;
+      sparse = 50;
+      rl_error = 4;
     endfunction
 
     function void read_plusargs();
@@ -104,6 +112,9 @@ package tb_top_hunt_pkg;
       void'($value$plusargs("sign_crc=%d", sign_crc));
       void'($value$plusargs("sign_error=%d", sign_error));
       void'($value$plusargs("noise=%d", noise));
+      void'($value$plusargs("rlshift=%d", rlshift));
+      void'($value$plusargs("sparse=%d", sparse));
+      void'($value$plusargs("rl_error=%d", rl_error));
     endfunction
 
     function int total_weight();
@@ -139,7 +150,10 @@ package tb_top_hunt_pkg;
           sign_pause,
           sign_crc,
           sign_error,
-          noise
+          noise,
+          rlshift,
+          sparse,
+          rl_error
       };
       foreach (percents[i]) if (percents[i] < 0 || percents[i] > 100) return "percent out of range";
       if (pause + crc + packet_error > 100) return "pause, crc and packet_error add up past 100";
@@ -185,7 +199,8 @@ package tb_top_hunt_pkg;
             sign_crc,
             sign_error,
             noise
-        )
+        ),
+        $sformatf(" rlshift %0d sparse %0d rl_error %0d", rlshift, sparse, rl_error)
       };
     endfunction
   endclass
@@ -227,12 +242,18 @@ package tb_top_hunt_pkg;
   localparam string ModeNames[4] = '{"off", "on", "sig", "sig_nomask"};
   localparam string ModeLabels[4] = '{"off", "compare", "signature", "signature unmasked"};
 
+  // Run-length faults of the ATE compiler that keep the CRC good
+  localparam string RlFaults[7] = '{
+      "rlword0", "rlop", "rlreserved", "rlliteral", "rldistance", "rlover", "rlshort"
+  };
+
   // Draws program lines from a seed and runs them through the environment, so that the ATE
   // compiler builds the packets and the reference model predicts every answer
   class hunt_program;
     ctm_env env;
     ctm_random rng;
     ctm_random sign_rng;
+    ctm_random rl_rng;
     hunt_knobs knobs;
     int num_ep;
     int first_wrapped;
@@ -271,6 +292,7 @@ package tb_top_hunt_pkg;
       this.knobs = knobs;
       rng = new(seed * 32'h9E37_79B9 ^ 32'h2545_F491, 1);
       sign_rng = new(seed * 32'h85EB_CA6B ^ 32'h5851_F42D, 1);
+      rl_rng = new(seed * 32'hC2B2_AE35 ^ 32'h27D4_EB2F, 1);
       num_ep = env.cfg.num_ep;
       first_wrapped = num_ep - env.cfg.num_branches;
       tile_ctl_value = 16'h0100 + int'(seed % 251) * 16'h0100;
@@ -347,6 +369,37 @@ package tb_top_hunt_pkg;
       env.run(text);
       sample_line(text);
       settle_checks();
+    endtask
+
+    // Send the packets of a shift line as RLSHIFT packets at the odds of the run-length knobs.
+    // Every SHIFT of the line is coded, also where coding makes it longer. A sparse line takes
+    // the same pattern number from the patterns with few care bits, known masks and zero padding,
+    // which give long REPEATs.
+    task shift_line(string text);
+      int at;
+      bit sparse;
+      if (!rl_rng.chance(knobs.rlshift)) begin
+        line(text);
+        return;
+      end
+      sparse = rl_rng.chance(knobs.sparse);
+      at = -1;
+      for (int i = 0; i + 9 <= text.len(); i++) if (text.substr(i, i + 8) == "pat=atpg_") at = i + 9;
+      if (sparse && at > 0) begin
+        text = {text.substr(0, at - 1), $sformatf("%04d", text.substr(at, at + 3).atoi() + 8),
+                text.substr(at + 4, text.len() - 1)};
+      end
+      if (!contains(text, "inject=") && !contains(text, "pause=") && !contains(text, "cut=") &&
+          rl_rng.chance(knobs.rl_error)) begin
+        text = {text, " inject=", RlFaults[rl_rng.below($size(RlFaults))], "@1"};
+      end
+      if (sparse) line("masks known; padding zero");
+      line("rlshift always");
+      line(text);
+      line("rlshift off");
+      if (sparse) line("masks random; padding random");
+      count(either(sparse, "shift line in RLSHIFT packets, sparse", "shift line in RLSHIFT packets"));
+      if (contains(text, "inject=rl")) count("RLSHIFT encoding or length fault");
     endtask
 
     function bit contains(string text, string part);
@@ -705,7 +758,7 @@ package tb_top_hunt_pkg;
           $sformatf("shift %s pat=atpg_%04d packets=%0d", group_names(ids), rng.below(8), packets);
       if (hold > 0) text = {text, $sformatf(" hold=%0d", hold)};
       text = {text, options(hold > 0 ? hold : packets, 1)};
-      line(text);
+      shift_line(text);
       foreach (ids[i]) awaiting[ids[i]] = 1;
       count(either(hold > 0, "pattern, first packets only", "pattern"));
       if (hold == 0 && rng.chance(50)) launch(ids, 1);
@@ -989,7 +1042,7 @@ package tb_top_hunt_pkg;
         // Stop the clock with shift data or a WRAP still queued
         0: begin
           if (g != null && !awaiting[g.id] && rng.chance(60)) begin
-            line($sformatf("shift g%0d pat=atpg_%04d", g.id, rng.below(8)));
+            shift_line($sformatf("shift g%0d pat=atpg_%04d", g.id, rng.below(8)));
             awaiting[g.id] = 1;
           end else if (e >= first_wrapped) begin
             long_wrap(e);
@@ -1049,7 +1102,7 @@ package tb_top_hunt_pkg;
         pick(ready, ids);
         text = $sformatf("shift %s pat=atpg_%04d cut=%s@1", group_names(ids), rng.below(8), kind);
         if (rng.chance(50)) text = {text, $sformatf(":%0d", 2 + 2 * rng.below(2))};
-        line(text);
+        shift_line(text);
         foreach (ids[i]) awaiting[ids[i]] = 1;
         count({"cut by ", kind, " in a SHIFT packet"});
       end else begin
