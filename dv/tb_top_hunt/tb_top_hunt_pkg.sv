@@ -47,7 +47,7 @@ package tb_top_hunt_pkg;
     int noise;
 
     // Run-length coding, drawn from a third generator
-    int rlshift;
+    int run_length;
     int sparse;
     int rl_error;
 
@@ -84,7 +84,7 @@ package tb_top_hunt_pkg;
       sign_crc = 5;
       sign_error = 2;
       noise = 50;
-      rlshift = 30;
+      run_length = 30;
       sparse = 50;
       rl_error = 4;
     endfunction
@@ -112,7 +112,7 @@ package tb_top_hunt_pkg;
       void'($value$plusargs("sign_crc=%d", sign_crc));
       void'($value$plusargs("sign_error=%d", sign_error));
       void'($value$plusargs("noise=%d", noise));
-      void'($value$plusargs("rlshift=%d", rlshift));
+      void'($value$plusargs("run_length=%d", run_length));
       void'($value$plusargs("sparse=%d", sparse));
       void'($value$plusargs("rl_error=%d", rl_error));
     endfunction
@@ -151,7 +151,7 @@ package tb_top_hunt_pkg;
           sign_crc,
           sign_error,
           noise,
-          rlshift,
+          run_length,
           sparse,
           rl_error
       };
@@ -200,7 +200,7 @@ package tb_top_hunt_pkg;
             sign_error,
             noise
         ),
-        $sformatf(" rlshift %0d sparse %0d rl_error %0d", rlshift, sparse, rl_error)
+        $sformatf(" run_length %0d sparse %0d rl_error %0d", run_length, sparse, rl_error)
       };
     endfunction
   endclass
@@ -378,7 +378,7 @@ package tb_top_hunt_pkg;
     task shift_line(string text);
       int at;
       bit sparse;
-      if (!rl_rng.chance(knobs.rlshift)) begin
+      if (!rl_rng.chance(knobs.run_length)) begin
         line(text);
         return;
       end
