@@ -90,7 +90,7 @@ module tb_rl_figures;
                       programs[i],
                       plain.window_words,
                       coded.window_words,
-                      coded.window_words == 0 ? 0.0 : real'(plain.window_words) / coded.window_words,
+                      real'(plain.window_words) / coded.window_words,
                       coded.ate.plain_words,
                       coded.ate.coded_words,
                       packets

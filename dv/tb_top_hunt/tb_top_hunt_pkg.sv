@@ -384,7 +384,9 @@ package tb_top_hunt_pkg;
       end
       sparse = rl_rng.chance(knobs.sparse);
       at = -1;
-      for (int i = 0; i + 9 <= text.len(); i++) if (text.substr(i, i + 8) == "pat=atpg_") at = i + 9;
+      for (int i = 0; i + 9 <= text.len(); i++) begin
+        if (text.substr(i, i + 8) == "pat=atpg_") at = i + 9;
+      end
       if (sparse && at > 0) begin
         text = {text.substr(0, at - 1), $sformatf("%04d", text.substr(at, at + 3).atoi() + 8),
                 text.substr(at + 4, text.len() - 1)};
@@ -398,7 +400,7 @@ package tb_top_hunt_pkg;
       line(text);
       line("rlshift off");
       if (sparse) line("masks random; padding random");
-      count(either(sparse, "shift line in RLSHIFT packets, sparse", "shift line in RLSHIFT packets"));
+      count({"shift line in RLSHIFT packets", either(sparse, ", sparse", "")});
       if (contains(text, "inject=rl")) count("RLSHIFT encoding or length fault");
     endtask
 

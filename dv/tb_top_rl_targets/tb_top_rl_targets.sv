@@ -12,7 +12,8 @@ module tb_top_rl_targets;
   localparam int unsigned NumTiles = Branches;
 
   localparam logic [135:0][4:0] Chains = banded_chains('{NumTiles, NumEp, NumEp}, '{16, 4, 4});
-  localparam logic [135:0][11:0] Lengths = banded_lengths('{NumTiles, NumEp, NumEp}, '{412, 1980, 1980});
+  localparam logic [135:0][11:0] Lengths =
+      banded_lengths('{NumTiles, NumEp, NumEp}, '{412, 1980, 1980});
 
   ctm_tb_if tbif ();
 
@@ -56,7 +57,7 @@ module tb_top_rl_targets;
       env.window_bits = 0;
       env.run_file(programs[i]);
       lines.push_back($sformatf(
-                      "%s: shift stalls %0d at most per endpoint, target 0, %0d tester words in the window",
+                      "%s: shift stalls %0d at most per endpoint, target 0, %0d tester words",
                       programs[i],
                       env.max_stalls(),
                       env.window_words
