@@ -386,6 +386,10 @@ Program commands
    * - ``check ctl_pulses ep=LIST``
      - compares each tile model's scan pulse count at the last change of ``common_o[e][0]`` with the
        pulses that the model orders ahead of the TILE_CTL write
+   * - ``masks known|random``, ``padding zero|random``
+     - from the next pattern load on, mask bit 0 only where the response is unknown (every position
+       of a group's first load, whose scan-out is the power-up state) instead of one position in
+       eight at random, and unused frame slots filled with zero words instead of random ones
 
 Testbenches
 -----------
@@ -756,6 +760,16 @@ Testbenches
      - the targets at full size. Payload efficiency and stalls over a mixed pattern set with 128
        tiles of 16 chains by 412 cells in broadcast and four cores of 4 chains at 100 MHz,
        broadcast write latency to all 136 domains and the serial time for the same writes
+   * - ``tb_rl_figures``
+     - none
+     - the tester words of the run-length pattern sets with and without run-length coding,
+       counted as the ATE compiler sends them, with the reference model expanding every RLSHIFT
+       (see `Run-length figures`_)
+   * - ``tb_top_rl_targets``
+     - 4 x 2
+     - the stall-target mix with run-length coding: four tiles of 16 chains by 412 cells in
+       broadcast at 200 MHz and four cores of 4 chains at 100 MHz, on ``rl_targets.tam`` and
+       ``rl_targets_full.tam``, with no stall allowed at any endpoint
    * - ``tb_mem_bcast``
      - 2 x 3, memory-fed
      - ``smoke.tam`` and ``bcast.tam`` through descriptors and the response ring, with random AXI
@@ -840,8 +854,8 @@ Testbenches
        compare on in 95 % of the groups and 95 % of the WRAP packets to the wrapped cores
    * - ``tb_top_hunt_seed3``
      - as ``tb_top_hunt``
-     - ``tb_top_hunt`` on the program of seed 3 (``+seed=3``), which cuts a SHIFT packet by a tester
-       reset after its descriptors and before the first word of its groups
+     - ``tb_top_hunt`` on the program of seed 3 (``+seed=3 +run_length=0``), which cuts a SHIFT
+       packet by a tester reset after its descriptors and before the first word of its groups
    * - ``tb_top_hunt_signature``
      - as ``tb_top_hunt``
      - ``tb_top_hunt`` on the program of seed 4 with heavy signature traffic: nine in ten groups
@@ -983,6 +997,20 @@ a seed gives the same program with or without them.
      - 50
      - percent of programs that put noise on the masked scan-out bits of a random half of the
        endpoints
+   * - ``+run_length=P``
+     - 30
+     - percent of shift lines (patterns, shift data ahead of a clock stop, SHIFT packets cut by a
+       link event) whose packets are all sent as RLSHIFT packets, also where that makes them longer
+   * - ``+sparse=P``
+     - 50
+     - percent of those lines sent on patterns 8 to 15, which have 5 % care bits, with known masks
+       and zero padding, so that their RLSHIFT packets hold REPEATs
+   * - ``+rl_error=P``
+     - 4
+     - percent of those lines without another injection, pause or cut whose first packet gets an
+       encoding fault under a good CRC (reserved bit in word 0 or in a control word, operation 2 or
+       3, distance bits in a LITERAL, a REPEAT reaching past the body produced, a count one too
+       large, or the last payload word removed)
    * - ``+reset_sweep``
      - off
      - the reset sweep of ``tb_top_hunt_reset_cut`` in place of the drawn program, with
@@ -992,7 +1020,11 @@ a seed gives the same program with or without them.
 Every signature choice is drawn from a second generator, so the groups, patterns and events of a
 seed are those of the compare-mode program, with some groups in a signature mode and SIGN packets
 placed between them. With ``+signature=0 +sign=0 +sign_domain=0 +noise=0`` a seed draws the
-program of the release without signature compaction. A group in a signature mode gets a SIGN with
+program of the release without signature compaction. The run-length choices come from a third
+generator in the same way, so ``+run_length=0`` gives the program of the same seed with plain SHIFT
+packets only. Each run lists its shift lines sent as RLSHIFT packets, the sparse ones and the
+encoding faults among its actions. ``tb_top_hunt_seed3`` runs with ``+run_length=0``, so that its
+cut still falls in a plain SHIFT packet. A group in a signature mode gets a SIGN with
 CHECK clear right after its first LAUNCH since it was drawn, and that LAUNCH never carries a CRC
 error, so its first interval is opened as the interface specification requires. Later draws make no
 such effort. A SIGN can land in the middle of a pattern, behind a SHIFT packet with a CRC error,
@@ -1145,6 +1177,13 @@ specification stay measured on the compare-mode set alone. In the CI run the cor
 412 cycles, as in ``targets_ci.tam``, and six tile patterns give five checked intervals, so the CI
 figures show the lane at both rates but not over whole core patterns.
 
+With ``+full`` the testbench then runs ``targets_rl_full.tam`` with run-length coding on, again
+with the window and the stall census started afresh, and reports its largest stall count, which
+must be zero, and its tester words. ``+rl_program=FILE`` runs this pass on another program, also
+without ``+full``. The default run leaves it out, because ``tb_top_rl_targets`` measures the same
+mix at CI size. Patterns 8 to 15 of the testbench's generated inputs have 5 % care bits for this
+pass, and patterns 0 to 7, which the targets use, are the same as before they were added.
+
 Figures
 ~~~~~~~
 
@@ -1183,6 +1222,33 @@ words included, against the stimulus, expected and mask bits it carries. In the 
 32 bits of each expected signature count as expected bits, and the rest of a SIGN packet counts as
 overhead. Stalls are read from the
 final status of each endpoint and must all be zero.
+
+Run-length figures
+~~~~~~~~~~~~~~~~~~
+
+The run-length pattern sets are the mixed sets of ``tb_top_targets`` on patterns 8 to 15, whose
+stimulus has 5 % care bits, each a random value, and zero fill. The expected bits are kyupy's
+responses. With ``masks known`` only the unknown responses are masked, which are those of each
+group's first load, and with ``padding zero`` unused frame slots carry zero words. The tiles run in
+compare mode (``targets_rl_ci.tam``), in signature mode (``targets_rl_sig_ci.tam``) or in signature
+unmasked mode (``targets_rl_nomask_ci.tam``), and the four cores run in compare mode in all three.
+The ``_full`` programs are the same sets at the length of ``targets_full.tam``.
+
+``tb_rl_figures`` holds no design. It compiles each program twice in an environment of the
+full-size layout whose driver presents nothing, once with plain SHIFT packets and once with the
+compiler's ``rlshift on`` setting, which sends an RLSHIFT wherever it is shorter than the SHIFT
+that it encodes. It counts the tester words of the measured window (every packet, idle and SYNC
+word, as for payload efficiency) and reports both counts and their ratio. The reference model
+reads every word, and each RLSHIFT must expand to the SHIFT packet that the compiler encoded. The
+default run compiles the CI programs and ``+full`` the full-length ones, and ``+programs=LIST``
+compiles others. ``make targets-full`` runs it with ``+full`` ahead of ``tb_top_targets``.
+
+``tb_top_rl_targets`` runs the stall-target mix with run-length coding on a fabric of four
+branches and two hops. Its four tiles sit in one broadcast group, so the lane carries the same
+words at the same rate as with 128 tiles, and its four cores take the place of endpoints 128 to
+131. It runs ``rl_targets.tam`` (the CI mix) and then ``rl_targets_full.tam`` (the full-length
+mix), each from a CLEAR, and requires zero stalls at every endpoint after each. The stall figure
+of the full-size fabric comes from ``make targets-full``.
 
 MISR cancelling distance
 ------------------------
@@ -2115,6 +2181,11 @@ void and missed check counts, agreed with it on every seed.
 On commit f63cd35, the release 1.0 design, which had no signature run, the three seeds closed with
 ``2363 passed, 0 failed`` and gave the same compare-mode figures.
 
+The run-length pass that ``make targets-full`` adds to ``tb_top_targets`` (``targets_rl_full.tam``
+on the full-size fabric) has not been run yet, so no full-size stall figure with run-length coding
+is given. The full-length word counts of ``tb_rl_figures`` with ``+full`` are given under
+`Run-length results`_.
+
 Formal
 ------
 
@@ -2766,6 +2837,66 @@ their lines of the table above. The CFG sent while tile 1 unloads completed with
 cycles (60 to 66 at the ports) against the broadcast write target of about 76 cycles.
 
 The runs with ``+full`` are given in Sign-off runs (Full-size targets).
+
+Run-length results
+~~~~~~~~~~~~~~~~~~
+
+The run-length tests were run on the design with the run-length decoder, with ``CTM_COVERAGE=0``
+unless stated and seed 1. ``tb_rl_figures`` closed with ``26 passed, 0 failed`` in its default run
+and with ``+full``, which took 197 s. The tester words of the measured window are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - set (tiles' mode)
+     - plain, CI
+     - run-length, CI
+     - ratio
+     - plain, full
+     - run-length, full
+     - ratio
+   * - compare
+     - 5,718
+     - 4,198
+     - 1.36
+     - 28,152
+     - 20,574
+     - 1.37
+   * - signature
+     - 4,530
+     - 2,520
+     - 1.80
+     - 22,092
+     - 12,366
+     - 1.79
+   * - signature unmasked
+     - 3,294
+     - 2,036
+     - 1.62
+     - 16,026
+     - 10,264
+     - 1.56
+
+The plain counts equal those of the targets' own sets, because the packet layout does not depend
+on the data. ``tb_top_rl_targets`` closed with ``182 passed, 0 failed`` with coverage, with no stall
+at any endpoint after ``rl_targets.tam`` (4,198 tester words, 7 RLSHIFT packets) or after
+``rl_targets_full.tam`` (20,574 tester words). The driver presented 3756 skid words after
+``tp_stop_o`` rose over both mixes, so the decoder held the full-rate tester during its REPEATs.
+With coverage and four build jobs it took 70 s of wall time (55 s of build) and 156 s of CPU time,
+and ``tb_rl_figures``, which has no coverage build, 52 s and 78 s. That is what the two tests add
+to a CI run. ``tb_top_targets`` gains only eight generated patterns in its preparation, and its
+default run is otherwise unchanged.
+
+``tb_top_hunt`` with the run-length draws ran seeds 1 to 6 in each of the default, weighted and
+signature configurations on one simulator, as ``make hunt`` runs them, and all 18 runs passed. They
+sent 343 RLSHIFT packets, 22 of them cut short by a link event, and six with an encoding fault
+(three LITERALs past the body, two REPEAT distances beyond the body produced, one reserved bit).
+In their ``make test`` configurations ``tb_top_hunt`` closed with ``1668 passed, 0 failed``,
+``tb_top_hunt_weighted`` with ``2615 passed, 0 failed``, ``tb_top_hunt_signature`` with
+``1971 passed, 0 failed``, ``tb_top_hunt_seed3`` with ``1770 passed, 0 failed`` and
+``tb_top_hunt_reset_cut`` with ``1050 passed, 0 failed``. ``tb_top_targets`` was neither built nor run. Its
+run-length pass was checked only by slang against the full-size testbench, and
+``make lint-tb-targets`` was not run.
 
 Before that run, the tests of the network reset wait in ``tb_fabric_ep``, the ``core_reset`` wait in
 ``tb_mem_host`` and the pattern start cases of ``errors.tam`` were run alone on the design with the
