@@ -2106,7 +2106,8 @@ none is timed as a synchronous path, and their worst slack is +903.6 ps at the s
 Full-size targets
 ~~~~~~~~~~~~~~~~~
 
-``make targets-full`` runs ``tb_top_targets`` with ``+full`` on the seed in ``SEED``. For release
+``make targets-full`` runs ``tb_rl_figures`` and then ``tb_top_targets``, each with ``+full``, on
+the seed in ``SEED``. For release
 1.1 it was run on commit 8120ff2 with seeds 1, 2 and 3. Its RTL is that of 121d441. The reference
 model changed after it only for clock stops, core resets and UNLOADs inside an open pattern, which
 the programs of ``tb_top_targets`` do not send. Seed 1 ran as ``SEED=1 make targets-full``,
