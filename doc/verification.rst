@@ -3173,7 +3173,9 @@ sent 343 RLSHIFT packets, 22 of them cut short by a link event, and six with an 
 In their ``make test`` configurations ``tb_top_hunt`` closed with ``1668 passed, 0 failed``,
 ``tb_top_hunt_weighted`` with ``2615 passed, 0 failed``, ``tb_top_hunt_signature`` with
 ``1971 passed, 0 failed``, ``tb_top_hunt_seed3`` with ``1770 passed, 0 failed`` and
-``tb_top_hunt_reset_cut`` with ``1050 passed, 0 failed``. ``tb_top_targets`` was neither built nor run. Its
+``tb_top_hunt_reset_cut`` with ``1050 passed, 0 failed``. After the later environment and decoder
+commits (decoder 8388651) were merged, all seven tests closed with the same lines, and seeds 7 to 9
+of each hunt configuration passed as well. ``tb_top_targets`` was neither built nor run. Its
 run-length pass was checked only by slang against the full-size testbench, and
 ``make lint-tb-targets`` was not run.
 
