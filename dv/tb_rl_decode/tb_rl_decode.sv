@@ -92,6 +92,24 @@ module tb_rl_decode;
     end
   end
 
+  function automatic string fault_text(fault_e fault);
+    case (fault)
+      FaultGroupCount: return "group count outside 1 to 8";
+      FaultShortPayload: return "payload shorter than 1 + 2G";
+      FaultExpandedLength: return "E below 2G";
+      FaultWord0Reserved: return "reserved bit in word 0";
+      FaultOperation: return "operation 2 or 3";
+      FaultControlReserved: return "reserved bit in a control word";
+      FaultLiteralDistance: return "LITERAL with distance bits";
+      FaultDistance: return "distance beyond the body output";
+      FaultPastEnd: return "token past E - 2G";
+      FaultPastEndLiteral: return "LITERAL past E - 2G";
+      FaultShortBody: return "CRC before E - 2G words";
+      FaultShortLiteral: return "LITERAL cut short by the CRC";
+      default: return "none";
+    endcase
+  endfunction
+
   // Count the cover points of one beat taken from the output
   function automatic void cover_beat(expect_t entry, int unsigned index);
     case (entry.role)
@@ -110,12 +128,10 @@ module tb_rl_decode;
         end
       end
       RoleClose: begin
-        if (entry.beat.kind == FRM_ERR && entry.beat.data[7:0] == ERR_ENCODING) begin
-          count_cover($sformatf("RLSHIFT encoding error %s", entry.fault.name()));
-        end else if (entry.beat.kind == FRM_ERR && entry.beat.data[7:0] == ERR_LENGTH) begin
-          count_cover("RLSHIFT length error from word 0");
-        end else if (entry.fault inside {FaultGroupCount, FaultShortPayload}) begin
-          count_cover($sformatf("RLSHIFT length error %s", entry.fault.name()));
+        if ((entry.fault != FaultNone) && ((entry.beat.kind == FRM_ERR &&
+            entry.beat.data[7:0] inside {ERR_LENGTH, ERR_ENCODING}) ||
+            (entry.beat.kind == FRM_CRC && entry.beat.good))) begin
+          count_cover($sformatf("RLSHIFT fault %s", fault_text(entry.fault)));
         end
       end
       default: begin
