@@ -10,7 +10,7 @@ module tb_rl_decode;
   localparam int unsigned DRAIN_CYCLES = 20;
   localparam int unsigned REPORT_LIMIT = 10;
   localparam int unsigned BUFFER_WORDS = 4;
-  localparam int unsigned CLOSE_BOUND = 8;
+  localparam int unsigned NEED_CYCLES = 6;
   localparam int unsigned RANDOM_RUNS = 6;
 
   logic clk;
@@ -328,17 +328,23 @@ module tb_rl_decode;
              cycle - scenario_start);
   endtask
 
-  // Check the close of every RLSHIFT: no later than CLOSE_BOUND cycles after its end beat
-  // arrived and its last word left, so the decoder never fills
-  function automatic void check_close_times();
+  // Check the output timing while every word is taken: each word of an RLSHIFT leaves by the cycle
+  // after the word before it or the sixth cycle after its last needed input word, whichever is
+  // later, and every other beat gains at most one cycle
+  function automatic void check_timing();
     foreach (matched[i]) begin
-      longint unsigned ready_at;
-      if (matched[i].role != RoleClose) continue;
-      ready_at = in_cycles[matched[i].close_input];
-      if ((i > 0) && (out_cycles[i-1] > ready_at)) ready_at = out_cycles[i-1];
-      if (out_cycles[i] - ready_at > CLOSE_BOUND) begin
-        error($sformatf("packet %0d closed %0d cycles after its end beat and last word",
-                        matched[i].packet, out_cycles[i] - ready_at));
+      longint unsigned due;
+      if (matched[i].needed_input >= in_cycles.size()) continue;
+      if (matched[i].role == RolePass) begin
+        due = in_cycles[matched[i].needed_input] + 1;
+      end else begin
+        due = in_cycles[matched[i].needed_input] + NEED_CYCLES;
+        if ((i > 0) && (out_cycles[i-1] + 1 > due)) due = out_cycles[i-1] + 1;
+      end
+      if (out_cycles[i] > due) begin
+        error($sformatf("beat %0d (%s of packet %0d) left %0d cycles late", i,
+                        matched[i].role.name(), matched[i].packet, out_cycles[i] - due));
+        break;
       end
     end
   endfunction
@@ -387,6 +393,7 @@ module tb_rl_decode;
     if (model.expected.size() != 18) error("expander gives the wrong beat count");
     drive();
     finish_stream();
+    check_timing();
     end_scenario();
   endtask
 
@@ -466,6 +473,7 @@ module tb_rl_decode;
     put_plain(PKT_SHIFT, 3000);
     drive();
     finish_stream();
+    check_timing();
     foreach (matched[i]) begin
       if (out_cycles[i] > in_cycles[i] + 1) begin
         error($sformatf("beat %0d left %0d cycles after it was taken", i, out_cycles[i] -
@@ -548,6 +556,7 @@ module tb_rl_decode;
       end
       i = last;
     end
+    check_timing();
     $display("[%0d] %s: %0d words in REPEAT runs in %0d cycles, %0d body words across tokens in %0d cycles",
              cycle, scenario, repeat_words, repeat_cycles, body_words, body_cycles);
     if (repeat_cycles > longint'(repeat_words)) error("REPEAT runs below one word per cycle");
@@ -628,7 +637,7 @@ module tb_rl_decode;
                cycle, scenario, b, packet.word0[15:0], matched.size() - first,
                out_cycles[$] - in_cycles[$]);
     end
-    check_close_times();
+    check_timing();
     end_scenario();
   endtask
 

@@ -42,6 +42,7 @@ package tb_rl_decode_pkg;
     int unsigned distance;
     int unsigned control_input;
     int unsigned close_input;
+    int unsigned needed_input;
     fault_e      fault;
   } expect_t;
 
@@ -176,6 +177,7 @@ package tb_rl_decode_pkg;
       entry.distance = distance;
       entry.control_input = control_input;
       entry.close_input = close_input;
+      entry.needed_input = inputs;
       entry.fault = fault;
       expected.push_back(entry);
     endfunction
