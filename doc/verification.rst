@@ -548,6 +548,9 @@ Testbenches
        traffic followed by a step, a take and a take with void set in the first cycle after it, and
        two single-bit errors in every pair of chains a < b, at offsets b - a, 0, 1, 2, 3, 5, 8, 16
        and 31 in both orders, none of which may cancel
+   * - ``tb_rl_decode``
+     - unit
+     - ``ctm_rl_decode`` against the expander class of the testbench, described below
    * - ``tb_wrapper``
      - 8/8/2 and 10/10/1 cells
      - two ``ctm_wrapper`` instances against the testbench's own wrapper model at each WRCK edge:
@@ -1145,6 +1148,66 @@ specification stay measured on the compare-mode set alone. In the CI run the cor
 412 cycles, as in ``targets_ci.tam``, and six tile patterns give five checked intervals, so the CI
 figures show the lane at both rates but not over whole core patterns.
 
+Run-length decoder
+~~~~~~~~~~~~~~~~~~
+
+``tb_rl_decode`` drives ``ctm_rl_decode`` with framer beats and checks every output beat, in order,
+against ``rl_expander``, a class of the testbench written from the interface specification (RLSHIFT).
+The expander takes the input beats as they are queued and gives the expected output beats with
+their role (header, descriptor, LITERAL word, REPEAT word or closing beat), the fault of their
+packet and the input beat that each one needs. A LITERAL word and every other beat need
+themselves, and a REPEAT word needs its control word. The input is held while it waits, the output
+must hold a waiting beat, and ``in_ready_o`` and ``out_valid_o`` must be low in reset. The
+scenarios are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - scenario
+     - stimulus and checks
+   * - worked example
+     - the example of the interface specification, which also checks the expander's own body
+       A B A B A B A B A C C C C C
+   * - distances and counts
+     - REPEATs of distance 1, 2, 3, 31, 32 and 21 (the frame of three groups of 5, 7 and 9 words),
+       each with counts of 1, the distance, the distance plus 7 and 300
+   * - count of 65,536
+     - a body of 65,533 words filled exactly, and REPEATs of count 65,536 that run past it under a
+       good and a bad CRC
+   * - other packets at full rate
+     - packets of types 1 to 7, header check errors, cuts and bad CRCs, which must pass unchanged at
+       one beat per cycle and at most one cycle after they are taken
+   * - output rate
+     - long REPEATs of every distance followed by LITERALs of one to three words and short
+       REPEATs, with the input never starved. From the first REPEAT word to the last body word of
+       each packet, a body word must leave in every cycle
+   * - each fault alone, faults two at a time
+     - each of the twelve faults of the table below under a good CRC, a bad CRC and a cut, and every
+       ordered pair of them, checking the words that leave and the closing beat with its code
+   * - word 0 flips under a bad CRC
+     - each bit of word 0 flipped in turn in a packet of G = 2 and E = 10
+   * - cut at every position
+     - a packet of 10 payload words cut after its header, after each payload word and in place of
+       its CRC
+   * - network reset during a long REPEAT
+     - a reset after 100 to 5,000 words of a REPEAT of 20,000, with and without input waiting,
+       followed by new packets from the first cycle after the release
+   * - random streams
+     - six streams of random RLSHIFTs, faulty RLSHIFTs and other packets with random input gaps and
+       output backpressure
+
+The faults are a group count outside 1 to 8, a payload shorter than 1 + 2G, E below 2G, a reserved
+bit in word 0, operation 2 or 3, a reserved bit in a control word, a LITERAL with distance bits, a
+distance beyond the body output so far, a token past E - 2G, a LITERAL past E - 2G, the CRC beat
+before E - 2G words and a LITERAL cut short by the CRC beat.
+
+The worked example, the two rate scenarios and the word 0 flips run with the output always ready,
+and there each RLSHIFT beat must leave no later than the cycle after the beat before it or the
+sixth cycle after the input beat that it needs, whichever is later. So a flipped word 0 can never
+hold the close back behind a fill. The output rate scenario prints the words of REPEAT runs and the
+body words across tokens against their cycles, and fails when either falls below one word per
+cycle. The run takes about 2 s of simulation after a 30 s build.
+
 Figures
 ~~~~~~~
 
@@ -1308,6 +1371,10 @@ testbenches that must hit them, and ``make coverage`` fails when an event is not
      - the four ``tb_top_hunt`` folders with a drawn program
    * - a SIGN with both flags clear
      - the four ``tb_top_hunt`` folders with a drawn program, ``tb_top_targets``
+   * - each run-length operation, REPEAT distances 1, 2, 3 to 31 and 32, distances 1 and 2 back to
+       back with their source word, the input held with four words buffered during a REPEAT, and
+       each RLSHIFT fault closing a packet with a good CRC beat
+     - ``tb_rl_decode``
    * - the void flag set by an abort with no pattern open, by a bad END, by a signature load that
        starts with chain-valid clear and by a flush
      - the four ``tb_top_hunt`` folders with a drawn program
@@ -2192,6 +2259,21 @@ tie each entry of the unit's query queue, its assembly state and the response on
 harness. With them the properties are inductive, and smtbmc closes the proof by k-induction at
 depth 6.
 
+The run-length decoder proof places ``ctm_rl_decode`` at HISTORY 4 and COUNT_W 3 with free input
+beats and output ready. The harness assumes the beats that the framer sends: a header or a header
+check error between packets, then exactly the header length of data beats and a CRC beat, or a cut
+beat at any point, each held while it waits. It expands each beat that the decoder takes into the
+pieces of output that it owes (a beat, or a run of REPEAT words with its distance and count), and
+the decoder's output must give them in order. A REPEAT word must equal the body word that the
+decoder output the given distance earlier, and the closing beat must carry the code that the
+harness derives. The harness also counts the body words of each RLSHIFT, follows the open packet
+and checks that a waiting output beat holds. A beat outside an RLSHIFT may pass in the cycle in
+which it arrives, so a piece can be given in the cycle that it is made. The bounded proof is run to
+10 cycles, because smtbmc spent more than eight minutes on cycle 11 and did not finish cycle 12.
+The Verilator testbench runs the harness at the proof size and at the full size (HISTORY 32 and
+COUNT_W 16), for three rounds of 20,000 cycles: clean streams, streams with faults and stalls, and
+the same with resets.
+
 The wrapper proof places one ``ctm_wrapper`` with one input cell, one output cell and two two-bit
 cells, one of them on a clock pin, with test mode tied low. The harness follows the WIR as the
 interface specification decodes it (Core wrapper) and counts the WRCK pulses with SelectWIR and UpdateWR low after
@@ -2273,6 +2355,14 @@ level.
      - one input, one output and two two-bit cells, one on a clock pin, STOP_PULSES 4 and 16
      - abc pdr
      - proved unbounded
+   * - every output beat of the decoder is the next beat of the harness expansion of the beats taken,
+       at most E - 2G body words per RLSHIFT, exactly one closing beat per packet, a good CRC beat
+       of an RLSHIFT only with no fault and exactly E - 2G body words, a waiting output beat held,
+       no port open in reset
+     - ``ctm_rl_decode``
+     - HISTORY 4, COUNT_W 3, BUFFER_DEPTH 4, a harness queue of 8 pieces
+     - smtbmc yices
+     - bounded, 10 cycles
    * - every owned SIGN ends as one SIGN_RSP, one dropped completion or one missed check, or is still
        held by the unit, a SIGN with REPORT gets exactly one SIGN_RSP with its own id, the
        domain-down code comes exactly with a missed check, each ending belongs to the oldest query,
@@ -2609,6 +2699,36 @@ The 24 rows add 712 s of build and test time to a run whose compiler cache does 
 objects, which is six minutes at two rows at a time, and 163 s once it does. The M074 proof adds
 53 to 73 s and the M090 proof 213 to 259 s. Both start ahead of the other rows, as the earlier
 proofs do, and M045 remains the longest of them.
+
+The run-length decoder rows M093 to M098 were drawn with ``scripts/draw_mutants.sh -n 6
+rtl/ingress/ctm_rl_decode.sv=tb_rl_decode`` and the script's default seed, three in control logic
+and three in data. ``MUTANT_JOBS=2 scripts/run_mutants.sh rtl/ingress/ctm_rl_decode.sv`` closed with
+``6 passed, 0 failed``. Each row is killed by ``tb_rl_decode`` as shown below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - fault
+     - result
+   * - M093
+     - a token is taken as past the body whenever body words are still missing
+     - killed by the worked example, which closes with the encoding code after the header
+   * - M094
+     - the output register loads while the output waits
+     - killed by the worked example and by assertion ``out_beat_held``
+   * - M095
+     - every control word is taken as faulty
+     - killed by the worked example, which closes with the encoding code
+   * - M096
+     - the descriptor count is one word too large
+     - killed by the worked example, where the first token leaves as a descriptor
+   * - M097
+     - REPEAT words leave with ``good`` clear
+     - killed by the worked example
+   * - M098
+     - the buffer level adds the words popped instead of subtracting them
+     - killed by the worked example and by assertion ``buffer_no_overflow``
 
 What was run
 ------------
