@@ -2703,7 +2703,10 @@ proofs do, and M045 remains the longest of them.
 The run-length decoder rows M093 to M098 were drawn with ``scripts/draw_mutants.sh -n 6
 rtl/ingress/ctm_rl_decode.sv=tb_rl_decode`` and the script's default seed, three in control logic
 and three in data. ``MUTANT_JOBS=2 scripts/run_mutants.sh rtl/ingress/ctm_rl_decode.sv`` closed with
-``6 passed, 0 failed``. Each row is killed by ``tb_rl_decode`` as shown below.
+``6 passed, 0 failed`` on the first version of the decoder, whose ``in_ready_o`` was still high in
+reset, so every row was also run with that one check left out of a copy of the testbench and was
+killed as shown below. The text of M093 is not in the present decoder, so that row leaves the
+table at the next run.
 
 .. list-table::
    :header-rows: 1
