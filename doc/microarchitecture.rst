@@ -296,10 +296,11 @@ earlier. For distance 1 the output reads entry 0 directly and skips both stages,
 stage would need the word that leaves in the same cycle. A REPEAT thus gives one word per cycle from
 its first cycle, and the input buffer fills behind it.
 
-A fault stops the output at once and records the closing code, and the rest of the payload is
-dropped one beat per cycle. A network reset returns the decoder to ``ModePass`` with an empty buffer.
-The history and the candidates have no reset, and a REPEAT reads only entries written in its own
-packet, because the distance is checked against the fill count.
+A fault stops the output at once and records the closing code. The payload words already
+buffered are dropped in one cycle, and later ones as they arrive. A network reset returns the
+decoder to ``ModePass`` with an empty buffer. The history and the candidates have no reset, and a
+REPEAT reads only entries written in its own packet, because the distance is checked against the
+fill count.
 
 .. list-table:: Decoder synthesized alone (``make synth-time-rl_decode``), slow corner
    :header-rows: 1
@@ -316,6 +317,12 @@ packet, because the distance is checked against the fill count.
      - +830.3 ps
    * - worst hold slack between flops
      - +84.0 ps (+38.8 ps at the fast corner)
+
+The closing beat of a failed packet is selected from the buffer entries by constant indices. An
+indexed read at the found position makes Yosys infer the buffer as a memory whose read address
+depends on its own read data, and the conversion for the proof then stops with a logic loop,
+although the netlist has none. The synthesis figures above come from the indexed read and have
+not been taken again with this select.
 
 The decoder is also a unit of ``make pnr`` (``rl_decode``), which has not been run for it.
 

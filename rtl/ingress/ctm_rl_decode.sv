@@ -27,7 +27,6 @@ module ctm_rl_decode
   localparam int unsigned GROUPS = HISTORY / GROUP_SIZE;
   localparam int unsigned LOW_W = $clog2(GROUP_SIZE);
   localparam int unsigned LEVEL_W = $clog2(BUFFER_DEPTH + 1);
-  localparam int unsigned SLOT_W = $clog2(BUFFER_DEPTH);
   localparam int unsigned DESC_W = $clog2(2 * MAX_GROUPS + 1);
   localparam int unsigned CODE_W = 8;
 
@@ -187,19 +186,21 @@ module ctm_rl_decode
   assign head_bad = control_bad(head.data, head_fill);
   assign next_bad = control_bad(next.data, next_fill);
 
-  // Find the closing beat of a failed packet behind the words still to drop
+  // Find the closing beat of a failed packet behind the words still to drop. The beat is taken
+  // with constant indices, because a read at end_index makes buffer_q a memory whose read address
+  // depends on its own read data, and the proof flow rejects that as a logic loop.
   always_comb begin
     end_found = 1'b0;
     end_index = level_q;
+    end_beat  = buffer_q[0];
     for (int i = BUFFER_DEPTH - 1; i >= 0; i--) begin
       if ((LEVEL_W'(i) < level_q) && (buffer_q[i].kind != FRM_DATA)) begin
         end_found = 1'b1;
         end_index = LEVEL_W'(i);
+        end_beat  = buffer_q[i];
       end
     end
   end
-
-  assign end_beat = buffer_q[SLOT_W'(end_index)];
 
   // Step the packet
   always_comb begin
