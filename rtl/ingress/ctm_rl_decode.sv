@@ -608,6 +608,8 @@ module ctm_rl_decode
               out_valid_o && rl_open_q && rl_faulted_q |-> out_o.kind inside {FRM_CRC, FRM_ERR})
 
   `CTM_COVER(repeat_streams, clk_i, rst_ni, out_fire && out_sel == OutRepeat && push)
+  `CTM_COVER(buffer_full_in_repeat, clk_i, rst_ni,
+             level_q == LEVEL_W'(BUFFER_DEPTH) && out_fire && out_sel == OutRepeat)
   `CTM_COVER(two_beats_taken, clk_i, rst_ni, pop_next)
   `CTM_COVER(encoding_close, clk_i, rst_ni,
              out_fire && out_sel == OutClose && close_code == ERR_ENCODING)
