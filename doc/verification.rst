@@ -2866,8 +2866,11 @@ rtl/ingress/ctm_rl_decode.sv=tb_rl_decode`` and the script's default seed, three
 and three in data. ``MUTANT_JOBS=2 scripts/run_mutants.sh rtl/ingress/ctm_rl_decode.sv`` closed with
 ``6 passed, 0 failed`` on the first version of the decoder, whose ``in_ready_o`` was still high in
 reset, so every row was also run with that one check left out of a copy of the testbench and was
-killed as shown below. The text of M093 is not in the present decoder, so that row leaves the
-table at the next run.
+killed as shown below. The text of M093 has not been in the decoder since the version that stops a
+token at the last body word, so that row has left the table. The five remaining rows were run again
+on the decoder that selects its closing beat by constant indices and closed with
+``5 passed, 0 failed``, each killed by the worked example. M094 there finds its text on line 292,
+where it lets a REPEAT count down while the output waits.
 
 .. list-table::
    :header-rows: 1
