@@ -12,7 +12,10 @@ Rows from 54 on come from the review of signature compaction, held before its de
 reviewer who had only the requirements, the plan and the interface specification of the block as
 built. Rows 59 and 60 come from a review of the signature compaction RTL against the interface
 specification and the Microarchitecture document, during the release sign-off, with the RTL frozen.
-Rows 61 and 62 come from the known weaknesses of release 1.1.
+Rows 61 and 62 come from the known weaknesses of release 1.1. Rows 63 to 67 come from the review
+of run-length decompression, held before its design work by a reviewer who had only the
+requirements, the plan and the interface specification of the block as built, and row 68 from its
+proof.
 The last column names the test or run that was written to cover the case.
 
 .. list-table::
@@ -629,3 +632,61 @@ The last column names the test or run that was written to cover the case.
      - Fixed in release 1.1.1. Each assertion allows a header that breaks its rule only when the
        domain is down two network cycles later.
      - ``tb_fv_ep_sign`` (torn words of every type and tag)
+   * - 63
+     - An RLSHIFT with G = 1, E = 10 and a LITERAL of 8 has bit 20 (or 31) of word 0 flipped by a
+       link error, and its CRC fails. Read as 32 bits, E asks the decoder to fill over a million
+       (or 2^31) zero words before the bad END, holding ``tp_stop_o`` for up to 3.6 s. Read as 16
+       bits, the same packet with a good CRC commits in one reading and aborts in another. Bit 15
+       flipped still fills 32,768 words.
+     - serious
+     - E is bits 15:0 of word 0, and bits 31:16 are reserved. There is no zero fill: at the first
+       encoding error, or when the CRC or cut beat comes before E is reached, output stops and the
+       packet closes with that beat. The lane never carries more than the E - 2G body words that
+       word 0 announces, and the interface specification gives the words that leave after each
+       fault.
+     - ``tb_rl_decode`` (each bit of word 0 flipped under a bad CRC, with the words that leave and
+       the close within six cycles of the CRC beat), ``tb_top_rlshift_errors`` (the same at the top
+       level with the scan pulse counts), ``tb_top_rlshift_resets`` (the time of the ERROR with bit
+       15 flipped), the ``rl_decode`` proof of ``make formal`` (at most E - 2G body words)
+   * - 64
+     - An RLSHIFT with a good CRC and a token of operation 2 gets the CRC code in its ERROR, and one
+       with E = 1 and G = 1 gets the length code where the plan called it an encoding error.
+     - minor
+     - Encoding errors get code 6, sent on an ERR beat only when the CRC checked. G outside 1 to 8,
+       a payload shorter than 1 + 2G and E below 2G are length errors. The code order is cut, CRC,
+       type, length, encoding.
+     - ``tb_rl_decode`` (each fault alone under a good CRC, a bad CRC and a cut, and every ordered
+       pair), ``tb_top_rlshift_errors`` (codes 1 to 6 for RLSHIFT faults, two at a time)
+   * - 65
+     - A failed RLSHIFT is reported with the regenerated SHIFT header, or with a bare code when TRST
+       cuts it before word 0, while a model expects the header as sent.
+     - minor
+     - The decoder passes the RLSHIFT header unchanged and the sequencer handles type 14 as a
+       SHIFT, so every ERROR names the packet as it was sent.
+     - ``tb_top_rlshift_resets`` and ``tb_mem_rlshift_errors`` (a cut after the header and before
+       word 0, ERROR 5 naming the RLSHIFT header), every ERROR data word of the RLSHIFT tests
+   * - 66
+     - The control word ``32'h0003_0007`` is a LITERAL of 8 with distance bits set. One reading
+       aborts and the other commits.
+     - minor
+     - A LITERAL's distance bits must be zero, and every other bit outside the fields is reserved.
+       A set reserved bit is an encoding error.
+     - ``tb_rl_decode`` (both faults in the fault scenarios and the random streams),
+       ``tb_top_rlshift_errors``
+   * - 67
+     - A full-rate tester sends a REPEAT of 100 words. The decoder holds its input, the ingress
+       FIFO fills in about 40 cycles and ``tp_stop_o`` rises with the fabric idle, against the rule
+       that only the fabric or a configuration write stops a full-rate tester.
+     - minor
+     - The rule gains the decoder.
+     - ``tb_top_rlshift_resets`` (``tp_stop_o`` at full rate behind REPEATs of 199 words with the
+       fabric idle, skid words only and no overflow), the ``tb_rl_decode`` cover point of a full
+       input buffer during a REPEAT
+   * - 68
+     - The decoder picked the closing beat of a failed packet by an index computed from the input
+       buffer's own contents. Yosys then took the buffer for a memory whose read address depends
+       on its read data, and the proof's conversion stopped with a logic loop, although the netlist
+       has none.
+     - minor
+     - The closing beat is picked with constant indices in the same priority loop.
+     - the ``rl_decode`` proof of ``make formal``

@@ -50,8 +50,12 @@ measurement that moves in steps of 2 network cycles, and the measured figure is 
 Features not built or not passing
 ---------------------------------
 
-Every feature of the interface specification is built, signature compaction included. The
-README's Release status gives the release and its sign-off runs.
+Every feature of the interface specification is built, signature compaction and run-length
+decompression included. The README's Release status gives the release and its sign-off runs.
+Run-length decompression (the RLSHIFT packet and ``ctm_rl_decode``) came after release 1.1.1 and
+has passed the checks of ``.ci/run`` only. ``make timing``, ``make synth``, ``make pnr`` with the
+decoder, ``make gate``, ``make targets-full`` with its run-length pass and ``make hunt`` with
+RLSHIFT packets have not been run on it, so it is in no release yet.
 
 Weaknesses
 ----------
@@ -61,6 +65,28 @@ Weaknesses
 
    * - weakness
      - reason and effect
+   * - run-length figures
+     - the tester word counts come from synthetic stimulus with care bits placed at random at 5 %
+       and zero fill, and kyupy's responses hold no unknown values, so only the first load of each
+       group is masked as unknown. The stall count with run-length coding is measured at CI size on
+       a fabric of four tiles and four cores (``tb_top_rl_targets``), not yet at full size.
+   * - run-length tests
+     - the network reset of ``tb_top_rlshift_resets`` and ``tb_mem_rlshift_errors`` is placed by
+       time while a REPEAT of 39 words waits for the tiles, and no port shows that the REPEAT was
+       still running. The ``tp_stop_o`` check sends its REPEATs to a group that no endpoint holds,
+       so that only the decoder can stop the stream. ``tb_sequencer`` does not send type 14, which
+       only the decoder and top-level tests reach. The hunt's RLSHIFT packets have no REPEAT of 100
+       words or more, and their encoding faults fall only on the first packet of a line.
+   * - run-length decoder proof and coverage
+     - the ``rl_decode`` proof is bounded at 10 cycles with a history of 4 words and a 3-bit count.
+       The decoder's cover property ``buffer_full_in_repeat`` is listed by ``make coverage`` but not
+       judged, and the test plan's point for a full input buffer is judged from the testbench's
+       view. Mutant row M103 finds its text on another line than the one it was drawn on.
+   * - decoder bypass
+     - outside an RLSHIFT, a beat that finds the decoder's buffer empty passes to the sequencer in
+       the cycle that it arrives, so there is one combinational path from the framer's output
+       registers through the decoder to the sequencer. A testbench that drives the decoder's input
+       and samples its output in one time step can race it.
    * - SIGN in mid-pattern
      - a SIGN waits for the shift and compare pipelines to drain, and no command is dispatched from
        its take until its completion has been written. A SIGN between the shift cycles of a pattern

@@ -78,6 +78,11 @@ internal formats in [Microarchitecture](doc/microarchitecture.rst), and the test
   `sw/ctm_regs.h`.
 - Unloads stream their chunks as the words are packed, so an unload of 16 chains pulses on every
   slot at dividers 1 to 4 with a 200 MHz core clock.
+- Run-length decompression at ingress: an RLSHIFT packet carries the frame words of a SHIFT packet
+  as LITERAL and REPEAT tokens over a 32-word history, and `ctm_rl_decode`, between the framer and
+  the sequencer in both builds, expands it at one word per network cycle while a REPEAT runs. The
+  endpoints receive exactly the SHIFT packet that it encodes, a faulty encoding is discarded with
+  ERROR code 6, and every other packet passes the decoder with no added cycle.
 - Scan test of the block itself: `test_mode_i` reaches every clock gate of the storage rows and
   every reset synchronizer, the FIFOs' included.
 
@@ -128,7 +133,7 @@ and half an hour of CI on two cores), the failing tests and the other known weak
 | `make test` | every testbench in `dv/tb_*`, closing with `N passed, N failed`. A test listed under Failing tests in the Known issues document is reported and does not fail the run |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets (the memory-fed build with two hops per branch) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy, with the equivalence proofs of `dv/mutants/proofs` for the survivors marked proved |
-| `make targets-full` | `tb_top_targets` with `+full`: the mixed pattern set at full size, again with the tiles in signature mode, and the serial writes, on the seed in `SEED` (1 by default) |
+| `make targets-full` | `tb_rl_figures` with `+full` (the tester words of the full-length pattern sets with and without run-length coding), then `tb_top_targets` with `+full`: the mixed pattern set at full size, again with the tiles in signature mode, the serial writes, and the stall-target mix with run-length coding, on the seed in `SEED` (1 by default) |
 | `make hunt` | `tb_top_hunt` built once without coverage and run on seeds 1 to 200 in its default configuration and in those of `tb_top_hunt_weighted` and `tb_top_hunt_signature`, `HUNT_JOBS` runs at a time (4 by default), with one log per run in `build/hunt/logs`, every failing run named, and the signature checks of each configuration summed as passed, failed, void, missed and undecided |
 | `make mutants-ci` | the mutants that CI runs, which are every row of `dv/mutants/mutants.tsv` |
 | `make model` | the Murphi models of `model/` (installs the Debian package rumur) |
@@ -160,8 +165,8 @@ The tests need Verilator 5, slang, Yosys with `read_slang`, zlib and Python 3 wi
 routes here, so each of its units is placed, routed and timed alone from the same `syn/config.mk`
 (`CTM_SIZE = layout`, with the unit in `CTM_UNIT`) and `syn/constraint.sdc`. The units are the
 endpoint, the sequencer, the fabric root, an ordinary and a last fabric hop, the tester port
-ingress and egress, the framer, the egress, the broadcast root and the TAP, and the memory-fed
-host, whose read buffer is laid out on four ASAP7 `fakeregfile_128x64` macros. Every port has a
+ingress and egress, the framer, the run-length decoder (not yet laid out), the egress, the
+broadcast root and the TAP, and the memory-fed host, whose read buffer is laid out on four ASAP7 `fakeregfile_128x64` macros. Every port has a
 maximum delay of 20 % of its own clock's period. Tester, JTAG and core ports have a hold window of
 83 ps against the ideal clock. The network inputs of a unit are timed from the clock arrival at one
 of its own ungated network flops, as the neighbour's launch would be in the block, plus 11 ps, the
