@@ -219,6 +219,8 @@ rows of `make timing` are after synthesis, before placement, with ideal clocks a
 | shortest distance at which two single-bit errors in two chains cancel in the MISR | reported for every chain pair | 3,281,448 cycles (chain 7, then chain 13), and 2^32 - 1 cycles within one chain | `make misr-distance` |
 | broadcast write model | no violation, under 5 minutes | 3.1 million states, 47 s on four threads | `make model` |
 | fabric credit model | no violation, under 5 minutes | 186,000 states, 53 s on four threads | `make model` |
+| tester words of the CI-sized mixed pattern set with and without run-length coding, 5 % care bits with zero fill, kyupy's responses with unknown responses masked | reported beside the targets | compare mode 5,718 and 4,198 (ratio 1.36), signature mode 4,530 and 2,520 (1.80), signature mode unmasked 3,294 and 2,036 (1.62) | `make test` (`tb_rl_figures`) |
+| shift stalls of the stall-target mix with run-length coding, four tiles at 200 MHz and four cores at 100 MHz | 0 | 0 over the CI-sized and the full-length mix (not yet measured on the full-size fabric) | `make test` (`tb_top_rl_targets`) |
 | payload efficiency, 128 tiles in broadcast and four cores | at least 94 % | 97.51 % on seeds 1, 2 and 3, 97.27 % in the CI-sized run | `make targets-full`, `make test` (`tb_top_targets`) |
 | shift stalls, 128 tiles at 200 MHz and four cores at 100 MHz, tester at full rate | 0 | 0 on seeds 1, 2 and 3, 0 in the CI-sized run | `make targets-full`, `make test` (`tb_top_targets`) |
 | broadcast write to all 136 domains | 64 network cycles plus 4 cycles of the slowest core, 76.1 cycles here | at most 76.0 network cycles (88.0 at the ports) on seeds 1, 2 and 3 and in the CI-sized run | `make targets-full`, `make test` (`tb_top_targets`) |
