@@ -690,3 +690,13 @@ The last column names the test or run that was written to cover the case.
      - minor
      - The closing beat is picked with constant indices in the same priority loop.
      - the ``rl_decode`` proof of ``make formal``
+   * - 69
+     - A network reset fell while the LIFO's clock pin held a 1 under WS_INTEST and its functional
+       clock was low. WRSTN cleared the held value and opened the gate at once, and the next
+       functional rise reached the pin 3229 ps later, under the half period of 3659 ps that the top
+       pin monitor demands. The specification did not say what WRSTN does to a phase.
+     - minor
+     - The specification (Core wrapper, Clock pins) states that the phase in which WRSTN falls can
+       be short, and the pin monitor leaves that phase out. The cell is not changed, because an
+       asynchronous reset of the held value must end it at once.
+     - ``tb_top_lifo_clock`` (the network reset of ``lifo_clock.tam`` with the pin held at 1)

@@ -2447,7 +2447,7 @@ clock may not reach it.
    * - WIR update to WS_BYPASS
      - held value removed at once, functional clock from the fifth rising edge at the latest
    * - WRSTN asserted
-     - functional clock from its next low phase
+     - held value removed at once, functional clock from its next low phase
    * - ``test_mode_i`` high
      - functional clock from its next low phase, whatever the instruction
 
@@ -2461,6 +2461,12 @@ functional clock period, when you keep to these rules:
   STOP_PULSES WRCK pulses before the first UpdateWR.
 - Pulses that you generate through the held value last as long as you keep the value, so space
   the UpdateWR pulses at least half a functional clock period apart.
+
+WRSTN is asynchronous and falls outside these rules. It clears the held value and opens the clock
+gate at once, so the phase in which it falls can be short. A held value of 1 ends when WRSTN falls,
+and when the functional clock is low at that moment its next rising edge reaches the pin less than
+half a period later. A core whose pin is off WS_BYPASS is under test at that time, so its state after
+a network reset is not defined anyway.
 
 With ``test_mode_i`` high, in scan test, the pin equals the functional clock input
 (``core_cell2_o[k]`` equals ``func_cell2_i[k]``) whatever the instruction, the held value, the state

@@ -146,7 +146,8 @@ Weaknesses
        specification (Core wrapper, Clock pins), which the hardware does not enforce. A running
        functional clock must complete five periods within ``STOP_PULSES`` WRCK pulses, and no WIR
        update or UpdateWR may come within five functional periods of a move. The cell cannot tell a
-       slow clock from a stopped one.
+       slow clock from a stopped one. WRSTN can cut the phase in which it falls short, and the top
+       pin monitor leaves that phase out.
    * - two-bit cells without ``CLOCK_CELL2``
      - keep the plain output mux, so a clock pin left on such a cell can still glitch at a WIR
        update.

@@ -190,7 +190,8 @@ while the core inputs would push or pop, and it treats a captured clock bit as u
 monitor then leaves the pin out of its level and shift checks under WS_BYPASS and until five
 functional clock rises after each switch. Instead it checks that the pin takes every functional
 clock edge and no other under WS_BYPASS, and that no high or low phase on the pin is shorter than
-half a functional clock period. With the pin tied low the clock counts as stopped, so after a WIR
+half a functional clock period. A phase in which WRSTN falls is left out, because the specification
+(Core wrapper, Clock pins) allows it to be short. With the pin tied low the clock counts as stopped, so after a WIR
 update off WS_BYPASS the monitor leaves the pin out of its level and shift checks until the
 STOP_PULSES-th counted WRCK pulse, when the held value must be on the pin.
 

@@ -242,6 +242,13 @@ module ctm_wrap_monitor #(
   if (ClockRuns) begin : g_clock_pin
     longint func_edge_ps = -1;
     longint pin_edge_ps = -1;
+    longint reset_fall_ps = -1;
+    logic wrstn_at_edge = 1'b0;
+    bit phase_reset;
+
+    always @(negedge wrstn_i) begin
+      reset_fall_ps = $time;
+    end
 
     always @(func_cell2_i[0]) begin
       func_edge_ps = $time;
@@ -255,10 +262,16 @@ module ctm_wrap_monitor #(
       end
     end
 
+    // Leave out a phase in which WRSTN fell, which the specification allows to be short. The
+    // reset can move the pin before the block above has noted its time, so the level of WRSTN at
+    // the last pin edge is compared as well.
     always @(core_cell2_i[0]) begin
       longint now_ps;
       now_ps = $time;
-      if (check_i && pin_edge_ps >= 0 && now_ps - pin_edge_ps < longint'(FUNC_HALF_PS)) begin
+      phase_reset = reset_fall_ps >= pin_edge_ps || (wrstn_at_edge === 1'b1 && wrstn_i !== 1'b1);
+      wrstn_at_edge = wrstn_i;
+      if (check_i && pin_edge_ps >= 0 && !phase_reset &&
+          now_ps - pin_edge_ps < longint'(FUNC_HALF_PS)) begin
         errors_o++;
         if (errors_o <= 10) begin
           $error("%m: clock pin phase of %0d ps, half period %0d ps", now_ps - pin_edge_ps,
