@@ -36,10 +36,10 @@ Targets not met
        each burst keeps its slot for its latency plus its 16 beats, so no reader with eight
        outstanding bursts can reach full rate at 500 cycles (design review row 27).
    * - ``.ci/run`` within half an hour, and within the CPU time of two cores with margin
-     - 1360 s from a clean clone with an empty HOME on this machine's 8 cores, every check passing,
-       with 8,332 s of user and system CPU time (Verification, What was run)
-     - met on 8 cores, and the CPU time is 42 % under the 14,400 s that two cores give in the CI
-       limit of 7,200 s. On two cores the run would take at least 4,166 s, not half an hour.
+     - 1547 s from a clean clone with an empty HOME on this machine's 8 cores, every check passing,
+       with 9,479 s of user and system CPU time (Verification, What was run)
+     - met on 8 cores, and the CPU time is 34 % under the 14,400 s that two cores give in the CI
+       limit of 7,200 s. On two cores the run would take at least 4,740 s, not half an hour.
 
 The other three targets of the interface specification (Performance) are met by
 ``make targets-full`` on seeds 1, 2 and 3 (README, Results). The stall margin of the cores rests on

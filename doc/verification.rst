@@ -1073,7 +1073,11 @@ scoreboard still checks every answer and count of the design against the model.
        overtakes it before an answer confirms it. A SIGN confirmed in the same program line as
        such an event is counted here too.
 
-``make hunt`` on the release commit 121d441 closed with ``600 passed, 0 failed`` in 3030 s of wall
+``make hunt HUNT_JOBS=3`` on the release commit f6e90d6 of release 1.1.1 closed with
+``600 passed, 0 failed`` in 3800 s of wall time, beside the other sign-off runs and ``.ci/run``, with
+the check counts of Sign-off runs (Release 1.1.1).
+
+``make hunt`` on the release commit 121d441 of release 1.1 closed with ``600 passed, 0 failed`` in 3030 s of wall
 time and 6675 s of CPU time, beside unit layouts and a full-size simulation. A default run took 13
 to 57 s (median 27 s), a weighted one 10 to 52 s (median 17 s) and a signature one 5 to 14 s (median
 8 s), and the first default run, which includes the build, took 231 s.
@@ -1826,6 +1830,52 @@ Sign-off runs
 ``make pnr``, ``make synth``, ``make timing`` and ``make targets-full`` run outside CI, like
 ``make gate`` (Gate-level checks). The README's Results table gives their summary, and the figures of
 each unit, clock and seed are given here.
+
+Release 1.1.1
+~~~~~~~~~~~~~
+
+The sign-off runs of release 1.1.1 were made on commit f6e90d6, side by side on this machine's 8
+cores, so their times are longer than on a quiet machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+     - wall time and peak memory
+   * - ``make pnr-endpoint PNR_CORES_endpoint=4``
+     - ``1 passed, 0 failed``. 23,961 cells, 8,045.0 um2 of core at 47.7 %, every net routed, no
+       router DRC. Setup +130.6 ps (core clocks) and +449.2 ps (network clock) at the slow corner,
+       +318.2 ps and +867.6 ps at the fast corner. Hold +38.3 ps and +23.2 ps at the slow corner,
+       +23.7 ps and +11.6 ps at the fast corner. 361 crossings, worst +769.8 ps at the slow
+       corner. The shortest clock-to-port delay of a network output is 20.7 ps against the 11 ps
+       that the constraints assume.
+     - 45 min 37 s (44.4 min in the flow's steps), 9.3 GB
+   * - ``make synth-time-endpoint synth-run-endpoint-parts``
+     - 24,783 cells flat. Setup +487.2 ps (core clocks) and +750.4 ps (network clock) at the slow
+       corner, +494.1 ps and +1,144.9 ps at the fast corner. Between flops the worst hold slack is
+       +30.8 ps at the fast corner. 355 crossings, worst +1,021.9 ps
+     - 1 min 37 s, 0.3 GB
+   * - ``make gate``
+     - ``2 passed, 0 failed`` on a netlist of 176,187 cells (``gate_smoke`` ``230 passed, 0
+       failed``, the reset check ``19 passed, 0 failed``)
+     - 10 min 45 s, 2.3 GB
+   * - ``SEED=1 make targets-full``
+     - ``2930 passed, 0 failed``. Payload efficiency 97.51 %, 0 shift stalls, broadcast write at
+       most 76.0 network cycles, serial writes 8597.1 network cycles, and in signature mode 96.41 %
+       with 22,092 tester words and 0 stalls, the figures of release 1.1 on seed 1
+     - 45 min 28 s with the build, 5.7 GB
+   * - ``make hunt HUNT_JOBS=3``
+     - ``600 passed, 0 failed``. Signature checks over the 200 runs of each configuration, as
+       passed, failed, void, missed and undecided: default 8,886, 117, 8,096, 1,635 and 852,
+       weighted 10,346, 153, 12,821, 2,630 and 2,743, signature 27,792, 309, 17,073, 4,469 and
+       1,552. Every verdict matched the model, so each failed check is one that the model expects.
+     - 63 min 19 s, 6,653 s of CPU time, at most 0.6 GB in one process
+
+Before the release, ``make pnr-endpoint`` was also run on commit 794bd73, whose endpoint RTL is that
+of release 1.1, at the start of the work. It gave the cells and slacks of the release 1.1 table
+below in 41.3 minutes of the flow's steps, which showed that the flow on this machine still gives
+the release 1.1 layout.
 
 Layout
 ~~~~~~
@@ -2804,15 +2854,19 @@ closed with ``10 passed, 0 failed``, every row killed by its test.
 What was run
 ------------
 
-``.ci/run`` passed from a clean clone with an empty HOME in 1360 s, on commit 84bbdb8, whose code is
-that of the release commit 121d441. Its processes used 7,700 s of user and 632 s of system CPU time
-on the 8 cores of this machine, 8,332 s in all, against the 14,400 s of CPU time that two cores give
-in the CI limit of 7,200 s. Its ``make test`` built and ran every testbench with seed 1 and random
-initial state, and every one passed but the three listed in Known issues (Failing tests), which do
-not fail the run. ``make formal`` closed with ``36 passed, 0 failed``, ``make mutants-ci`` with
-``88 passed, 0 failed``, ``make misr-distance`` with ``242 passed, 0 failed`` and
-``make coverage`` with ``129 passed, 0 failed``. The closing lines of the tests below are those of
-that run.
+``.ci/run`` passed from a clean clone with an empty HOME in 1547 s, on the release commit f6e90d6
+of release 1.1.1, beside the last half of ``make hunt``. Its processes used 8,812 s of user and
+667 s of system CPU time on the 8 cores of this machine, 9,479 s in all, against the 14,400 s of
+CPU time that two cores give in the CI limit of 7,200 s. Its ``make test`` built and ran every
+testbench with seed 1 and random initial state, and every one passed but the two listed in Known
+issues (Failing tests), which do not fail the run. ``make formal`` closed with
+``36 passed, 0 failed``, ``make mutants-ci`` with ``98 passed, 0 failed``, ``make misr-distance``
+with ``242 passed, 0 failed`` and ``make coverage`` with ``130 passed, 0 failed`` (99.4 % of 3,305
+lines, 98.6 % of 1,275 branches, 73 of 73 cover points).
+
+Before it, ``.ci/run`` of release 1.1 passed in 1360 s with 8,332 s of CPU time on commit 84bbdb8,
+whose code is that of 121d441, and the closing lines of the tests below are those of that run unless
+their own subsection gives a later one.
 
 Before it, ``.ci/run`` passed in 1742 s with 13,453 s of CPU time on commit 066b29a, whose RTL is
 that of 121d441. That commit lacked ``tb_ep_sign_stall``, the later programs of

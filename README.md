@@ -83,42 +83,40 @@ internal formats in [Microarchitecture](doc/microarchitecture.rst), and the test
 
 ## Release status
 
-This is release 1.1, whose code is that of commit 121d441. It adds signature compaction to release
-1.0 (commit f63cd35). Since release 1.0 the endpoint slicer also opens a pattern at its group's first
-word, so a SHIFT packet cut between a pattern start and that word, or a pattern start with no words
-for the group, no longer counts an abort or an unchecked load (design review row 53). Eight modules
-that had none now carry assertions, which synthesis does not read, and the APB register offsets
-moved from `ctm_apb_regs` into the package, with the same values.
+This is release 1.1.1, whose code is that of commit f6e90d6. It fixes two faults and two weaknesses
+of signature compaction in release 1.1 (commit 121d441):
 
-The sign-off runs were made on 121d441, or on an earlier commit where every file that the run reads
-is that of 121d441, except as the table gives.
+- A SIGN between the shift cycles of a pattern no longer counts a stall when the next shift entry is
+  already queued (design review row 59).
+- An UNLOAD of one or more cycles that reaches an endpoint while a pattern is open aborts that
+  pattern first, so the abort is counted, chain-valid clears and the interval's check is void
+  (design review row 60, interface specification, Unload).
+- A core reset that tears the completion of a SIGN without REPORT can no longer leave that SIGN
+  with neither a verdict nor a missed check (row 61), and the response unit's assertions hold on
+  torn words (row 62).
 
-| run | commit | result |
-|---|---|---|
-| `.ci/run` from a clean clone with an empty HOME: `make lint`, `make elab`, `make misr-distance`, `make formal`, `make mutants-ci`, `make test`, `make coverage` | 84bbdb8, whose code is that of 121d441 | every check passes, in 1360 s of wall time with 8,332 s of user and system CPU time. The three tests listed as failing in the Known issues document do not fail `make test` |
-| `make pnr`, every unit but the host | 4bc0d75, whose `rtl/`, `syn/`, Makefile and `scripts/pnr_summary.sh` are those of 121d441 | `11 passed, 0 failed` |
-| `make pnr-host` | 84bbdb8, whose code is that of 121d441 | passes, `1 passed, 0 failed` from `scripts/pnr_summary.sh` |
-| `make synth`, all three parts | 8120ff2, whose `rtl/`, `syn/` and Makefile are those of 121d441 | every clock meets setup at both corners at full size, and hold between flops |
-| `make timing` | 8120ff2, as for `make synth` | every clock meets setup at both corners in the layout configuration, and hold between flops |
-| `make gate` | 121d441 | `2 passed, 0 failed` |
-| `make targets-full`, seeds 1, 2 and 3 | 8120ff2, whose `rtl/`, `syn/` and Makefile are those of 121d441 | `2930 passed, 0 failed` on each seed, the signature run at full size included |
-| `make hunt` | 121d441 | `600 passed, 0 failed` (seeds 1 to 200 in the default, weighted and signature configurations) |
+The endpoint's core side is split into `ctm_ep_core`, `ctm_ep_unload` and `ctm_ep_sign`, an
+assertion checks that no command is dispatched from the take of a SIGN until its completion is
+written, every RTL file is as `verible-verilog-format` writes it (checked by `make lint`), and the
+hunt reopens the signature intervals that an event has voided and counts its checks by outcome.
 
-The reference model changed after 8120ff2 only for clock stops, core resets and UNLOADs inside an
-open pattern, which the programs of `tb_top_targets` do not send. The test builds of 121d441 also
-compile Verilator's slow-path C++ at `-O0`.
+Every sign-off run was made on f6e90d6.
 
-Two faults of signature compaction were found in a review of its RTL against the interface
-specification during the sign-off (design review rows 59 and 60). They are not fixed in this
-release, because its RTL was frozen for the sign-off runs. A SIGN between the shift cycles of a
-pattern counts one stall too many (`tb_ep_sign_stall` fails on it at dividers 1, 2, 4 and 6). An
-UNLOAD sent while a pattern is open leaves the rest of the load compacted from the changed
-scan-out, so the check of its interval fails rather than being void. The interface specification
-gives the outcome of such an UNLOAD and says to send UNLOADs between patterns. In
-`tb_ep_sign_stall` every scan pulse still fires, and in `tb_top_sign_meet` the block gives the
-outcome that the specification states, so neither fault loses scan data or hangs the block. The Known
-issues document lists both, the missed targets (the memory-fed reader at 500 cycles of read latency,
-and half an hour of CI on two cores), the failing tests and the other known weaknesses.
+| run | result |
+|---|---|
+| `.ci/run` from a clean clone with an empty HOME: `make lint`, `make elab`, `make misr-distance`, `make formal`, `make mutants-ci`, `make test`, `make coverage` | every check passes, in 1547 s of wall time with 9,479 s of user and system CPU time, beside the last half of `make hunt`. The two tests listed as failing in the Known issues document do not fail `make test` |
+| `make pnr-endpoint` | `1 passed, 0 failed`, 23,961 cells, setup slack +130.6 ps (core clocks, slow corner), hold +11.6 ps (network clock, fast corner) |
+| `make synth`, endpoint part (`make synth-time-endpoint synth-run-endpoint-parts`) | 24,783 cells flat, every clock meets setup at both corners, and hold between flops |
+| `make gate` | `2 passed, 0 failed` |
+| `make targets-full`, seed 1 | `2930 passed, 0 failed`, the signature run at full size included |
+| `make hunt` | `600 passed, 0 failed` (seeds 1 to 200 in the default, weighted and signature configurations) |
+
+The other units of `make pnr`, the fabric and root parts of `make synth`, `make timing` and seeds 2
+and 3 of `make targets-full` were not run again. Their RTL changed since release 1.1 only in the
+whitespace that Verible rewrote, so their figures are those of release 1.1 (Verification, Sign-off
+runs). The Known issues document lists the missed targets (the memory-fed reader at 500 cycles of
+read latency, and half an hour of CI on two cores), the failing tests and the other known
+weaknesses.
 
 ## Using the repository
 
@@ -201,14 +199,14 @@ rows of `make timing` are after synthesis, before placement, with ideal clocks a
 | worst hold slack between flops, both corners, layout configuration | 0 ps or more | +31 ps | `make timing` |
 | clock crossings with a maximum delay, layout configuration | every crossing | 3198 endpoints, worst +904 ps | `make timing` |
 | cells of the layout configuration | | 225,601 | `make timing` |
-| layout of every unit of the layout configuration, routed at both corners | every net routed, no DRC, no negative slack | all 12 units pass. The smallest setup slack is +67.4 ps (the endpoint, slow corner) and the smallest hold slack +2.6 ps (the host, fast corner) | `make pnr`, `make pnr-host` |
-| CI run: lint, elab, formal, mutants and tests side by side on 8 cores, then coverage, from a clean clone with an empty HOME | half an hour, and within the 14,400 s of CPU time that two cores give in 7,200 s, with margin | 1360 s, every check passing, with 8,332 s of CPU time, 42 % under the 14,400 s of two cores (at least 4,166 s on two cores) | `.ci/run` |
-| RTL lines and branches run by the tests | 90 % each | 99.4 % of 3,300 lines, 98.8 % of 1,275 branches, 73 of 73 cover points | `make coverage` |
+| layout of every unit of the layout configuration, routed at both corners | every net routed, no DRC, no negative slack | all 12 units pass, the endpoint on the release 1.1.1 code and the others on that of release 1.1. The smallest setup slack is +130.6 ps (the endpoint, slow corner) and the smallest hold slack +2.6 ps (the host, fast corner) | `make pnr`, `make pnr-endpoint`, `make pnr-host` |
+| CI run: lint, elab, formal, mutants and tests side by side on 8 cores, then coverage, from a clean clone with an empty HOME | half an hour, and within the 14,400 s of CPU time that two cores give in 7,200 s, with margin | 1547 s, every check passing, with 9,479 s of CPU time, 34 % under the 14,400 s of two cores (at least 4,740 s on two cores) | `.ci/run` |
+| RTL lines and branches run by the tests | 90 % each | 99.4 % of 3,305 lines, 98.6 % of 1,275 branches, 73 of 73 cover points | `make coverage` |
 | formal proofs | every proof passes | 27 SymbiYosys tasks and 9 Verilator runs pass (`36 passed, 0 failed`), three of the tasks bounded (the hop at DEPTH 4, inside and at the end of a branch, and the broadcast root at eight branches) | `make formal` |
-| mutants | every one killed, proved equivalent or waived (at most two) | 88 rows: 80 killed, 6 proved equivalent, 2 waived (`88 passed, 0 failed` on the current design) | `make mutants-ci` |
-| synthesized netlist of the `tb_top_smoke` size: smoke test, and every output known after reset from X | both pass | 175,531 cells, `2 passed, 0 failed` | `make gate` |
-| cells of the full-size block (136 endpoints, the fabric and the root) | | 3,556,296 | `make synth` |
-| worst slack at full size, every clock, both corners | 0 ps or more at the stated clocks, every crossing with a maximum delay | setup +440 ps (network clock, slow corner), hold between flops +31 ps, 51,198 crossing endpoints with a maximum delay, worst +993 ps | `make synth` |
+| mutants | every one killed, proved equivalent or waived (at most two) | 98 rows: 90 killed, 6 proved equivalent, 2 waived (`98 passed, 0 failed` on the current design) | `make mutants-ci` |
+| synthesized netlist of the `tb_top_smoke` size: smoke test, and every output known after reset from X | both pass | 176,187 cells, `2 passed, 0 failed` | `make gate` |
+| cells of the full-size block (136 endpoints, the fabric and the root) | | 3,583,768, the endpoint part of release 1.1.1 (24,783 cells) with the fabric and root parts of release 1.1 | `make synth` |
+| worst slack at full size, every clock, both corners | 0 ps or more at the stated clocks, every crossing with a maximum delay | setup +440 ps (network clock, slow corner), hold between flops +31 ps, 51,198 crossing endpoints with a maximum delay, worst +993 ps, in release 1.1. The endpoint part of release 1.1.1 gives setup +487.2 ps (core clocks) and +750.4 ps (network clock) at the slow corner, hold between flops +30.8 ps, and 355 crossing endpoints, worst +1,021.9 ps | `make synth` |
 | signature mode, full-size mixed pattern set with the 128 tiles in signature mode and the cores in compare mode | reported beside the compare-mode figures | payload efficiency 96.41 %, 22,092 tester words against 28,152 in compare mode (78.5 %), 0 stalls, on seeds 1, 2 and 3 | `make targets-full` |
 | the same, CI-sized | reported beside the compare-mode figures | payload efficiency 95.61 %, 4,530 tester words against 5,718 in compare mode (79.2 %), 0 stalls | `make test` (`tb_top_targets`) |
 | shortest distance at which two single-bit errors in two chains cancel in the MISR | reported for every chain pair | 3,281,448 cycles (chain 7, then chain 13), and 2^32 - 1 cycles within one chain | `make misr-distance` |
