@@ -117,8 +117,9 @@ misr-distance:
 coverage:
 	scripts/run_coverage.sh $(TESTS)
 
-# The full-size target measurement, outside CI
+# The full-size target measurement and run-length figures, outside CI
 targets-full:
+	TEST_ARGS=+full scripts/run_test.sh tb_rl_figures
 	TEST_ARGS=+full scripts/run_test.sh tb_top_targets
 
 # Random programs of tb_top_hunt on seeds 1 to 200 in its default, weighted and signature
@@ -162,7 +163,7 @@ flow_var = $$($(MAKE) -s --no-print-directory $(FLOW_ARGS) $(2) print-$(1) | sed
 # units is placed and routed alone, from the same config and SDC, and timed after routing.
 PNR_WORK := $(BUILD)/pnr
 PNR_UNITS := endpoint sequencer fab_root tp_ingress tp_egress fab_hop fab_hop_last framer \
-  bcast_root egress tap host
+  rl_decode bcast_root egress tap host
 PNR_JOBS ?= 4
 PNR_CORES ?= 2
 PNR_CORES_endpoint ?= 4

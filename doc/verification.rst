@@ -386,6 +386,129 @@ Program commands
    * - ``check ctl_pulses ep=LIST``
      - compares each tile model's scan pulse count at the last change of ``common_o[e][0]`` with the
        pulses that the model orders ahead of the TILE_CTL write
+   * - ``masks known|random``, ``padding zero|random``
+     - from the next pattern load on, mask bit 0 only where the response is unknown (every position
+       of a group's first load, whose scan-out is the power-up state) instead of one position in
+       eight at random, and unused frame slots filled with zero words instead of random ones
+   * - ``rlshift off|on|always``
+     - run-length coding of the SHIFT packets compiled from then on: none, an RLSHIFT wherever it is
+       shorter than the SHIFT packet, or an RLSHIFT for every SHIFT packet. ``+rlshift=on`` or
+       ``+rlshift=always`` sets it at the start of any test
+   * - ``inject=rlflip|rlword0|rlop|rlreserved|rlliteral|rldistance|rlover|rlextra|rlshort|rlelen|rllen[@n][:k]``
+     - faults of an RLSHIFT, described in `Run-length coding`_. Several injections joined by ``+``
+       are applied in turn, for example ``inject=rlop+crc``
+   * - ``idle half``
+     - one idle word, which moves the next packet by half a tester word, so that a ``cut`` or
+       ``pause`` can fall after an odd number of its words
+   * - ``check error_time ns=T``
+     - waits for all predicted responses and requires the last ERROR to arrive at most T ns after
+       the CRC word marked by ``mark`` was presented (pin-fed build)
+
+Run-length coding
+~~~~~~~~~~~~~~~~~
+
+With ``rlshift on`` or ``rlshift always`` the ATE compiler codes each SHIFT packet that it has
+compiled as an RLSHIFT. It copies the descriptors and codes the body greedily from its first word:
+at each word it takes the longest run that a REPEAT of distance 1 to 32 can copy, the nearest
+distance winning a tie, and sends a REPEAT when the run is at least two words long. Every other
+word joins the current LITERAL. With ``on`` the RLSHIFT is sent only when it has fewer words than
+the SHIFT packet, and with ``always`` it is sent in every case, so that a test can rely on it. The
+compiler keeps the plain packet of each RLSHIFT that it sends, and the closing summary of a test
+gives the words of the SHIFT packets compiled against the words sent for them.
+
+The reference model expands every RLSHIFT with its own decoder, written from the interface
+specification (RLSHIFT). The decoder reads the words that the framer received, as far as the CRC
+word or a cut, and gives the words that leave it and any fault. Words 1 to 2G pass, each token is
+expanded against a history of body words only, and output stops at the first fault with the words
+of the specification's fault table. The model then slices those words as a SHIFT packet, complete
+or cut short, and gives the verdict on the packet as sent: a cut, then a failing CRC word, then a
+length error (E below 2G) and last an encoding error, each with the RLSHIFT header as the ERROR
+data word. When a good RLSHIFT expands to anything other than the SHIFT packet that the compiler
+coded, the model raises an error, which fails the test. At the start of every test the compiler
+also expands the worked example of the specification with the model's decoder and fails the test
+if the body differs.
+
+The injections below act on an RLSHIFT. All but ``rlflip`` keep the packet well formed, with its
+length field and CRC word computed again. ``k`` selects a bit or a control word where one is named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - injection
+     - fault
+   * - ``rlflip:k``
+     - bit k of word 0 flipped under the old CRC word, which then fails (bit 16 by default)
+   * - ``rlword0:k``
+     - reserved bit k (16 to 31) of word 0 set
+   * - ``rlop[:k]``
+     - operation 2 in control word k (the middle one by default), or 3 when k is odd
+   * - ``rlreserved[:k]``
+     - a random reserved bit (29 to 21) set in control word k
+   * - ``rlliteral``
+     - distance bits set in the first LITERAL
+   * - ``rldistance``
+     - the first token turned into a REPEAT of distance 1 at body word 0, its literal words removed
+   * - ``rlover``
+     - the count of the last token one too large
+   * - ``rlextra``
+     - a REPEAT of one word added behind the last token
+   * - ``rlshort``
+     - the last payload word removed, so the CRC word arrives before the body is complete
+   * - ``rlelen``
+     - E set to 2G - 1 (length error)
+   * - ``rllen``
+     - the payload cut to 2G words (length error)
+
+``aux`` sets G to 10, ``len`` fails the header check and ``type`` gives the RLSHIFT an unknown type,
+as for any packet. The unknown type of ``type`` and ``typecrc`` is 13, a response type, because 14
+is now RLSHIFT.
+
+The run-length testbenches use tiles of 4 chains of 320 cells and cores of 2 chains of 321 cells,
+so the tiles' and the cores' lengths differ by one. Their ``prepare`` runs the generator with
+``--care 0.1,0``: the even patterns have care bits at a density of 0.1 with zero fill and the odd
+patterns none, so that a load of stimulus alone is a LITERAL of one word and a REPEAT. kyupy gives
+the responses of both. The generator's default of ``--care 1`` draws the patterns of the other
+testbenches unchanged.
+
+The run-length tests and the existing top-level tests whose environment changed were run one at a
+time with ``scripts/run_test.sh``, seed 1 and ``CTM_COVERAGE=0``, on the run-length decoder of
+commit dfa6a66 merged with this environment. Each simulator was built with three build jobs, in
+52 s for ``tb_top_rlshift`` and 67 s for ``tb_mem_rlshift``, and each run took 4 to 7 s. The five
+run-length tests gave the same closing lines on the decoder of commit b43cddc. Coverage builds and
+other seeds were not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - testbench
+     - closing line
+   * - ``tb_top_rlshift``
+     - 334 passed, 0 failed
+   * - ``tb_top_rlshift_errors``
+     - 494 passed, 0 failed
+   * - ``tb_top_rlshift_resets``
+     - 303 passed, 0 failed
+   * - ``tb_mem_rlshift``
+     - 1786 passed, 0 failed
+   * - ``tb_mem_rlshift_errors``
+     - 3201 passed, 0 failed
+   * - ``tb_top_smoke``
+     - 230 passed, 0 failed
+   * - ``tb_top_shift``
+     - 241 passed, 0 failed
+   * - ``tb_top_errors``
+     - 727 passed, 0 failed
+   * - ``tb_top_sign_smoke``
+     - 167 passed, 0 failed
+   * - ``tb_mem_shift``
+     - 437 passed, 0 failed
+
+To show that the checks see the words that reach the endpoints, the model's decoder was changed in
+a copy to drop the words of a token whose count runs past the body. ``tb_top_rlshift_errors`` then
+closed with ``448 passed, 46 failed``, the first failures being the scan pulse counts of every
+endpoint. The network reset of ``rlshift_resets.tam`` falls 500 ns after the last word of the
+RLSHIFT was presented, while its REPEAT still waits for the tiles, but no port shows that the
+REPEAT was running when the reset came.
 
 Testbenches
 -----------
@@ -576,6 +699,9 @@ Testbenches
        traffic followed by a step, a take and a take with void set in the first cycle after it, and
        two single-bit errors in every pair of chains a < b, at offsets b - a, 0, 1, 2, 3, 5, 8, 16
        and 31 in both orders, none of which may cancel
+   * - ``tb_rl_decode``
+     - unit
+     - ``ctm_rl_decode`` against the expander class of the testbench, described below
    * - ``tb_wrapper``
      - 8/8/2 and 10/10/1 cells
      - two ``ctm_wrapper`` instances against the testbench's own wrapper model at each WRCK edge:
@@ -785,6 +911,16 @@ Testbenches
      - the targets at full size. Payload efficiency and stalls over a mixed pattern set with 128
        tiles of 16 chains by 412 cells in broadcast and four cores of 4 chains at 100 MHz,
        broadcast write latency to all 136 domains and the serial time for the same writes
+   * - ``tb_rl_figures``
+     - none
+     - the tester words of the run-length pattern sets with and without run-length coding,
+       counted as the ATE compiler sends them, with the reference model expanding every RLSHIFT
+       (see `Run-length figures`_)
+   * - ``tb_top_rl_targets``
+     - 4 x 2
+     - the stall-target mix with run-length coding: four tiles of 16 chains by 412 cells in
+       broadcast at 200 MHz and four cores of 4 chains at 100 MHz, on ``rl_targets.tam`` and
+       ``rl_targets_full.tam``, with no stall allowed at any endpoint
    * - ``tb_mem_bcast``
      - 2 x 3, memory-fed
      - ``smoke.tam`` and ``bcast.tam`` through descriptors and the response ring, with random AXI
@@ -869,8 +1005,8 @@ Testbenches
        compare on in 95 % of the groups and 95 % of the WRAP packets to the wrapped cores
    * - ``tb_top_hunt_seed3``
      - as ``tb_top_hunt``
-     - ``tb_top_hunt`` on the program of seed 3 (``+seed=3``), which cuts a SHIFT packet by a tester
-       reset after its descriptors and before the first word of its groups
+     - ``tb_top_hunt`` on the program of seed 3 (``+seed=3 +run_length=0``), which cuts a SHIFT
+       packet by a tester reset after its descriptors and before the first word of its groups
    * - ``tb_top_hunt_signature``
      - as ``tb_top_hunt``
      - ``tb_top_hunt`` on the program of seed 4 with heavy signature traffic: nine in ten groups
@@ -883,12 +1019,54 @@ Testbenches
        group at divider 4, its LAUNCH and a network reset, moved by 2 ns from round to round. At
        least one capture request must rise in the first core cycle after a reset and be cut off,
        which the clock controller model must accept
+   * - ``tb_top_rlshift``
+     - 2 x 3, chains of 4 x 320 and 2 x 321
+     - ``rlshift.tam``, every SHIFT packet sent as an RLSHIFT: four groups in compare mode and mode
+       off in one RLSHIFT per pattern (two tiles in broadcast, two single tiles at dividers 1 and 2
+       and two cores at divider 3), with capture faults in a tile and a core, patterns over two and
+       three RLSHIFT packets, RLSHIFT packets between CFG, STATUS, WRAP and LAUNCH packets with
+       ``common_o`` changing after the scan pulses ahead of the write, then RLSHIFT only where it
+       is shorter. The same groups follow in signature and signature unmasked mode with noise on
+       the masked bits and SIGN packets between the RLSHIFT packets and in the middle of a pattern,
+       each SIGN_RSP and STATUS_RSP checked against the model
+   * - ``tb_top_rlshift_errors``
+     - as ``tb_top_rlshift``
+     - the simulator of ``tb_top_rlshift`` on ``rlshift_errors.tam``: a CRC error in RLSHIFT 2 of a
+       three-packet pattern, every encoding fault of `Run-length coding`_ in the second RLSHIFT of
+       a pattern with code 6, E below 2G, a payload below 1 + 2G and G of 10 with code 3, a header
+       error (code 1), an unknown type (code 4), two faults at once (CRC with encoding, length
+       with encoding, two encoding faults) and each bit of word 0 flipped under a failing CRC
+       (code 2). Each ERROR is checked with its data word, the scan pulse counts show the words
+       that reached the endpoints, and a clean pattern follows
+   * - ``tb_top_rlshift_resets``
+     - as ``tb_top_rlshift``
+     - the simulator of ``tb_top_rlshift`` on ``rlshift_resets.tam``: the tester clock paused
+       inside a LITERAL, after a REPEAT's control word and later in a two-group RLSHIFT, a tester
+       reset inside a LITERAL, TRST after the last token (a REPEAT) and before the CRC word, TAM
+       disable in the descriptors, TRST after the header and before word 0, and a network reset while a REPEAT of 39 words waits for tiles
+       that take one word every 160 ns, each followed by an access at once and a clean interval.
+       A word-0 fault under a failing CRC must give its ERROR within 3 us of the CRC word. Last,
+       four RLSHIFT packets with a REPEAT of 199 words each go at full rate to a group that no
+       endpoint holds, so the fabric never holds the stream: ``tp_stop_o`` must be high for 100 ns
+       with words waiting and no more than the skid words presented, and the root and TAM_STATUS
+       must show no overflow
+   * - ``tb_mem_rlshift``
+     - as ``tb_top_rlshift``, memory-fed
+     - ``rlshift.tam`` through descriptors and the response ring
+   * - ``tb_mem_rlshift_errors``
+     - as ``tb_top_rlshift``, memory-fed
+     - the simulator of ``tb_mem_rlshift`` on ``rlshift_errors.tam`` and ``rlshift_resets_mem.tam``:
+       the descriptor queue running dry inside a LITERAL and after a REPEAT's control word, ENABLE
+       cleared after the last token, inside a LITERAL and after the header before word 0, NET_SRST in
+       the descriptors and a
+       network reset while a REPEAT waits for the tiles
 
 A test folder holds either a module of its own name that sets the parameters of ``ctm_tb_top`` or
 ``ctm_tb_top_mem``, or a file ``build`` that names the folder whose simulator it runs, with its
 program given in ``args``. ``tb_top_errors``, ``tb_top_egress_reset``, ``tb_top_held_reset``,
 ``tb_top_unload_pause`` and the six ``tb_top_sign_*`` folders run the
-simulator of ``tb_top_resets``, ``tb_top_wrap_order`` and ``tb_top_lifo`` run that of
+simulator of ``tb_top_resets``, ``tb_top_rlshift_errors`` and ``tb_top_rlshift_resets`` run that of
+``tb_top_rlshift``, ``tb_mem_rlshift_errors`` runs that of ``tb_mem_rlshift``, ``tb_top_wrap_order`` and ``tb_top_lifo`` run that of
 ``tb_top_wrap``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3``, ``tb_top_hunt_signature`` and
 ``tb_top_hunt_reset_cut`` run that of ``tb_top_hunt``, ``tb_mem_errors``, ``tb_mem_sign``,
 ``tb_mem_rate``, ``tb_mem_rate_burst`` and ``tb_mem_ring_rate`` run that of ``tb_mem_host``, and
@@ -1013,6 +1191,20 @@ a seed gives the same program with or without them.
      - 50
      - percent of programs that put noise on the masked scan-out bits of a random half of the
        endpoints
+   * - ``+run_length=P``
+     - 30
+     - percent of shift lines (patterns, shift data ahead of a clock stop, SHIFT packets cut by a
+       link event) whose packets are all sent as RLSHIFT packets, also where that makes them longer
+   * - ``+sparse=P``
+     - 50
+     - percent of those lines sent on patterns 8 to 15, which have 5 % care bits, with known masks
+       and zero padding, so that their RLSHIFT packets hold REPEATs
+   * - ``+rl_error=P``
+     - 4
+     - percent of those lines without another injection, pause or cut whose first packet gets an
+       encoding fault under a good CRC (reserved bit in word 0 or in a control word, operation 2 or
+       3, distance bits in a LITERAL, a REPEAT reaching past the body produced, a count one too
+       large, or the last payload word removed)
    * - ``+reset_sweep``
      - off
      - the reset sweep of ``tb_top_hunt_reset_cut`` in place of the drawn program, with
@@ -1041,6 +1233,11 @@ Such a LAUNCH never carries a CRC error. A LAUNCH that the endpoints skip leaves
 uncompacted again, so the group is reopened once more after its following LAUNCH. A drawn SIGN with
 CHECK set that falls between the event and that LAUNCH still closes a void interval, which is where
 the void verdict is tested.
+
+The run-length choices come from a third generator in the same way, so ``+run_length=0`` gives the
+program of the same seed with plain SHIFT packets only. Each run lists its shift lines sent as
+RLSHIFT packets, the sparse ones and the encoding faults among its actions. ``tb_top_hunt_seed3``
+runs with ``+run_length=0``, so that its cut still falls in a plain SHIFT packet.
 
 ``make hunt`` runs ``tb_top_hunt`` outside CI on seeds 1 to 200 in its default configuration and
 in those of ``tb_top_hunt_weighted`` and ``tb_top_hunt_signature``, 600 runs in all, with any
@@ -1294,6 +1491,73 @@ specification stay measured on the compare-mode set alone. In the CI run the cor
 412 cycles, as in ``targets_ci.tam``, and six tile patterns give five checked intervals, so the CI
 figures show the lane at both rates but not over whole core patterns.
 
+With ``+full`` the testbench then runs ``targets_rl_full.tam`` with run-length coding on, again
+with the window and the stall census started afresh, and reports its largest stall count, which
+must be zero, and its tester words. ``+rl_program=FILE`` runs this pass on another program, also
+without ``+full``. The default run leaves it out, because ``tb_top_rl_targets`` measures the same
+mix at CI size. Patterns 8 to 15 of the testbench's generated inputs have 5 % care bits for this
+pass, and patterns 0 to 7, which the targets use, are the same as before they were added.
+
+Run-length decoder
+~~~~~~~~~~~~~~~~~~
+
+``tb_rl_decode`` drives ``ctm_rl_decode`` with framer beats and checks every output beat, in order,
+against ``rl_expander``, a class of the testbench written from the interface specification (RLSHIFT).
+The expander takes the input beats as they are queued and gives the expected output beats with
+their role (header, descriptor, LITERAL word, REPEAT word or closing beat), the fault of their
+packet and the input beat that each one needs. A LITERAL word and every other beat need
+themselves, and a REPEAT word needs its control word. The input is held while it waits, the output
+must hold a waiting beat, and ``in_ready_o`` and ``out_valid_o`` must be low in reset. The
+scenarios are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - scenario
+     - stimulus and checks
+   * - worked example
+     - the example of the interface specification, which also checks the expander's own body
+       A B A B A B A B A C C C C C
+   * - distances and counts
+     - REPEATs of distance 1, 2, 3, 31, 32 and 21 (the frame of three groups of 5, 7 and 9 words),
+       each with counts of 1, the distance, the distance plus 7 and 300
+   * - count of 65,536
+     - a body of 65,533 words filled exactly, and REPEATs of count 65,536 that run past it under a
+       good and a bad CRC
+   * - other packets at full rate
+     - packets of types 1 to 7, header check errors, cuts and bad CRCs, which must pass unchanged at
+       one beat per cycle and at most one cycle after they are taken
+   * - output rate
+     - long REPEATs of every distance followed by LITERALs of one to three words and short
+       REPEATs, with the input never starved. From the first REPEAT word to the last body word of
+       each packet, a body word must leave in every cycle
+   * - each fault alone, faults two at a time
+     - each of the twelve faults of the table below under a good CRC, a bad CRC and a cut, and every
+       ordered pair of them, checking the words that leave and the closing beat with its code
+   * - word 0 flips under a bad CRC
+     - each bit of word 0 flipped in turn in a packet of G = 2 and E = 10
+   * - cut at every position
+     - a packet of 10 payload words cut after its header, after each payload word and in place of
+       its CRC
+   * - network reset during a long REPEAT
+     - a reset after 100 to 5,000 words of a REPEAT of 20,000, with and without input waiting,
+       followed by new packets from the first cycle after the release
+   * - random streams
+     - six streams of random RLSHIFTs, faulty RLSHIFTs and other packets with random input gaps and
+       output backpressure
+
+The faults are a group count outside 1 to 8, a payload shorter than 1 + 2G, E below 2G, a reserved
+bit in word 0, operation 2 or 3, a reserved bit in a control word, a LITERAL with distance bits, a
+distance beyond the body output so far, a token past E - 2G, a LITERAL past E - 2G, the CRC beat
+before E - 2G words and a LITERAL cut short by the CRC beat.
+
+The worked example, the two rate scenarios and the word 0 flips run with the output always ready,
+and there each RLSHIFT beat must leave no later than the cycle after the beat before it or the
+sixth cycle after the input beat that it needs, whichever is later. So a flipped word 0 can never
+hold the close back behind a fill. The output rate scenario prints the words of REPEAT runs and the
+body words across tokens against their cycles, and fails when either falls below one word per
+cycle. The run takes about 2 s of simulation after a 30 s build.
+
 Figures
 ~~~~~~~
 
@@ -1332,6 +1596,33 @@ words included, against the stimulus, expected and mask bits it carries. In the 
 32 bits of each expected signature count as expected bits, and the rest of a SIGN packet counts as
 overhead. Stalls are read from the
 final status of each endpoint and must all be zero.
+
+Run-length figures
+~~~~~~~~~~~~~~~~~~
+
+The run-length pattern sets are the mixed sets of ``tb_top_targets`` on patterns 8 to 15, whose
+stimulus has 5 % care bits, each a random value, and zero fill. The expected bits are kyupy's
+responses. With ``masks known`` only the unknown responses are masked, which are those of each
+group's first load, and with ``padding zero`` unused frame slots carry zero words. The tiles run in
+compare mode (``targets_rl_ci.tam``), in signature mode (``targets_rl_sig_ci.tam``) or in signature
+unmasked mode (``targets_rl_nomask_ci.tam``), and the four cores run in compare mode in all three.
+The ``_full`` programs are the same sets at the length of ``targets_full.tam``.
+
+``tb_rl_figures`` holds no design. It compiles each program twice in an environment of the
+full-size layout whose driver presents nothing, once with plain SHIFT packets and once with the
+compiler's ``rlshift on`` setting, which sends an RLSHIFT wherever it is shorter than the SHIFT
+that it encodes. It counts the tester words of the measured window (every packet, idle and SYNC
+word, as for payload efficiency) and reports both counts and their ratio. The reference model
+reads every word, and each RLSHIFT must expand to the SHIFT packet that the compiler encoded. The
+default run compiles the CI programs and ``+full`` the full-length ones, and ``+programs=LIST``
+compiles others. ``make targets-full`` runs it with ``+full`` ahead of ``tb_top_targets``.
+
+``tb_top_rl_targets`` runs the stall-target mix with run-length coding on a fabric of four
+branches and two hops. Its four tiles sit in one broadcast group, so the lane carries the same
+words at the same rate as with 128 tiles, and its four cores take the place of endpoints 128 to
+131. It runs ``rl_targets.tam`` (the CI mix) and then ``rl_targets_full.tam`` (the full-length
+mix), each from a CLEAR, and requires zero stalls at every endpoint after each. The stall figure
+of the full-size fabric comes from ``make targets-full``.
 
 MISR cancelling distance
 ------------------------
@@ -1457,6 +1748,10 @@ testbenches that must hit them, and ``make coverage`` fails when an event is not
      - the four ``tb_top_hunt`` folders with a drawn program
    * - a SIGN with both flags clear
      - the four ``tb_top_hunt`` folders with a drawn program, ``tb_top_targets``
+   * - each run-length operation, REPEAT distances 1, 2, 3 to 31 and 32, distances 1 and 2 back to
+       back with their source word, the input held with four words buffered during a REPEAT, and
+       each RLSHIFT fault closing a packet with a good CRC beat
+     - ``tb_rl_decode``
    * - the void flag set by an abort with no pattern open, by a bad END, by a signature load that
        starts with chain-valid clear and by a flush
      - the four ``tb_top_hunt`` folders with a drawn program
@@ -2252,7 +2547,8 @@ none is timed as a synchronous path, and their worst slack is +903.6 ps at the s
 Full-size targets
 ~~~~~~~~~~~~~~~~~
 
-``make targets-full`` runs ``tb_top_targets`` with ``+full`` on the seed in ``SEED``. For release
+``make targets-full`` runs ``tb_rl_figures`` and then ``tb_top_targets``, each with ``+full``, on
+the seed in ``SEED``. For release
 1.1 it was run on commit 8120ff2 with seeds 1, 2 and 3. Its RTL is that of 121d441. The reference
 model changed after it only for clock stops, core resets and UNLOADs inside an open pattern, which
 the programs of ``tb_top_targets`` do not send. Seed 1 ran as ``SEED=1 make targets-full``,
@@ -2326,6 +2622,11 @@ void and missed check counts, agreed with it on every seed.
 
 On commit f63cd35, the release 1.0 design, which had no signature run, the three seeds closed with
 ``2363 passed, 0 failed`` and gave the same compare-mode figures.
+
+The run-length pass that ``make targets-full`` adds to ``tb_top_targets`` (``targets_rl_full.tam``
+on the full-size fabric) has not been run yet, so no full-size stall figure with run-length coding
+is given. The full-length word counts of ``tb_rl_figures`` with ``+full`` are given under
+`Run-length results`_.
 
 Formal
 ------
@@ -2414,6 +2715,21 @@ tied low because that unit has none, the proof fails in the base case at step 4 
 before the harness may count the completion, and a loss in those cycles would leave the SIGN with
 neither ending.
 
+The run-length decoder proof places ``ctm_rl_decode`` at HISTORY 4 and COUNT_W 3 with free input
+beats and output ready. The harness assumes the beats that the framer sends: a header or a header
+check error between packets, then exactly the header length of data beats and a CRC beat, or a cut
+beat at any point, each held while it waits. It expands each beat that the decoder takes into the
+pieces of output that it owes (a beat, or a run of REPEAT words with its distance and count), and
+the decoder's output must give them in order. A REPEAT word must equal the body word that the
+decoder output the given distance earlier, and the closing beat must carry the code that the
+harness derives. The harness also counts the body words of each RLSHIFT, follows the open packet
+and checks that a waiting output beat holds. A beat outside an RLSHIFT may pass in the cycle in
+which it arrives, so a piece can be given in the cycle that it is made. The bounded proof is run to
+10 cycles, because smtbmc spent more than eight minutes on cycle 11 and did not finish cycle 12.
+The Verilator testbench runs the harness at the proof size and at the full size (HISTORY 32 and
+COUNT_W 16), for three rounds of 20,000 cycles: clean streams, streams with faults and stalls, and
+the same with resets.
+
 The wrapper proof places one ``ctm_wrapper`` with one input cell, one output cell and two two-bit
 cells, one of them on a clock pin, with test mode tied low. The harness follows the WIR as the
 interface specification decodes it (Core wrapper) and counts the WRCK pulses with SelectWIR and UpdateWR low after
@@ -2495,6 +2811,14 @@ level.
      - one input, one output and two two-bit cells, one on a clock pin, STOP_PULSES 4 and 16
      - abc pdr
      - proved unbounded
+   * - every output beat of the decoder is the next beat of the harness expansion of the beats taken,
+       at most E - 2G body words per RLSHIFT, exactly one closing beat per packet, a good CRC beat
+       of an RLSHIFT only with no fault and exactly E - 2G body words, a waiting output beat held,
+       no port open in reset
+     - ``ctm_rl_decode``
+     - HISTORY 4, COUNT_W 3, BUFFER_DEPTH 4, a harness queue of 8 pieces
+     - smtbmc yices
+     - bounded, 10 cycles
    * - every owned SIGN ends as one SIGN_RSP, one dropped completion or one missed check, or is still
        held by the unit, a SIGN with REPORT gets exactly one SIGN_RSP with its own id, the
        domain-down code comes exactly with a missed check, each ending belongs to the oldest query,
@@ -2851,6 +3175,40 @@ No changed line of these files carries data that an operator changes, so all ten
 control logic. ``MUTANT_TABLE`` with these ten rows and ``MUTANT_JOBS=3 scripts/run_mutants.sh``
 closed with ``10 passed, 0 failed``, every row killed by its test.
 
+The run-length decoder rows were drawn with ``scripts/draw_mutants.sh -n 6
+rtl/ingress/ctm_rl_decode.sv=tb_rl_decode`` and the script's default seed, three in control logic
+and three in data, as M093 to M098 on a branch of their own. They became M103 to M107 when that
+branch joined the endpoint rows of release 1.1.1, and the sixth row left the table, because its
+text has not been in the decoder since the version that stops a token at the last body word.
+``MUTANT_JOBS=2 scripts/run_mutants.sh rtl/ingress/ctm_rl_decode.sv`` closed with
+``6 passed, 0 failed`` on the first version of the decoder, whose ``in_ready_o`` was still high in
+reset, so every row was also run with that one check left out of a copy of the testbench and was
+killed. The five remaining rows were run again on the decoder that selects its closing beat by
+constant indices and closed with ``5 passed, 0 failed``, each killed by the worked example. M103
+there finds its text on line 292, where it lets a REPEAT count down while the output waits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - fault
+     - result
+   * - M103
+     - the output register loads while the output waits
+     - killed by the worked example and by assertion ``out_beat_held``
+   * - M104
+     - every control word is taken as faulty
+     - killed by the worked example, which closes with the encoding code
+   * - M105
+     - the descriptor count is one word too large
+     - killed by the worked example, where the first token leaves as a descriptor
+   * - M106
+     - REPEAT words leave with ``good`` clear
+     - killed by the worked example
+   * - M107
+     - the buffer level adds the words popped instead of subtracting them
+     - killed by the worked example and by assertion ``buffer_no_overflow``
+
 What was run
 ------------
 
@@ -3011,6 +3369,68 @@ their lines of the table above. The CFG sent while tile 1 unloads completed with
 cycles (60 to 66 at the ports) against the broadcast write target of about 76 cycles.
 
 The runs with ``+full`` are given in Sign-off runs (Full-size targets).
+
+Run-length results
+~~~~~~~~~~~~~~~~~~
+
+The run-length tests were run on the design with the run-length decoder, with ``CTM_COVERAGE=0``
+unless stated and seed 1. ``tb_rl_figures`` closed with ``26 passed, 0 failed`` in its default run
+and with ``+full``, which took 197 s. The tester words of the measured window are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - set (tiles' mode)
+     - plain, CI
+     - run-length, CI
+     - ratio
+     - plain, full
+     - run-length, full
+     - ratio
+   * - compare
+     - 5,718
+     - 4,198
+     - 1.36
+     - 28,152
+     - 20,574
+     - 1.37
+   * - signature
+     - 4,530
+     - 2,520
+     - 1.80
+     - 22,092
+     - 12,366
+     - 1.79
+   * - signature unmasked
+     - 3,294
+     - 2,036
+     - 1.62
+     - 16,026
+     - 10,264
+     - 1.56
+
+The plain counts equal those of the targets' own sets, because the packet layout does not depend
+on the data. ``tb_top_rl_targets`` closed with ``182 passed, 0 failed`` with coverage, with no stall
+at any endpoint after ``rl_targets.tam`` (4,198 tester words, 7 RLSHIFT packets) or after
+``rl_targets_full.tam`` (20,574 tester words). The driver presented 3756 skid words after
+``tp_stop_o`` rose over both mixes, so the decoder held the full-rate tester during its REPEATs.
+With coverage and four build jobs it took 70 s of wall time (55 s of build) and 156 s of CPU time,
+and ``tb_rl_figures``, which has no coverage build, 52 s and 78 s. That is what the two tests add
+to a CI run. ``tb_top_targets`` gains only eight generated patterns in its preparation, and its
+default run is otherwise unchanged.
+
+``tb_top_hunt`` with the run-length draws ran seeds 1 to 6 in each of the default, weighted and
+signature configurations on one simulator, as ``make hunt`` runs them, and all 18 runs passed. They
+sent 343 RLSHIFT packets, 22 of them cut short by a link event, and six with an encoding fault
+(three LITERALs past the body, two REPEAT distances beyond the body produced, one reserved bit).
+In their ``make test`` configurations ``tb_top_hunt`` closed with ``1668 passed, 0 failed``,
+``tb_top_hunt_weighted`` with ``2615 passed, 0 failed``, ``tb_top_hunt_signature`` with
+``1971 passed, 0 failed``, ``tb_top_hunt_seed3`` with ``1770 passed, 0 failed`` and
+``tb_top_hunt_reset_cut`` with ``1050 passed, 0 failed``. After the later environment and decoder
+commits (decoder 8388651) were merged, all seven tests closed with the same lines, and seeds 7 to 9
+of each hunt configuration passed as well. ``tb_top_targets`` was neither built nor run. Its
+run-length pass was checked only by slang against the full-size testbench, and
+``make lint-tb-targets`` was not run.
 
 Before that run, the tests of the network reset wait in ``tb_fabric_ep``, the ``core_reset`` wait in
 ``tb_mem_host`` and the pattern start cases of ``errors.tam`` were run alone on the design with the

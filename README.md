@@ -78,6 +78,11 @@ internal formats in [Microarchitecture](doc/microarchitecture.rst), and the test
   `sw/ctm_regs.h`.
 - Unloads stream their chunks as the words are packed, so an unload of 16 chains pulses on every
   slot at dividers 1 to 4 with a 200 MHz core clock.
+- Run-length decompression at ingress: an RLSHIFT packet carries the frame words of a SHIFT packet
+  as LITERAL and REPEAT tokens over a 32-word history, and `ctm_rl_decode`, between the framer and
+  the sequencer in both builds, expands it at one word per network cycle while a REPEAT runs. The
+  endpoints receive exactly the SHIFT packet that it encodes, a faulty encoding is discarded with
+  ERROR code 6, and every other packet passes the decoder with no added cycle.
 - Scan test of the block itself: `test_mode_i` reaches every clock gate of the storage rows and
   every reset synchronizer, the FIFOs' included.
 
@@ -126,7 +131,7 @@ weaknesses.
 | `make test` | every testbench in `dv/tb_*`, closing with `N passed, N failed`. A test listed under Failing tests in the Known issues document is reported and does not fail the run |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets (the memory-fed build with two hops per branch) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy, with the equivalence proofs of `dv/mutants/proofs` for the survivors marked proved |
-| `make targets-full` | `tb_top_targets` with `+full`: the mixed pattern set at full size, again with the tiles in signature mode, and the serial writes, on the seed in `SEED` (1 by default) |
+| `make targets-full` | `tb_rl_figures` with `+full` (the tester words of the full-length pattern sets with and without run-length coding), then `tb_top_targets` with `+full`: the mixed pattern set at full size, again with the tiles in signature mode, the serial writes, and the stall-target mix with run-length coding, on the seed in `SEED` (1 by default) |
 | `make hunt` | `tb_top_hunt` built once without coverage and run on seeds 1 to 200 in its default configuration and in those of `tb_top_hunt_weighted` and `tb_top_hunt_signature`, `HUNT_JOBS` runs at a time (4 by default), with one log per run in `build/hunt/logs`, every failing run named, and the signature checks of each configuration summed as passed, failed, void, missed and undecided |
 | `make mutants-ci` | the mutants that CI runs, which are every row of `dv/mutants/mutants.tsv` |
 | `make model` | the Murphi models of `model/` (installs the Debian package rumur) |
@@ -158,8 +163,8 @@ The tests need Verilator 5, slang, Yosys with `read_slang`, zlib and Python 3 wi
 routes here, so each of its units is placed, routed and timed alone from the same `syn/config.mk`
 (`CTM_SIZE = layout`, with the unit in `CTM_UNIT`) and `syn/constraint.sdc`. The units are the
 endpoint, the sequencer, the fabric root, an ordinary and a last fabric hop, the tester port
-ingress and egress, the framer, the egress, the broadcast root and the TAP, and the memory-fed
-host, whose read buffer is laid out on four ASAP7 `fakeregfile_128x64` macros. Every port has a
+ingress and egress, the framer, the run-length decoder (not yet laid out), the egress, the
+broadcast root and the TAP, and the memory-fed host, whose read buffer is laid out on four ASAP7 `fakeregfile_128x64` macros. Every port has a
 maximum delay of 20 % of its own clock's period. Tester, JTAG and core ports have a hold window of
 83 ps against the ideal clock. The network inputs of a unit are timed from the clock arrival at one
 of its own ungated network flops, as the neighbour's launch would be in the block, plus 11 ps, the
@@ -212,6 +217,8 @@ rows of `make timing` are after synthesis, before placement, with ideal clocks a
 | shortest distance at which two single-bit errors in two chains cancel in the MISR | reported for every chain pair | 3,281,448 cycles (chain 7, then chain 13), and 2^32 - 1 cycles within one chain | `make misr-distance` |
 | broadcast write model | no violation, under 5 minutes | 3.1 million states, 47 s on four threads | `make model` |
 | fabric credit model | no violation, under 5 minutes | 186,000 states, 53 s on four threads | `make model` |
+| tester words of the CI-sized mixed pattern set with and without run-length coding, 5 % care bits with zero fill, kyupy's responses with unknown responses masked | reported beside the targets | compare mode 5,718 and 4,198 (ratio 1.36), signature mode 4,530 and 2,520 (1.80), signature mode unmasked 3,294 and 2,036 (1.62) | `make test` (`tb_rl_figures`) |
+| shift stalls of the stall-target mix with run-length coding, four tiles at 200 MHz and four cores at 100 MHz | 0 | 0 over the CI-sized and the full-length mix (not yet measured on the full-size fabric) | `make test` (`tb_top_rl_targets`) |
 | payload efficiency, 128 tiles in broadcast and four cores | at least 94 % | 97.51 % on seeds 1, 2 and 3, 97.27 % in the CI-sized run | `make targets-full`, `make test` (`tb_top_targets`) |
 | shift stalls, 128 tiles at 200 MHz and four cores at 100 MHz, tester at full rate | 0 | 0 on seeds 1, 2 and 3, 0 in the CI-sized run | `make targets-full`, `make test` (`tb_top_targets`) |
 | broadcast write to all 136 domains | 64 network cycles plus 4 cycles of the slowest core, 76.1 cycles here | at most 76.0 network cycles (88.0 at the ports) on seeds 1, 2 and 3 and in the CI-sized run | `make targets-full`, `make test` (`tb_top_targets`) |
