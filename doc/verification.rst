@@ -1996,9 +1996,38 @@ The results are placed in ``build/coverage``:
    * - ``rtl.info``
      - the merged lcov data of ``rtl/``, which ``genhtml`` can render
    * - ``properties.txt``
-     - the count of each ``CTM_COVER`` property of the RTL, for information
+     - the count of each ``CTM_COVER`` property of the RTL over all tests
    * - ``cover_points.txt``
-     - the count of each cover point of the test plan
+     - the count of each cover point of the test plan and of each listed cover property
+   * - ``unlisted.txt``
+     - the cover properties of a listed module that have no line in ``cover_points.txt``
+
+A cover property of the RTL is judged as a cover point of the test plan when
+``dv/coverage/cover_points.txt`` lists it as ``property MODULE.NAME`` with its testbenches. Its
+count is read from the ``coverage.dat`` of each listed testbench, so a hit in another test does not
+count. Once a module has one such line, every ``CTM_COVER`` property in its source file must have
+one. ``make coverage`` fails with the name of each listed property that none of its testbenches
+hits and of each property of a listed module that has no line. The properties of
+``ctm_rl_decode`` are listed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - event
+     - testbenches
+   * - ``repeat_streams``
+     - a REPEAT word leaves while an input beat enters the buffer
+     - ``tb_rl_decode``, ``tb_top_rlshift``
+   * - ``buffer_full_in_repeat``
+     - a REPEAT word leaves while the input buffer is full (four beats)
+     - ``tb_rl_decode``, ``tb_top_rlshift``
+   * - ``two_beats_taken``
+     - two beats leave the input buffer in one cycle
+     - ``tb_rl_decode``, ``tb_top_rlshift``
+   * - ``encoding_close``
+     - a packet closes with the encoding code
+     - ``tb_rl_decode``, ``tb_top_rlshift_errors``
 
 Exclusions are listed in the Verilator control file ``dv/coverage/exclusions.vlt``, each with its
 reason. It also turns coverage off for the testbench and the generated tile netlists. Lines are

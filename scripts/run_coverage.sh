@@ -93,27 +93,72 @@ tr "\001\002" '|=' <"$out/merged.dat" |
   sed -n "s/^C '.*|f=\(rtl\/[^|]*\)|l=\([0-9]*\).*|t=user.*|o=\([^|']*\).*' \([0-9]*\)$/\1:\2 \3 \4/p" |
   sort | tee "$out/properties.txt"
 
-# Sum the test plan's cover points over the runs of their testbenches
+# Count an RTL cover property (module.name) in the data of one testbench, over every instance
+property_count() {
+  local data=$build/test/$1/coverage.dat
+  [ -f "$data" ] || {
+    echo 0
+    return
+  }
+  tr '\001\002' '|=' <"$data" | awk -v file="/${2%%.*}.sv" -v name="${2#*.}" '
+    index($0, "|t=user|") && $0 ~ ("[|]o=" name "[|\047]") {
+      match($0, /[|]f=[^|]*/)
+      path = substr($0, RSTART + 3, RLENGTH - 3)
+      if (substr(path, length(path) - length(file) + 1) == file) sum += $NF
+    }
+    END { print sum + 0 }'
+}
+
+# Sum the test plan's cover points over the runs of their testbenches. A point named
+# "property module.name" is a cover property of the RTL, counted in the testbenches' own coverage
+# data rather than in their logs.
 while IFS=$'\t' read -r benches name; do
   [[ -z $benches || $benches == \#* ]] && continue
   count=0
+  kind="cover point"
+  property=
+  if [[ $name =~ ^property\ ([a-z0-9_]+\.[a-z0-9_]+)$ ]]; then
+    property=${BASH_REMATCH[1]}
+    kind="cover property"
+    name=$property
+  fi
   for bench in ${benches//,/ }; do
-    log=$build/test/$bench/run.log
-    [ -f "$log" ] || continue
-    n=$(grep -F "] cover $name: " "$log" | sed 's/.*: //' | tail -n 1)
+    if [ -n "$property" ]; then
+      n=$(property_count "$bench" "$property")
+    else
+      log=$build/test/$bench/run.log
+      [ -f "$log" ] || continue
+      n=$(grep -F "] cover $name: " "$log" | sed 's/.*: //' | tail -n 1)
+    fi
     count=$((count + ${n:-0}))
   done
   if [ "$count" -gt 0 ]; then
-    echo "[coverage] cover point '$name': $count"
+    echo "[coverage] $kind '$name': $count"
   else
-    echo "[coverage] cover point '$name' never hit in $benches"
+    echo "[coverage] $kind '$name' never hit in $benches"
   fi
 done <"$points" | tee "$out/cover_points.txt"
+
+# Require every cover property of a module with listed properties to be listed too
+listed=$(sed -n 's/^[^#].*\tproperty \([a-z0-9_]*\.[a-z0-9_]*\)$/\1/p' "$points" | sort -u)
+for module in $(sed 's/\..*//' <<<"$listed" | sort -u); do
+  source=$(find rtl -name "$module.sv" | head -n 1)
+  if [ -z "$source" ]; then
+    echo "[coverage] cover properties listed for $module, which is not in rtl/"
+    continue
+  fi
+  for name in $(tr '\n' ' ' <"$source" | grep -o '`CTM_COVER( *[A-Za-z0-9_]*' | sed 's/.*( *//'); do
+    grep -qx "$module.$name" <<<"$listed" ||
+      echo "[coverage] cover property '$module.$name' not listed in ${points#"$root"/}"
+  done
+done | tee "$out/unlisted.txt"
+
 hit=$(grep -c "': " "$out/cover_points.txt")
 missed=$(grep -c "never hit" "$out/cover_points.txt")
+unlisted=$(grep -c . "$out/unlisted.txt")
 passed=$((passed + hit))
-failed=$((failed + missed))
+failed=$((failed + missed + unlisted))
 
-echo "[coverage] $hit cover points hit, $missed never hit, summary in $out/summary.txt"
+echo "[coverage] $hit cover points hit, $missed never hit, $unlisted unlisted, summary in $out/summary.txt"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
