@@ -3164,8 +3164,13 @@ text has not been in the decoder since the version that stops a token at the las
 ``6 passed, 0 failed`` on the first version of the decoder, whose ``in_ready_o`` was still high in
 reset, so every row was also run with that one check left out of a copy of the testbench and was
 killed. The five remaining rows were run again on the decoder that selects its closing beat by
-constant indices and closed with ``5 passed, 0 failed``, each killed by the worked example. M103
-there finds its text on line 292, where it lets a REPEAT count down while the output waits.
+constant indices and closed with ``5 passed, 0 failed``, each killed by the worked example.
+
+M103 was drawn on line 287 of the first decoder version, where a LITERAL word waits for the output.
+Its text stands on several lines of the present decoder, and the line nearest to 287 is the wait of
+a REPEAT word, so the row found that line instead. The row now names line 310, where the wait of
+a LITERAL word stands. With a table holding only M103 (``MUTANT_TABLE``),
+``MUTANT_JOBS=1 scripts/run_mutants.sh`` closed with ``1 passed, 0 failed``, M103 killed.
 
 .. list-table::
    :header-rows: 1
@@ -3174,8 +3179,9 @@ there finds its text on line 292, where it lets a REPEAT count down while the ou
      - fault
      - result
    * - M103
-     - the output register loads while the output waits
-     - killed by the worked example and by assertion ``out_beat_held``
+     - a LITERAL word is taken from the buffer and counted against its token while the output
+       waits, and left in the buffer when the output takes it
+     - killed by the worked example and by assertion ``body_within_length``
    * - M104
      - every control word is taken as faulty
      - killed by the worked example, which closes with the encoding code
