@@ -3195,6 +3195,34 @@ a LITERAL word stands. With a table holding only M103 (``MUTANT_TABLE``),
      - the buffer level adds the words popped instead of subtracting them
      - killed by the worked example and by assertion ``buffer_no_overflow``
 
+Row M108 was drawn over the lines of ``ctm_sequencer.sv`` that changed for type 14 and the lines of
+the decoder instance in ``ctm_core.sv``, which are those changed since the parent of commit 013de62:
+
+.. code-block:: sh
+
+   scripts/draw_mutants.sh -r 013de62^ -n 4 rtl/seq/ctm_sequencer.sv=tb_top_rlshift \
+       rtl/top/ctm_core.sv=tb_top_rlshift
+
+Only one of these lines takes a fault, so the draw added one row in control logic rather than four.
+The changed lines of ``ctm_core.sv`` only declare and connect the decoder. In the sequencer no
+operator applies to the line that selects the length rule of type 14, and the rule itself
+(``rlshift_ok``) spans two lines, which the script does not read as one statement. The row names
+``tb_top_rlshift``, because ``tb_sequencer`` sends no type 14. With a table holding only M108,
+``MUTANT_JOBS=1 scripts/run_mutants.sh`` closed with ``1 passed, 0 failed``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - line
+     - fault
+     - result
+   * - M108
+     - ``ctm_sequencer.sv`` 308
+     - every control packet with a good length streams as a SHIFT, and a SHIFT is collected as a
+       control packet
+     - killed by the response checks of ``tb_top_rlshift`` (12 responses missing) and its watchdog
+
 What was run
 ------------
 
