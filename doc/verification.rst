@@ -2029,6 +2029,17 @@ hits and of each property of a listed module that has no line. The properties of
      - a packet closes with the encoding code
      - ``tb_rl_decode``, ``tb_top_rlshift_errors``
 
+The check was run on the data of ``make test TESTS="tb_rl_decode tb_top_rlshift"`` and of
+``scripts/run_test.sh tb_top_rlshift_errors``, seed 1. ``make coverage TESTS="tb_rl_decode
+tb_top_rlshift"`` then counted ``buffer_full_in_repeat`` 226,167 times (225,902 in ``tb_rl_decode``
+and 265 in ``tb_top_rlshift``) and found every property of the decoder hit. It closed with
+``28 passed, 74 failed``, because 73 cover points of other testbenches have no log in that data
+and the two tests reach 87.5 % of the branches. On a copy of the same data in which the count of
+``buffer_full_in_repeat`` was set to zero (``CTM_BUILD`` naming the copy), the property was
+reported as never hit and the run closed with ``27 passed, 75 failed``. With the line of
+``two_beats_taken`` removed from ``cover_points.txt`` for one run, that property was reported as not
+listed. A ``make coverage`` on the data of a whole ``make test`` was not run.
+
 Exclusions are listed in the Verilator control file ``dv/coverage/exclusions.vlt``, each with its
 reason. It also turns coverage off for the testbench and the generated tile netlists. Lines are
 not excluded only because no test reaches them, and no RTL line is excluded. Because the
