@@ -2000,9 +2000,49 @@ The results are placed in ``build/coverage``:
    * - ``rtl.info``
      - the merged lcov data of ``rtl/``, which ``genhtml`` can render
    * - ``properties.txt``
-     - the count of each ``CTM_COVER`` property of the RTL, for information
+     - the count of each ``CTM_COVER`` property of the RTL over all tests
    * - ``cover_points.txt``
-     - the count of each cover point of the test plan
+     - the count of each cover point of the test plan and of each listed cover property
+   * - ``unlisted.txt``
+     - the cover properties of a listed module that have no line in ``cover_points.txt``
+
+A cover property of the RTL is judged as a cover point of the test plan when
+``dv/coverage/cover_points.txt`` lists it as ``property MODULE.NAME`` with its testbenches. Its
+count is read from the ``coverage.dat`` of each listed testbench, so a hit in another test does not
+count. Once a module has one such line, every ``CTM_COVER`` property in its source file must have
+one. ``make coverage`` fails with the name of each listed property that none of its testbenches
+hits and of each property of a listed module that has no line. The properties of
+``ctm_rl_decode`` are listed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - event
+     - testbenches
+   * - ``repeat_streams``
+     - a REPEAT word leaves while an input beat enters the buffer
+     - ``tb_rl_decode``, ``tb_top_rlshift``
+   * - ``buffer_full_in_repeat``
+     - a REPEAT word leaves while the input buffer is full (four beats)
+     - ``tb_rl_decode``, ``tb_top_rlshift``
+   * - ``two_beats_taken``
+     - two beats leave the input buffer in one cycle
+     - ``tb_rl_decode``, ``tb_top_rlshift``
+   * - ``encoding_close``
+     - a packet closes with the encoding code
+     - ``tb_rl_decode``, ``tb_top_rlshift_errors``
+
+The check was run on the data of ``make test TESTS="tb_rl_decode tb_top_rlshift"`` and of
+``scripts/run_test.sh tb_top_rlshift_errors``, seed 1. ``make coverage TESTS="tb_rl_decode
+tb_top_rlshift"`` then counted ``buffer_full_in_repeat`` 226,167 times (225,902 in ``tb_rl_decode``
+and 265 in ``tb_top_rlshift``) and found every property of the decoder hit. It closed with
+``28 passed, 74 failed``, because 73 cover points of other testbenches have no log in that data
+and the two tests reach 87.5 % of the branches. On a copy of the same data in which the count of
+``buffer_full_in_repeat`` was set to zero (``CTM_BUILD`` naming the copy), the property was
+reported as never hit and the run closed with ``27 passed, 75 failed``. With the line of
+``two_beats_taken`` removed from ``cover_points.txt`` for one run, that property was reported as not
+listed. A ``make coverage`` on the data of a whole ``make test`` was not run.
 
 Exclusions are listed in the Verilator control file ``dv/coverage/exclusions.vlt``, each with its
 reason. It also turns coverage off for the testbench and the generated tile netlists. Lines are
@@ -3185,8 +3225,13 @@ text has not been in the decoder since the version that stops a token at the las
 ``6 passed, 0 failed`` on the first version of the decoder, whose ``in_ready_o`` was still high in
 reset, so every row was also run with that one check left out of a copy of the testbench and was
 killed. The five remaining rows were run again on the decoder that selects its closing beat by
-constant indices and closed with ``5 passed, 0 failed``, each killed by the worked example. M103
-there finds its text on line 292, where it lets a REPEAT count down while the output waits.
+constant indices and closed with ``5 passed, 0 failed``, each killed by the worked example.
+
+M103 was drawn on line 287 of the first decoder version, where a LITERAL word waits for the output.
+Its text stands on several lines of the present decoder, and the line nearest to 287 is the wait of
+a REPEAT word, so the row found that line instead. The row now names line 310, where the wait of
+a LITERAL word stands. With a table holding only M103 (``MUTANT_TABLE``),
+``MUTANT_JOBS=1 scripts/run_mutants.sh`` closed with ``1 passed, 0 failed``, M103 killed.
 
 .. list-table::
    :header-rows: 1
@@ -3195,8 +3240,9 @@ there finds its text on line 292, where it lets a REPEAT count down while the ou
      - fault
      - result
    * - M103
-     - the output register loads while the output waits
-     - killed by the worked example and by assertion ``out_beat_held``
+     - a LITERAL word is taken from the buffer and counted against its token while the output
+       waits, and left in the buffer when the output takes it
+     - killed by the worked example and by assertion ``body_within_length``
    * - M104
      - every control word is taken as faulty
      - killed by the worked example, which closes with the encoding code
@@ -3209,6 +3255,34 @@ there finds its text on line 292, where it lets a REPEAT count down while the ou
    * - M107
      - the buffer level adds the words popped instead of subtracting them
      - killed by the worked example and by assertion ``buffer_no_overflow``
+
+Row M108 was drawn over the lines of ``ctm_sequencer.sv`` that changed for type 14 and the lines of
+the decoder instance in ``ctm_core.sv``, which are those changed since the parent of commit 013de62:
+
+.. code-block:: sh
+
+   scripts/draw_mutants.sh -r 013de62^ -n 4 rtl/seq/ctm_sequencer.sv=tb_top_rlshift \
+       rtl/top/ctm_core.sv=tb_top_rlshift
+
+Only one of these lines takes a fault, so the draw added one row in control logic rather than four.
+The changed lines of ``ctm_core.sv`` only declare and connect the decoder. In the sequencer no
+operator applies to the line that selects the length rule of type 14, and the rule itself
+(``rlshift_ok``) spans two lines, which the script does not read as one statement. The row names
+``tb_top_rlshift``, because ``tb_sequencer`` sends no type 14. With a table holding only M108,
+``MUTANT_JOBS=1 scripts/run_mutants.sh`` closed with ``1 passed, 0 failed``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - line
+     - fault
+     - result
+   * - M108
+     - ``ctm_sequencer.sv`` 308
+     - every control packet with a good length streams as a SHIFT, and a SHIFT is collected as a
+       control packet
+     - killed by the response checks of ``tb_top_rlshift`` (12 responses missing) and its watchdog
 
 What was run
 ------------
