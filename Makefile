@@ -28,7 +28,7 @@ UNIT_TBS := $(sort $(notdir $(patsubst %/files.f,%,$(shell grep -L 'rtl/ctm_top_
 TB_LINT := verilator --lint-only -Wall --timing $(LINT_WAIVERS) $(TB_WAIVERS)
 
 .PHONY: all lint lint-pin lint-mem lint-wrapper lint-tb lint-tb-small lint-tb-targets lint-format test elab \
-  model mutants targets-full hunt coverage clean misr-distance $(addprefix test-,$(TESTS))
+  model rl-check mutants targets-full hunt coverage clean misr-distance $(addprefix test-,$(TESTS))
 
 all: lint test elab
 
@@ -131,6 +131,12 @@ hunt:
 
 model:
 	scripts/run_models.sh
+
+# The run-length checker alone, which make model also runs
+rl-check:
+	@mkdir -p $(BUILD)/model
+	python3 dv/tools/ctm_rl_check.py --random 2000 --seed 1 --out $(BUILD)/model/rl_random.txt \
+	  dv/tests/cases/rl_example.txt
 
 # SymbiYosys proofs of dv/formal, and their properties in simulation
 .PHONY: formal

@@ -7,21 +7,22 @@ out=$root/build/model
 limit=${MODEL_TIME_LIMIT:-300}
 threads=${MODEL_THREADS:-4}
 
+mkdir -p "$out"
+pass=0
+fail=0
+models=("$root"/model/*.m)
+
 # Install rumur when it is missing
 if ! command -v rumur >/dev/null 2>&1; then
   echo "[model] installing rumur"
   if ! { apt-get update -qq && apt-get install -y -qq rumur; } >/dev/null 2>&1; then
-    echo "[model] rumur could not be installed"
-    echo "0 passed, 1 failed"
-    exit 1
+    echo "[model] FAIL, rumur could not be installed"
+    fail=$((fail + 1))
+    models=()
   fi
 fi
 
-mkdir -p "$out"
-pass=0
-fail=0
-
-for model in "$root"/model/*.m; do
+for model in "${models[@]}"; do
   name=$(basename "$model" .m)
 
   # Generate and compile the verifier
@@ -66,6 +67,18 @@ for model in "$root"/model/*.m; do
     pass=$((pass + 1))
   fi
 done
+
+# Check the run-length rules on the worked example and on random packets
+echo "[rl_check] worked example and 2000 random packets, seed 1"
+start=$SECONDS
+if python3 "$root/dv/tools/ctm_rl_check.py" --random 2000 --seed 1 --out "$out/rl_random.txt" \
+  "$root/dv/tests/cases/rl_example.txt" 2>&1 | sed 's/^/  /'; then
+  echo "[rl_check] PASS in $((SECONDS - start))s"
+  pass=$((pass + 1))
+else
+  echo "[rl_check] FAIL, packets in build/model/rl_random.txt"
+  fail=$((fail + 1))
+fi
 
 echo "$pass passed, $fail failed"
 [ "$fail" -eq 0 ]
