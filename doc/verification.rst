@@ -1693,6 +1693,61 @@ cycles apart in one interval (chain 7 first, then chain 13), which is about 7,96
 cycles. Two errors in one chain cancel only 2^32 - 1 cycles apart. ``tb_misr`` injects two errors
 at short offsets in every pair on the design and checks that none cancels.
 
+Run-length checker
+------------------
+
+``dv/tools/ctm_rl_check.py`` is a second decoder of RLSHIFT packets in Python, written from the
+interface specification (Packets, RLSHIFT and Where requests meet) without the RTL, the testbench
+environment or its reference model. It computes the header check and the zlib CRC itself, expands
+the tokens against the body produced so far, stops at the first fault with the words of the fault
+table and gives the ERROR code in the order cut, CRC, length, encoding.
+
+A packet file holds one RLSHIFT per line, as sent from the header to the CRC word, with ``cut`` in
+place of the CRC word for a packet that a cut ends. The expected outcome follows an ``=`` on the
+same line, and ``#`` starts a comment.
+
+.. list-table::
+   :header-rows: 1
+
+   * - after ``=``
+     - check
+   * - the plain SHIFT packet, header to CRC word
+     - the RLSHIFT is good, and its descriptors and body under a SHIFT header with length E, closed
+       by a zlib CRC, equal the packet given, whose own header check and CRC must also pass
+   * - ``error C``
+     - the ERROR code is C
+   * - ``error C : WORDS``
+     - the ERROR code is C and the words that reach the endpoints ahead of the bad END are WORDS,
+       header first. Nothing after the colon means that none reach them
+
+``dv/tests/cases/rl_example.txt`` holds the worked example of the specification and 32 variants of
+it: every fault of the fault table, a failing CRC word alone and with a fault, word 0 flipped under
+the old CRC word, a header check error, cuts at nine places and an empty body. Their codes and
+endpoint words were worked out by hand from the specification. With ``--random N --seed S`` the
+checker also writes N random packets to a file and checks it like any other. Half are good:
+packets built token by token with REPEATs of distance 1, 2, 3, 31 and 32 and counts of 1, the
+distance and above, bodies of zero runs and repeated frames coded by a greedy encoder of its own, a
+body of 65,533 words filled by one REPEAT, and empty bodies. The other half carry one fault each,
+cycling through 17 kinds that include a count of 65,536. The generator takes the expected words
+from the way it built each packet. After the checks the checker prints its cover points, and in
+random mode it fails when one of them is not hit. ``--verbose`` prints the outcome of each packet
+and the ERROR response that it predicts, with aux 0 and the packet error count running over the
+file.
+
+``make model`` runs the checker after the Murphi models, on the example file and 2000 random
+packets with seed 1, and counts it as one entry of its closing line. ``make rl-check`` runs the same
+check alone. ``MODEL_THREADS=2 make model`` closed with ``3 passed, 0 failed``, the checker taking
+4 s and closing with ``2033 passed, 0 failed``. Seeds 2 to 5 with 3000 packets each also passed. To show that the checks see each rule, five one-line faults were
+placed in turn in a copy of the checker: the history read one place too near, a LITERAL past the
+body passing all its words, the CRC verdict ignored, the distance rule one word too lenient and E
+compared with G rather than 2G. Each failed 1 to 12 lines of the example file and 29 to 1186 of
+the random packets.
+
+Where the specification leaves a choice, the checker sends no word to the endpoints for a packet
+cut before word 0 whose header already fails the length rule, as the fault table gives for that
+header. The testbench environment documents no log of the words that it sends, so the checker has
+not been run on packets from the ATE compiler.
+
 Cover points
 ------------
 
