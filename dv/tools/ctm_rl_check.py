@@ -478,7 +478,7 @@ def fault_cases(rng, count):
         split = 1 if kind == 'far_distance' else rng.randrange(1, len(plan.tokens))
         ahead = [word for token, _ in plan.tokens[:split] for word in token]
         ahead_body = [word for _, body in plan.tokens[:split] for word in body]
-        token, token_body = plan.tokens[split]
+        token = plan.tokens[split][0]
         behind = [word for token, _ in plan.tokens[split + 1:] for word in token]
 
         if kind == 'groups':
@@ -518,7 +518,7 @@ def fault_cases(rng, count):
             sent = rebuild(plan, head + [control])
             cases.append((sent, CODE_ENCODING, start + body + [body[-1]] * missing, kind))
         elif kind == 'over_literal':
-            last_token, last_body = plan.tokens[-1]
+            last_body = plan.tokens[-1][1]
             head = [word for token, _ in plan.tokens[:-1] for word in token]
             body = [word for _, body in plan.tokens[:-1] for word in body]
             extra = [rng.getrandbits(32) for _ in range(rng.randint(1, 4))]
