@@ -15,7 +15,9 @@ specification and the Microarchitecture document, during the release sign-off, w
 Rows 61 and 62 come from the known weaknesses of release 1.1. Rows 63 to 67 come from the review
 of run-length decompression, held before its design work by a reviewer who had only the
 requirements, the plan and the interface specification of the block as built, and row 68 from its
-proof.
+proof. Row 69 comes from a top-level test that failed on the run-length branch. Rows 70 to 73 come
+from an independent checker of the run-length rules, written from the interface specification
+alone during the sign-off of run-length decompression.
 The last column names the test or run that was written to cover the case.
 
 .. list-table::
@@ -681,7 +683,8 @@ The last column names the test or run that was written to cover the case.
      - The rule gains the decoder.
      - ``tb_top_rlshift_resets`` (``tp_stop_o`` at full rate behind REPEATs of 199 words with the
        fabric idle, skid words only and no overflow), the ``tb_rl_decode`` cover point of a full
-       input buffer during a REPEAT
+       input buffer during a REPEAT, and the decoder's cover property ``buffer_full_in_repeat``,
+       which ``make coverage`` requires in ``tb_rl_decode`` or ``tb_top_rlshift``
    * - 68
      - The decoder picked the closing beat of a failed packet by an index computed from the input
        buffer's own contents. Yosys then took the buffer for a memory whose read address depends
@@ -700,3 +703,30 @@ The last column names the test or run that was written to cover the case.
        be short, and the pin monitor leaves that phase out. The cell is not changed, because an
        asynchronous reset of the held value must end it at once.
      - ``tb_top_lifo_clock`` (the network reset of ``lifo_clock.tam`` with the pin held at 1)
+   * - 70
+     - An RLSHIFT header with G = 0 is cut before word 0. The faults table sends nothing to the
+       endpoints, while the row of Where requests meet for a cut before word 0 sends the start of a
+       SHIFT.
+     - minor
+     - The row of Where requests meet now applies to a header that passes the length rule.
+     - ``make rl-check`` (the cut before word 0 of a header with G = 0 in ``rl_example.txt``)
+   * - 71
+     - The control word allows counts up to 65,536, but a body holds at most 65,533 words, and a
+       SHIFT of E 65,534 or more cannot be sent as an RLSHIFT within the 16-bit length.
+     - minor
+     - The specification states both limits and that such a SHIFT is sent plain.
+     - ``make rl-check`` (a count of 65,536 against a body of 65,533 words), ``tb_rl_decode``
+   * - 72
+     - A model cannot predict the ERROR header word, because the aux field of responses is not
+       specified.
+     - minor
+     - Every response header has aux 0. The test environment checks it on every response.
+     - every top-level test (the response parser of the test environment)
+   * - 73
+     - "Handled exactly as that SHIFT" disagrees with the length rule of type 14 and with an
+       ERROR that names the RLSHIFT header, and "``tp_stop_o`` rises only when" leaves out ENABLE
+       and resets.
+     - minor
+     - The wording of Packet handling and of the tester port's Input section is aligned with the
+       RLSHIFT section.
+     - none, a wording fix

@@ -290,8 +290,9 @@ tester must wait until it has seen ``tp_stop_o`` low before it sends, because a 
 earlier can be dropped.
 
 The port accepts one word per ``tp_clk_i`` cycle at 300 MHz and the network consumes one 32-bit word
-per network cycle, so a full-rate tester is never stopped by the ingress alone. ``tp_stop_o`` rises
-only when the fabric, a configuration write or the run-length decoder holds the stream. The decoder
+per network cycle, so a full-rate tester is never stopped by the ingress alone. Outside resets and
+with ENABLE set, ``tp_stop_o`` rises only when the fabric, a configuration write or the run-length
+decoder holds the stream. The decoder
 holds its input while a REPEAT runs and its input buffer is full (see `RLSHIFT`_), so a full-rate
 tester sees ``tp_stop_o`` during long REPEATs even with the fabric idle.
 
@@ -450,7 +451,8 @@ order: cut, CRC, type, length, encoding. A cut caused by a network reset is not 
 counters reset with it. A SHIFT packet streams to the endpoints before its CRC word arrives. A SHIFT
 packet whose CRC fails is not executed halfway back: the endpoints discard its compare results and
 abort their open patterns. An RLSHIFT packet is expanded into the SHIFT packet that it encodes and
-then handled exactly as that SHIFT.
+then handled as that SHIFT, except that its header has a length rule of its own and every ERROR
+names the RLSHIFT header (see `RLSHIFT`_).
 
 The block executes packets in arrival order. A CFG packet holds every later packet until the write
 has completed and CFG_DONE has been sent.
@@ -734,6 +736,8 @@ of the packet from the CRC word or from a cut rather than from the length, and r
 with the END. An RLSHIFT is good when its tokens expand to exactly B body words, the last token
 ends with the last payload word and the CRC word checks. Its END then commits the results as the
 END of the encoded SHIFT would. With E = 2G the body is empty and a good RLSHIFT has no token.
+Because E is at most 65,535, a body holds at most 65,533 words, so a count of 65,534 or more always
+runs past B. A SHIFT whose RLSHIFT would need a length above 65,535 words must be sent plain.
 
 Example
 ^^^^^^^
@@ -843,7 +847,8 @@ At the first fault the decoder stops its output. No word of the packet leaves it
 that the table gives, and the decoder discards the rest of the payload up to the CRC word or the
 cut. The words that reach the endpoints are those that the table gives, also when the CRC word
 fails, and a cut ends them where it falls (see `Where requests meet`_). The ERROR code is the first
-of cut, CRC, length and encoding that applies (see `Packet handling`_), so a failing CRC word gives
+of cut, CRC, length and encoding that applies (see `Packet handling`_, where type 14 never fails
+the type check), so a failing CRC word gives
 code 2 and a cut gives code 5 whatever the tokens hold.
 
 .. list-table:: Faults of an RLSHIFT
@@ -1344,7 +1349,7 @@ Responses
 ---------
 
 Every response has a header, a source word, data words and a CRC, and is at most 8 words long. The
-header's length counts the source word and the data words.
+header's aux field is 0, and its length counts the source word and the data words.
 
 .. list-table:: Source word
    :header-rows: 1
@@ -1620,7 +1625,8 @@ Where requests meet
    * - an RLSHIFT behind a SHIFT or another RLSHIFT
      - its body starts empty, so a REPEAT cannot reach into an earlier packet. A pattern can still
        span the packets, since the descriptors continue the group's data as in any SHIFT.
-   * - a cut (tester reset, TRST, ENABLE cleared) after an RLSHIFT header and before its word 0
+   * - a cut (tester reset, TRST, ENABLE cleared) after an RLSHIFT header that passes the length
+       rule and before its word 0
      - the endpoints receive the start of a SHIFT with no payload word, closed by a bad END. One
        ERROR with code 5 names the RLSHIFT header as sent, and a packet error and a link error are
        counted.
@@ -1690,8 +1696,8 @@ Performance
        least four words has room, and the buffer fills while a REPEAT runs. Every other packet
        passes with at most one network cycle of added latency.
    * - RLSHIFT on the lane
-     - at least E network cycles, as for the SHIFT packet that it encodes, because the lane carries
-       every expanded word. At a compression ratio r the tester port needs 1/r of the lane rate.
+     - at least E + 2 network cycles, as for the SHIFT packet that it encodes, because the lane
+       carries its header, every expanded word and its END. At a compression ratio r the tester port needs 1/r of the lane rate.
        The targets above are measured with plain SHIFT packets.
 
 Memory-fed build

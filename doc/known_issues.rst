@@ -77,11 +77,20 @@ Weaknesses
        so that only the decoder can stop the stream. ``tb_sequencer`` does not send type 14, which
        only the decoder and top-level tests reach. The hunt's RLSHIFT packets have no REPEAT of 100
        words or more, and their encoding faults fall only on the first packet of a line.
-   * - run-length decoder proof and coverage
+   * - run-length decoder proof
      - the ``rl_decode`` proof is bounded at 10 cycles with a history of 4 words and a 3-bit count.
-       The decoder's cover property ``buffer_full_in_repeat`` is listed by ``make coverage`` but not
-       judged, and the test plan's point for a full input buffer is judged from the testbench's
-       view. Mutant row M103 finds its text on another line than the one it was drawn on.
+   * - cover properties
+     - ``make coverage`` judges the cover properties of ``ctm_rl_decode`` only. Those of the other
+       modules are counted in ``build/coverage/properties.txt`` and not judged.
+   * - mutants of type 14
+     - one row (M108) lies on the sequencer lines changed for type 14, and none on the decoder
+       instance in ``ctm_core``, which has no line that an operator faults. The type 14 length rule
+       spans two lines, which ``scripts/draw_mutants.sh`` does not read as one statement, so it has
+       no row.
+   * - run-length checker inputs
+     - ``dv/tools/ctm_rl_check.py`` checks the worked example, 32 variants of it and its own random
+       packets. The test environment keeps no log of the words that it sends, so the checker has not
+       been run on packets from the ATE compiler or compared with the decoder.
    * - decoder bypass
      - outside an RLSHIFT, a beat that finds the decoder's buffer empty passes to the sequencer in
        the cycle that it arrives, so there is one combinational path from the framer's output

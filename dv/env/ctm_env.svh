@@ -489,7 +489,7 @@ class ctm_env;
       length = header[15:0];
       if (!header_ok(
               header
-          ) || header[31:28] < RspCfgDone || header[31:28] > RspSign || length < 1 ||
+          ) || header[19:16] != 0 || header[31:28] < RspCfgDone || header[31:28] > RspSign || length < 1 ||
               length > 6) begin
         check(0, $sformatf("bad response header %08h", header));
         void'(rx_q.pop_front());
