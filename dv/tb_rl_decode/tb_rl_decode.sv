@@ -709,6 +709,284 @@ module tb_rl_decode;
     end_scenario();
   endtask
 
+  // Short tokens of every kind with the output stalled in fixed patterns, so that a stall meets
+  // every phase of a token boundary while the input buffer is full
+  task automatic run_token_boundaries();
+    pacer quiet_in = new();
+    pacer out_pacer = new();
+    bit   patterns[$][$];
+    patterns = '{'{1'b1, 1'b0}, '{1'b0, 1'b1, 1'b1}, '{1'b1, 1'b0, 1'b0}, '{1'b0, 1'b0, 1'b1, 1'b0, 1'b1},
+                 '{1'b1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0}, '{1'b0, 1'b0, 1'b0, 1'b1}};
+    begin_scenario("token boundaries under backpressure", 11, quiet_in, out_pacer);
+    foreach (patterns[p]) begin
+      out_pacer.pattern = patterns[p];
+
+      // Build two packets back to back, each with every short token after a full history
+      repeat (2) begin
+        rl_packet packet;
+        int unsigned distances[5] = '{1, 2, 3, 31, 32};
+        packet = new();
+        packet.groups = 4'(rng.range(1, 8));
+        packet.add_literal(rng, 32);
+        foreach (distances[d]) begin
+          for (int unsigned count = 1; count <= 3; count++) begin
+            packet.add_repeat(distances[d], count);
+            packet.add_literal(rng, rng.range(1, 3));
+            packet.add_repeat(distances[d], count);
+            packet.add_repeat(1, 1);
+            packet.add_repeat(2, 2);
+          end
+        end
+        packet.finish(rng);
+        put_packet(packet);
+      end
+      put_plain(PKT_CFG, 2);
+      drive();
+      finish_stream();
+      $display("[%0d] %s: stall pattern %0d done, %0d beats out", cycle, scenario, p,
+               matched.size());
+    end
+    end_scenario();
+  endtask
+
+  // A REPEAT whose distance equals the history filled so far, and one that reaches one word beyond
+  task automatic run_fill_limits();
+    pacer quiet_in = new();
+    pacer quiet_out = new();
+    int unsigned distances[10] = '{1, 2, 3, 7, 8, 9, 16, 17, 31, 32};
+    begin_scenario("distance at the fill limit", 12, quiet_in, quiet_out);
+    foreach (distances[k]) begin
+      rl_packet packet;
+      int unsigned distance;
+      distance = distances[k];
+
+      // Reach back exactly as far as the body goes, after a LITERAL and after a REPEAT
+      packet = new();
+      packet.groups = 4'd1;
+      packet.add_literal(rng, distance);
+      packet.add_repeat(distance, 2 * distance + 1);
+      packet.finish(rng);
+      put_packet(packet);
+      packet = new();
+      packet.groups = 4'd2;
+      packet.add_literal(rng, 1);
+      if (distance > 1) packet.add_repeat(1, distance - 1);
+      packet.add_repeat(distance, distance + 3);
+      packet.finish(rng);
+      put_packet(packet);
+
+      // Reach one word beyond it
+      packet = new();
+      packet.groups = 4'd1;
+      if (distance > 1) packet.add_literal(rng, distance - 1);
+      packet.add_repeat(distance, 4);
+      packet.add_literal(rng, 2);
+      packet.finish(rng);
+      put_packet(packet);
+    end
+
+    // Reach 32 back from a history that has long been full
+    begin
+      rl_packet packet;
+      packet = new();
+      packet.groups = 4'd3;
+      packet.add_literal(rng, 40);
+      packet.add_repeat(32, 100);
+      packet.add_repeat(31, 33);
+      packet.add_repeat(32, 1);
+      packet.finish(rng);
+      put_packet(packet);
+    end
+    drive();
+    finish_stream();
+    check_timing();
+    end_scenario();
+  endtask
+
+  // Bodies of zero, one and two words with G of 1 and 8, closed by a good CRC, a bad CRC and a cut
+  task automatic run_small_bodies();
+    pacer quiet_in = new();
+    pacer quiet_out = new();
+    begin_scenario("bodies of zero to two words", 13, quiet_in, quiet_out);
+    for (int unsigned ending = 0; ending < 3; ending++) begin
+      int unsigned group_counts[2] = '{1, 8};
+      foreach (group_counts[g]) begin
+        for (int unsigned shape = 0; shape < 8; shape++) begin
+          rl_packet packet;
+          packet = new();
+          packet.groups = 4'(group_counts[g]);
+          case (shape)
+            0: packet.finish(rng);
+            1: begin
+              packet.add_literal(rng, 1);
+              packet.finish(rng);
+              packet.set_expanded(2 * group_counts[g]);
+            end
+            2: begin
+              packet.add_literal(rng, 1);
+              packet.finish(rng);
+            end
+            3: begin
+              packet.add_literal(rng, 2);
+              packet.finish(rng);
+              packet.set_expanded(2 * group_counts[g] + 1);
+            end
+            4: begin
+              packet.finish(rng);
+              packet.set_expanded(2 * group_counts[g] + 1);
+            end
+            5: begin
+              packet.add_literal(rng, 1);
+              packet.add_repeat(1, 1);
+              packet.finish(rng);
+            end
+            6: begin
+              packet.add_literal(rng, 1);
+              packet.add_repeat(1, 2);
+              packet.finish(rng);
+              packet.set_expanded(2 * group_counts[g] + 2);
+            end
+            default: begin
+              packet.add_literal(rng, 1);
+              packet.add_repeat(1, 1);
+              packet.finish(rng);
+              packet.set_expanded(2 * group_counts[g] + 1);
+            end
+          endcase
+          if (ending == 1) packet.crc_good = 1'b0;
+          if (ending == 2) packet.cut_at = packet.payload_length();
+          put_packet(packet);
+        end
+      end
+    end
+    drive();
+    finish_stream();
+    check_timing();
+    end_scenario();
+  endtask
+
+  // The closing beat meets the end of a REPEAT at every offset, followed at once by the next header
+  task automatic run_repeat_close();
+    pacer quiet_in = new();
+    pacer quiet_out = new();
+    pacer out_pacer = new(30, 2);
+    begin_scenario("closing beat around a REPEAT", 14, quiet_in, quiet_out);
+    for (int unsigned round = 0; round < 2; round++) begin
+      if (round == 1) output_pacer = out_pacer;
+      for (int unsigned count = 1; count <= 10; count++) begin
+        for (int unsigned ending = 0; ending < 5; ending++) begin
+          rl_packet packet;
+          packet = new();
+          packet.groups = 4'(rng.range(1, 3));
+          packet.add_literal(rng, 2);
+          packet.add_repeat(rng.range(1, 2), count);
+          packet.finish(rng);
+          case (ending)
+            1: packet.set_expanded(packet.expanded() + 1);
+            2: packet.set_expanded(packet.expanded() - 1);
+            3: packet.crc_good = 1'b0;
+            4: packet.cut_at = packet.payload_length();
+            default: begin
+            end
+          endcase
+          put_packet(packet);
+        end
+      end
+      put_plain(PKT_STATUS, 2);
+      drive();
+      finish_stream();
+      if (round == 0) check_timing();
+    end
+    end_scenario();
+  endtask
+
+  // Reset at every cycle of a stream that passes through each mode of the decoder, then new
+  // packets from the first cycle after the release
+  task automatic run_reset_every_cycle();
+    pacer quiet_in = new();
+    pacer out_pacer = new(20, 1);
+    begin_scenario("reset at every cycle of a stream", 15, quiet_in, out_pacer);
+    for (int unsigned offset = 0; offset < 70; offset++) begin
+      rl_packet packet;
+      packet = new();
+      packet.groups = 4'd2;
+      packet.add_literal(rng, 3);
+      packet.add_repeat(2, 9);
+      packet.add_literal(rng, 2);
+      packet.finish(rng);
+      put_packet(packet);
+      packet = new();
+      packet.groups = 4'd1;
+      packet.add_literal(rng, 4);
+      packet.add_repeat(3, 5);
+      packet.finish(rng);
+      packet.set_expanded(packet.expanded() - 2);
+      put_packet(packet);
+      put_plain(PKT_CFG, 2);
+      abandon = 1'b0;
+      fork
+        drive();
+      join_none
+      repeat (offset) @(negedge clk);
+      abandon = 1'b1;
+      wait (!driving);
+      abandon = 1'b0;
+      apply_reset();
+      matched.delete();
+      out_cycles.delete();
+
+      put_packet(random_packet(40));
+      put_plain(PKT_LAUNCH, 1);
+      drive();
+      finish_stream();
+      apply_reset();
+      matched.delete();
+      out_cycles.delete();
+    end
+    end_scenario();
+  endtask
+
+  // Beats of a later packet that wait in the buffer behind a REPEAT leave one per cycle once the
+  // RLSHIFT has closed, each by the cycle after it was taken or after the beat before it
+  task automatic run_plain_behind_repeat();
+    pacer quiet_in = new();
+    pacer quiet_out = new();
+    longint unsigned longest;
+    begin_scenario("plain packet behind a REPEAT", 16, quiet_in, quiet_out);
+    longest = 0;
+    repeat (4) begin
+      rl_packet packet;
+      packet = new();
+      packet.groups = 4'd1;
+      packet.add_literal(rng, 1);
+      packet.add_repeat(1, rng.range(20, 60));
+      packet.finish(rng);
+      put_packet(packet);
+      put_plain(PKT_CFG, 2);
+      put_plain(PKT_STATUS, 1);
+    end
+    drive();
+    finish_stream();
+    check_timing();
+    foreach (matched[i]) begin
+      longint unsigned due;
+      if (matched[i].role != RolePass) continue;
+      due = in_cycles[matched[i].needed_input] + 1;
+      if ((i > 0) && (out_cycles[i-1] + 1 > due)) due = out_cycles[i-1] + 1;
+      if (out_cycles[i] - in_cycles[matched[i].needed_input] > longest) begin
+        longest = out_cycles[i] - in_cycles[matched[i].needed_input];
+      end
+      if (out_cycles[i] > due) begin
+        error($sformatf("beat %0d of packet %0d left %0d cycles late", i, matched[i].packet,
+                        out_cycles[i] - due));
+        break;
+      end
+    end
+    $display("[%0d] %s: a beat of another packet left at most %0d cycles after it was taken",
+             cycle, scenario, longest);
+    end_scenario();
+  endtask
+
   task automatic run_random(int unsigned index);
     pacer in_pacer;
     pacer out_pacer;
@@ -785,6 +1063,12 @@ module tb_rl_decode;
     run_word0_flips();
     run_cuts();
     run_reset_in_repeat();
+    run_token_boundaries();
+    run_fill_limits();
+    run_small_bodies();
+    run_repeat_close();
+    run_reset_every_cycle();
+    run_plain_behind_repeat();
     for (int unsigned index = 1; index <= RANDOM_RUNS; index++) run_random(index);
 
     foreach (covers[name]) $display("[tb_rl_decode] cover %s: %0d", name, covers[name]);

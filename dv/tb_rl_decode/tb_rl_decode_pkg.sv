@@ -81,7 +81,9 @@ package tb_rl_decode_pkg;
     int unsigned percent;
     int unsigned burst_percent;
     int unsigned burst_max;
+    bit pattern[$];
     local int unsigned run;
+    local int unsigned tick;
 
     function new(int unsigned percent = 0, int unsigned burst_percent = 0,
                  int unsigned burst_max = 30);
@@ -89,9 +91,17 @@ package tb_rl_decode_pkg;
       this.burst_percent = burst_percent;
       this.burst_max = burst_max;
       run = 0;
+      tick = 0;
     endfunction
 
+    // Repeat a fixed stall pattern where one is given, so that stalls meet every phase of a token
     function bit stall(random_source rng);
+      if (pattern.size() != 0) begin
+        bit value;
+        value = pattern[tick%pattern.size()];
+        tick++;
+        return value;
+      end
       if (run != 0) begin
         run--;
         return 1'b1;
