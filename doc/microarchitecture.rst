@@ -264,9 +264,10 @@ from the head, from the repeat stage or from the closing code, all of them flops
    * - ``ModeDrop``
      - the rest of a failed packet
      - nothing until the closing beat. Every buffered payload word ahead of the closing beat is
-       dropped in one cycle, and the closing beat is offered from whichever entry holds it. A good
-       CRC beat becomes ``FRM_ERR`` with the recorded code, and a bad CRC beat or a cut passes
-       unchanged.
+       dropped in one cycle, and the closing beat is offered from whichever entry holds it. After a
+       fault a good CRC beat becomes ``FRM_ERR`` with the recorded code. After a header that failed
+       the length rule it passes unchanged, because the sequencer has already given that packet
+       code 3. A bad CRC beat or a cut always passes unchanged.
 
 A control word is taken from the head when no token is open. To avoid a lost output cycle between
 tokens, it is also taken in the cycle of the previous token's last word: from the head behind the
@@ -279,7 +280,16 @@ the same as if the fault were raised at the token's first word beyond the count.
 
 With the sequencer taking every beat, each output beat of an RLSHIFT leaves no later than the cycle
 after the beat before it, or two cycles after the last input word that it needs was accepted,
-whichever is later. The interface specification allows six.
+whichever is later. The interface specification allows six. A beat of a later packet that was taken
+while a REPEAT ran waits in the buffer behind it, so it can leave many cycles after it was taken,
+and only the first of the two bounds holds for it.
+
+Two paths are longer than one step of the per-cycle budget. The first stage of the history read
+selects by the distance of a control word that is decoded in the same cycle, so the word's checks
+against the fill count come ahead of the 8-way select. E - 2G is computed in the cycle in
+which word 0 is taken, behind the header's length check when word 0 sits behind the header, and
+the result passes through the body count's decrement before its flop, although no body word can
+leave in that cycle. Both met timing in the figures below.
 
 The parameters ``HISTORY`` and ``COUNT_W`` exist so that the proof can run at a reduced size, and the
 block uses their defaults of 32 and 16. A distance above ``HISTORY`` and a count with a bit set at or

@@ -1539,6 +1539,30 @@ scenarios are these:
    * - network reset during a long REPEAT
      - a reset after 100 to 5,000 words of a REPEAT of 20,000, with and without input waiting,
        followed by new packets from the first cycle after the release
+   * - token boundaries under backpressure
+     - REPEATs of distance 1, 2, 3, 31 and 32 and counts 1 to 3 between LITERALs of one to three
+       words, two RLSHIFTs and a CFG back to back, with the input never starved and the output
+       stalled in six fixed patterns of period 2 to 7, so that a stall meets every phase of a token
+       boundary while the input buffer is full
+   * - distance at the fill limit
+     - REPEATs of distance 1, 2, 3, 7, 8, 9, 16, 17, 31 and 32 that reach exactly the first body
+       word, after a LITERAL and after a REPEAT, the same distances one word beyond it, and distance
+       32 from a history that has long been full
+   * - bodies of zero to two words
+     - E - 2G of 0, 1 and 2 with G of 1 and 8: no token, a token past the end, a LITERAL of one
+       and of two words, the CRC beat one body word early and REPEATs that end at or run past the
+       last body word, each closed by a good CRC, a bad CRC and a cut
+   * - closing beat around a REPEAT
+     - a LITERAL of two words and a REPEAT of 1 to 10 words, closed by a good CRC at the last body
+       word, one word early and one word late, a bad CRC or a cut, each followed at once by the
+       next RLSHIFT header, first with the output always ready and then with backpressure
+   * - reset at every cycle of a stream
+     - a good RLSHIFT, a faulty one and a CFG, with the reset placed 0 to 69 cycles after the
+       first beat, so that it falls in every mode of the decoder, and new packets from the first
+       cycle after the release
+   * - plain packet behind a REPEAT
+     - CFG and STATUS packets taken while a REPEAT of 20 to 60 words runs, each of whose beats must
+       leave by the cycle after it was taken or after the beat before it, whichever is later
    * - random streams
      - six streams of random RLSHIFTs, faulty RLSHIFTs and other packets with random input gaps and
        output backpressure
@@ -1548,12 +1572,22 @@ bit in word 0, operation 2 or 3, a reserved bit in a control word, a LITERAL wit
 distance beyond the body output so far, a token past E - 2G, a LITERAL past E - 2G, the CRC beat
 before E - 2G words and a LITERAL cut short by the CRC beat.
 
-The worked example, the two rate scenarios and the word 0 flips run with the output always ready,
-and there each RLSHIFT beat must leave no later than the cycle after the beat before it or the
-sixth cycle after the input beat that it needs, whichever is later. So a flipped word 0 can never
+The worked example, the two rate scenarios, the word 0 flips, the fill limit, the small bodies,
+the first round of the closing beats and the plain packet behind a REPEAT run with the output always
+ready, and there each RLSHIFT beat must leave no later than the cycle after the beat before it or the
+sixth cycle after the input beat that it needs, whichever is later. Every beat of another packet
+must leave at most one cycle after it was taken, as the interface specification (Performance)
+states without a condition. So a flipped word 0 can never
 hold the close back behind a fill. The output rate scenario prints the words of REPEAT runs and the
 body words across tokens against their cycles, and fails when either falls below one word per
 cycle. The run takes about 2 s of simulation after a 30 s build.
+
+Two scenarios fail on that last rule, and the testbench closes with ``20 passed, 2 failed``. In the
+closing beats and in the plain packet behind a REPEAT, the beats of a packet that the decoder took
+while a REPEAT ran wait in its input buffer until the RLSHIFT has closed, and leave up to 59 cycles
+after they were taken. They still leave one per cycle in order, by the cycle after the beat before
+them, and every beat matches the expander. The decoder cannot meet the unconditional rule while it
+takes input whenever its buffer has room, which the same row of the specification requires.
 
 Figures
 ~~~~~~~
