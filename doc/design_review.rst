@@ -17,7 +17,8 @@ of run-length decompression, held before its design work by a reviewer who had o
 requirements, the plan and the interface specification of the block as built, and row 68 from its
 proof. Row 69 comes from a top-level test that failed on the run-length branch. Rows 70 to 73 come
 from an independent checker of the run-length rules, written from the interface specification
-alone during the sign-off of run-length decompression.
+alone during the sign-off of run-length decompression, and row 74 from a reading of the decoder
+RTL against the specification in the same sign-off.
 The last column names the test or run that was written to cover the case.
 
 .. list-table::
@@ -730,3 +731,11 @@ The last column names the test or run that was written to cover the case.
      - The wording of Packet handling and of the tester port's Input section is aligned with the
        RLSHIFT section.
      - none, a wording fix
+   * - 74
+     - A CFG accepted by the decoder while a REPEAT of 58 words runs leaves 58 cycles after it was
+       accepted, against "at most one network cycle of added latency" for every other packet, which
+       the same row contradicts by accepting input whenever the buffer has room.
+     - minor
+     - The interface specification (Performance) counts the added cycle from the later of the
+       acceptance and the departure of the beat ahead. The RTL is not changed.
+     - ``tb_rl_decode`` (plain packet behind a REPEAT, closing beat around a REPEAT)

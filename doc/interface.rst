@@ -1693,8 +1693,11 @@ Performance
        CRC word) needs only itself. So a REPEAT gives one word per network cycle, literal words
        leave as fast as they arrive, and no cycle is lost between tokens when the next control word
        was accepted six cycles ahead. The decoder accepts a word whenever its input buffer of at
-       least four words has room, and the buffer fills while a REPEAT runs. Every other packet
-       passes with at most one network cycle of added latency.
+       least four words has room, and the buffer fills while a REPEAT runs. A beat of every other
+       packet leaves no later than the later of the cycle after the decoder accepted it and the
+       cycle after the beat ahead of it left, so it gains at most one network cycle over a stream
+       of plain SHIFT packets. Beats accepted while an RLSHIFT ahead of them expands wait until it
+       has closed.
    * - RLSHIFT on the lane
      - at least E + 2 network cycles, as for the SHIFT packet that it encodes, because the lane
        carries its header, every expanded word and its END. At a compression ratio r the tester port needs 1/r of the lane rate.

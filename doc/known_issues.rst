@@ -79,6 +79,12 @@ Weaknesses
        words or more, and their encoding faults fall only on the first packet of a line.
    * - run-length decoder proof
      - the ``rl_decode`` proof is bounded at 10 cycles with a history of 4 words and a 3-bit count.
+       With 4 words the history has one candidate group, so the second-stage select and the
+       first-stage reads of entries 4 to 31 are checked by simulation only.
+   * - decoder paths past the per-cycle budget
+     - the first history stage follows the control-word checks, and E - 2G passes through the body
+       count's decrement in the cycle that word 0 is accepted, so two paths hold more than one add
+       or select. ``make synth`` and ``make pnr-rl_decode`` time them (README, Release status).
    * - cover properties
      - ``make coverage`` judges the cover properties of ``ctm_rl_decode`` only. Those of the other
        modules are counted in ``build/coverage/properties.txt`` and not judged.

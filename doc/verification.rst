@@ -1580,18 +1580,19 @@ The worked example, the two rate scenarios, the word 0 flips, the fill limit, th
 the first round of the closing beats and the plain packet behind a REPEAT run with the output always
 ready, and there each RLSHIFT beat must leave no later than the cycle after the beat before it or the
 sixth cycle after the input beat that it needs, whichever is later. Every beat of another packet
-must leave at most one cycle after it was taken, as the interface specification (Performance)
-states without a condition. So a flipped word 0 can never
-hold the close back behind a fill. The output rate scenario prints the words of REPEAT runs and the
+must leave by the cycle after it was taken or the cycle after the beat before it, whichever is
+later (interface specification, Performance). So a flipped word 0 can never hold the close back
+behind a fill. The output rate scenario prints the words of REPEAT runs and the
 body words across tokens against their cycles, and fails when either falls below one word per
 cycle. The run takes about 2 s of simulation after a 30 s build.
 
-Two scenarios fail on that last rule, and the testbench closes with ``20 passed, 2 failed``. In the
-closing beats and in the plain packet behind a REPEAT, the beats of a packet that the decoder took
-while a REPEAT ran wait in its input buffer until the RLSHIFT has closed, and leave up to 59 cycles
-after they were taken. They still leave one per cycle in order, by the cycle after the beat before
-them, and every beat matches the expander. The decoder cannot meet the unconditional rule while it
-takes input whenever its buffer has room, which the same row of the specification requires.
+The closing beats and the plain packet behind a REPEAT first checked every beat of another packet
+against one cycle after its take alone, as the specification then worded it, and failed
+(``20 passed, 2 failed``): beats that the decoder took while a REPEAT ran waited in its input
+buffer until the RLSHIFT had closed and left up to 59 cycles after their take, one per cycle and in
+order. That wording contradicted the rule in the same row that the decoder accepts input whenever
+its buffer has room, so the specification now counts the added cycle from the later of the take
+and the departure of the beat ahead (design review row 74), and the check follows it.
 
 Figures
 ~~~~~~~

@@ -330,7 +330,7 @@ module tb_rl_decode;
 
   // Check the output timing while every word is taken: each word of an RLSHIFT leaves by the cycle
   // after the word before it or the sixth cycle after its last needed input word, whichever is
-  // later, and every other beat gains at most one cycle
+  // later, and every other beat by the cycle after it was taken or after the beat before it
   function automatic void check_timing();
     foreach (matched[i]) begin
       longint unsigned due;
@@ -339,8 +339,8 @@ module tb_rl_decode;
         due = in_cycles[matched[i].needed_input] + 1;
       end else begin
         due = in_cycles[matched[i].needed_input] + NEED_CYCLES;
-        if ((i > 0) && (out_cycles[i-1] + 1 > due)) due = out_cycles[i-1] + 1;
       end
+      if ((i > 0) && (out_cycles[i-1] + 1 > due)) due = out_cycles[i-1] + 1;
       if (out_cycles[i] > due) begin
         error($sformatf("beat %0d (%s of packet %0d) left %0d cycles late", i,
                         matched[i].role.name(), matched[i].packet, out_cycles[i] - due));
