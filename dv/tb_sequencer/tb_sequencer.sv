@@ -617,6 +617,266 @@ module tb_sequencer;
     endcase
   endfunction
 
+  // RLSHIFT beats as the decoder hands them on
+  typedef enum int {
+    RL_GOOD,
+    RL_BAD_CRC,
+    RL_CUT,
+    RL_ENCODING,
+    RL_SHORT_E
+  } rl_close_e;
+
+  class rl_pkt;
+    logic [3:0] groups;
+    word_t sent[$];
+    word_t beats[$];
+    int token_words[$];
+    int token_starts[$];
+  endclass
+
+  int rl_sent = 0;
+  int rl_longer = 0;
+  int rl_shorter = 0;
+  int rl_equal = 0;
+
+  function automatic word_t rl_control(bit repeat_op, int distance, int count);
+    return {1'b0, repeat_op, 9'd0, 5'(repeat_op ? distance - 1 : 0), 16'(count - 1)};
+  endfunction
+
+  // Encode greedily: a REPEAT wherever at least two words match, literals elsewhere
+  function automatic void rl_encode(rl_pkt packet, word_t body[$]);
+    word_t literal[$];
+    int literal_start;
+    int position;
+
+    position = 0;
+    literal_start = 0;
+    while (position <= body.size()) begin
+      int best_run;
+      int best_distance;
+      best_run = 0;
+      best_distance = 0;
+      if (position < body.size()) begin
+        for (int distance = 1; distance <= 32 && distance <= position; distance++) begin
+          int run;
+          run = 0;
+          while (position + run < body.size() && run < 65_536 &&
+                 body[position+run] == body[position+run-distance])
+          run++;
+          if (run > best_run) begin
+            best_run = run;
+            best_distance = distance;
+          end
+        end
+      end
+
+      // Flush the open literal before a REPEAT or at the end of the body
+      if ((best_run >= 2 || position == body.size() || literal.size() == 65_536) &&
+          literal.size() > 0) begin
+        packet.token_words.push_back(packet.sent.size());
+        packet.token_starts.push_back(literal_start);
+        packet.sent.push_back(rl_control(0, 0, literal.size()));
+        foreach (literal[i]) packet.sent.push_back(literal[i]);
+        literal.delete();
+      end
+      if (position == body.size()) break;
+
+      if (best_run >= 2) begin
+        packet.token_words.push_back(packet.sent.size());
+        packet.token_starts.push_back(position);
+        packet.sent.push_back(rl_control(1, best_distance, best_run));
+        position += best_run;
+      end else begin
+        if (literal.size() == 0) literal_start = position;
+        literal.push_back(body[position]);
+        position++;
+      end
+    end
+  endfunction
+
+  // Draw a body of zero runs, repeated frames and random words
+  function automatic void rl_body(ref word_t body[$], input int words);
+    while (body.size() < words) begin
+      int run;
+      run = $urandom_range(12, 1);
+      case ($urandom_range(
+          3, 0
+      ))
+        0: for (int i = 0; i < run; i++) body.push_back($urandom());
+        1: for (int i = 0; i < 4 * run; i++) body.push_back(32'd0);
+        2: begin
+          word_t value;
+          value = $urandom();
+          for (int i = 0; i < 3 * run; i++) body.push_back(value);
+        end
+        default: begin
+          int distance;
+          distance = $urandom_range(8, 1);
+          if (body.size() < distance) body.push_back($urandom());
+          else for (int i = 0; i < 5 * run; i++) body.push_back(body[body.size()-distance]);
+        end
+      endcase
+    end
+    while (body.size() > words) void'(body.pop_back());
+  endfunction
+
+  // Build a well-formed RLSHIFT of G groups
+  function automatic rl_pkt rl_build(logic [3:0] groups, int body_words);
+    rl_pkt packet;
+    word_t body[$];
+    packet = new();
+    packet.groups = groups;
+    packet.sent.push_back({16'd0, 16'(2 * groups + body_words)});
+    for (int i = 0; i < 2 * groups; i++) begin
+      packet.sent.push_back($urandom());
+      packet.beats.push_back(packet.sent[$]);
+    end
+    rl_body(body, body_words);
+    rl_encode(packet, body);
+    foreach (body[i]) packet.beats.push_back(body[i]);
+    return packet;
+  endfunction
+
+  // Predict the messages and responses of one RLSHIFT from the rules for type 14
+  function automatic void model_rlshift(logic [3:0] groups, word_t header, word_t beats[$],
+                                        rl_close_e close, string what);
+    fwd_t words[$];
+    logic [7:0] code;
+    bit length_ok;
+
+    length_ok = groups >= 1 && groups <= 8 && int'(header[15:0]) >= 1 + 2 * groups;
+    case (close)
+      RL_CUT: code = ERR_CUT;
+      RL_BAD_CRC: code = ERR_CRC;
+      RL_SHORT_E: code = ERR_LENGTH;
+      default: code = ERR_ENCODING;
+    endcase
+
+    // Discard at the header, with the first code of cut, CRC and length
+    if (!length_ok) begin
+      expect_error((close == RL_CUT || close == RL_BAD_CRC) ? code : ERR_LENGTH, header, what);
+      return;
+    end
+
+    words.push_back(fw(1, 0, 0, {MSG_SHIFT, 4'd0, 8'd0, 12'd0, groups}));
+    foreach (beats[i]) words.push_back(fw(0, 0, 0, beats[i]));
+    words.push_back(fw(0, 1, 0, {close == RL_GOOD, 31'd0}));
+    expect_fwd(words, '0, what);
+    if (close != RL_GOOD) expect_error(code, header, what);
+  endfunction
+
+  // Drive the header as sent, the given beats and the closing beat
+  function automatic void send_rlshift(logic [3:0] groups, word_t sent[$], word_t beats[$],
+                                       rl_close_e close, string what);
+    word_t header;
+    word_t covered[$];
+    word_t crc;
+
+    header = tb_hdr(PKT_RLSHIFT, groups, 16'(sent.size()));
+    covered.push_back(header);
+    foreach (sent[i]) covered.push_back(sent[i]);
+    crc = zlib_crc(covered);
+
+    drive_queue.push_back(beat(FRM_HDR, 1, header));
+    foreach (beats[i]) drive_queue.push_back(beat(FRM_DATA, 1, beats[i]));
+    case (close)
+      RL_GOOD: drive_queue.push_back(beat(FRM_CRC, 1, crc));
+      RL_BAD_CRC: drive_queue.push_back(beat(FRM_CRC, 0, ~crc));
+      RL_CUT: drive_queue.push_back(beat(FRM_ERR, 0, {24'd0, ERR_CUT}));
+      RL_SHORT_E: drive_queue.push_back(beat(FRM_ERR, 0, {24'd0, ERR_LENGTH}));
+      default: drive_queue.push_back(beat(FRM_ERR, 0, {24'd0, ERR_ENCODING}));
+    endcase
+
+    rl_sent++;
+    if (beats.size() > sent.size()) rl_longer++;
+    if (beats.size() < sent.size()) rl_shorter++;
+    if (beats.size() == sent.size()) rl_equal++;
+    model_rlshift(groups, header, beats, close, what);
+  endfunction
+
+  function automatic void send_rl_good(logic [3:0] groups, int body_words, string what);
+    rl_pkt packet;
+    packet = rl_build(groups, body_words);
+    send_rlshift(groups, packet.sent, packet.beats, RL_GOOD, what);
+  endfunction
+
+  // Fault one token. The decoder outputs the words of the tokens ahead of it and then closes.
+  function automatic void send_rl_bad_token(logic [3:0] groups, int body_words, rl_close_e close,
+                                            string what);
+    rl_pkt packet;
+    int token;
+    int keep;
+    packet = rl_build(groups, body_words);
+    if (packet.token_words.size() == 0) begin
+      send_rlshift(groups, packet.sent, packet.beats, close, what);
+      return;
+    end
+    token = $urandom_range(packet.token_words.size() - 1, 0);
+    packet.sent[packet.token_words[token]] |= 32'h2000_0000;
+    keep = 2 * groups + packet.token_starts[token];
+    while (packet.beats.size() > keep) void'(packet.beats.pop_back());
+    send_rlshift(groups, packet.sent, packet.beats, close, what);
+  endfunction
+
+  // Cut after the header, where any prefix of the expanded words can have left
+  function automatic void send_rl_cut(logic [3:0] groups, int body_words, string what);
+    rl_pkt packet;
+    int keep;
+    packet = rl_build(groups, body_words);
+    keep   = $urandom_range(packet.beats.size(), 0);
+    while (packet.beats.size() > keep) void'(packet.beats.pop_back());
+    send_rlshift(groups, packet.sent, packet.beats, RL_CUT, what);
+  endfunction
+
+  // Send a header that fails the length rule. The decoder drops the payload, but the sequencer
+  // must close the packet at its closing beat whatever it receives ahead of it.
+  function automatic void send_rl_bad_length(logic [3:0] groups, int length, rl_close_e close,
+                                             bit with_payload, string what);
+    word_t sent [$];
+    word_t beats[$];
+    for (int i = 0; i < length; i++) sent.push_back($urandom());
+    if (with_payload) beats = sent;
+    send_rlshift(groups, sent, beats, close, what);
+  endfunction
+
+  // Send one RLSHIFT of a random kind
+  function automatic void send_rl_random();
+    logic [3:0] groups;
+    groups = 4'($urandom_range(8, 1));
+    case ($urandom_range(
+        11, 0
+    ))
+      0, 1, 2, 3: send_rl_good(groups, $urandom_range(60, 0), "random RLSHIFT");
+      4: send_rl_bad_token(groups, $urandom_range(60, 1), RL_ENCODING, "RLSHIFT with a bad token");
+      5: send_rl_bad_token(groups, $urandom_range(60, 1), RL_BAD_CRC, "RLSHIFT with a bad CRC");
+      6: send_rl_cut(groups, $urandom_range(60, 0), "RLSHIFT cut");
+      7: begin
+        rl_pkt packet;
+        packet = rl_build(groups, $urandom_range(30, 0));
+        packet.beats.delete();
+        packet.sent[0][15:0] = 16'($urandom_range(2 * groups - 1, 0));
+        send_rlshift(groups, packet.sent, packet.beats, RL_SHORT_E, "RLSHIFT with E below 2G");
+      end
+      8: begin
+        rl_pkt packet;
+        packet = rl_build(groups, $urandom_range(30, 0));
+        packet.beats.delete();
+        packet.sent[0][31:16] = 16'($urandom_range(16'hFFFF, 1));
+        send_rlshift(groups, packet.sent, packet.beats, RL_ENCODING,
+                     "RLSHIFT with word 0 reserved");
+      end
+      9: begin
+        logic [3:0] bad_groups;
+        bad_groups = ($urandom_range(1, 0) == 0) ? 4'd0 : 4'($urandom_range(15, 9));
+        send_rl_bad_length(bad_groups, $urandom_range(40, 0), rl_close_e'($urandom_range(2, 0)),
+                           $urandom_range(1, 0), "RLSHIFT with G out of range");
+      end
+      default:
+      send_rl_bad_length(groups, $urandom_range(2 * groups, 0), rl_close_e'($urandom_range(2, 0)),
+                         $urandom_range(1, 0), "RLSHIFT shorter than 1 + 2G");
+    endcase
+  endfunction
+
   // Framer driver
   longint crc_accept_cycle;
 
@@ -1236,6 +1496,201 @@ module tb_sequencer;
     check_status("saturation");
   endtask
 
+  // Build an RLSHIFT from a given body
+  function automatic void send_rl_body(logic [3:0] groups, word_t body[$], string what);
+    rl_pkt packet;
+    packet = new();
+    packet.groups = groups;
+    packet.sent.push_back({16'd0, 16'(2 * groups + body.size())});
+    for (int i = 0; i < 2 * groups; i++) begin
+      packet.sent.push_back($urandom());
+      packet.beats.push_back(packet.sent[$]);
+    end
+    rl_encode(packet, body);
+    foreach (body[i]) packet.beats.push_back(body[i]);
+    send_rlshift(groups, packet.sent, packet.beats, RL_GOOD, what);
+  endfunction
+
+  // Good RLSHIFTs, length boundaries and closing codes
+  task automatic phase_rlshift_directed();
+    word_t payload[$];
+    word_t body[$];
+    logic [3:0] groups;
+    logic [3:0] ptype;
+    logic [3:0] aux;
+    rl_pkt packet;
+    int group_counts[3] = '{1, 2, 8};
+    $display("[%0d] phase: RLSHIFT headers, lengths and closing beats", cycle);
+    set_traffic(0, 0, 0, 0);
+
+    // Send good ones at G = 1, 2 and 8 with more, fewer and as many beats as words sent
+    foreach (group_counts[k]) begin
+      groups = 4'(group_counts[k]);
+      body.delete();
+      for (int i = 0; i < 200; i++) body.push_back(32'd0);
+      send_rl_body(groups, body, $sformatf("RLSHIFT of zeros, G = %0d", groups));
+      body.delete();
+      for (int i = 0; i < 30; i++) body.push_back($urandom());
+      send_rl_body(groups, body, $sformatf("RLSHIFT of literals, G = %0d", groups));
+      body.delete();
+      rl_body(body, 80);
+      send_rl_body(groups, body, $sformatf("RLSHIFT of mixed tokens, G = %0d", groups));
+      packet = rl_build(groups, 1);
+      send_rlshift(groups, packet.sent, packet.beats, RL_GOOD, $sformatf(
+                   "RLSHIFT with one body word, G = %0d", groups));
+      body = '{32'h0000_0001, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF};
+      send_rl_body(groups, body, $sformatf("RLSHIFT with as many beats as words, G = %0d", groups));
+    end
+    drain("RLSHIFT good");
+    check_status("RLSHIFT good");
+
+    // Step the length across 1 + 2G at every G, with a SHIFT of length 2G alongside
+    for (int g = 1; g <= 8; g++) begin
+      groups = 4'(g);
+      packet = rl_build(groups, 0);
+      check(packet.sent.size() == 1 + 2 * g, "empty RLSHIFT is not 1 + 2G words long");
+      send_rlshift(groups, packet.sent, packet.beats, RL_GOOD, $sformatf(
+                   "RLSHIFT of length 1 + 2G, G = %0d", g));
+      send_rl_bad_length(groups, 2 * g, RL_GOOD, 0, $sformatf("RLSHIFT of length 2G, G = %0d", g));
+      payload.delete();
+      payload_shift(payload, aux, 0);
+      send(4'h2, aux, payload, 1, -1, "SHIFT of length 2G");
+      send_rl_bad_length(groups, 2 * g, RL_GOOD, 1, $sformatf(
+                         "RLSHIFT of length 2G with its payload, G = %0d", g));
+      send_rl_bad_length(groups, $urandom_range(2 * g - 1, 0), RL_GOOD, 0, $sformatf(
+                         "RLSHIFT below 2G, G = %0d", g));
+
+      // A length of 1 + 2G that promises body words is an encoding fault, not a length fault
+      packet = rl_build(groups, 0);
+      packet.sent[0][15:0] = 16'(2 * g + $urandom_range(20, 1));
+      send_rlshift(groups, packet.sent, packet.beats, RL_ENCODING, $sformatf(
+                   "RLSHIFT of length 1 + 2G with a body promised, G = %0d", g));
+    end
+    drain("RLSHIFT length boundary");
+    check_status("RLSHIFT length boundary");
+
+    // Send G out of range with each closing beat
+    for (int g = 0; g < 16; g += (g == 0) ? 9 : 1) begin
+      for (int close = 0; close < 3; close++) begin
+        send_rl_bad_length(4'(g), $urandom_range(40, 0), rl_close_e'(close), close == 1, $sformatf(
+                           "RLSHIFT with G = %0d, closing %0d", g, close));
+      end
+    end
+    for (int g = 1; g <= 8; g++) begin
+      send_rl_bad_length(4'(g), 2 * g, RL_BAD_CRC, 0, "RLSHIFT of length 2G with a bad CRC");
+      send_rl_bad_length(4'(g), 2 * g, RL_CUT, 0, "RLSHIFT of length 2G cut");
+    end
+    drain("RLSHIFT bad lengths");
+    check_status("RLSHIFT bad lengths");
+
+    // Close good headers with each fault code, each followed by a packet of another type
+    foreach (group_counts[k]) begin
+      groups = 4'(group_counts[k]);
+      for (int close = 1; close < 5; close++) begin
+        case (rl_close_e'(close))
+          RL_BAD_CRC: begin
+            packet = rl_build(groups, $urandom_range(50, 1));
+            send_rlshift(groups, packet.sent, packet.beats, RL_BAD_CRC, "RLSHIFT with a bad CRC");
+          end
+          RL_CUT: begin
+            packet = rl_build(groups, 20);
+            packet.beats.delete();
+            send_rlshift(groups, packet.sent, packet.beats, RL_CUT, "RLSHIFT cut before word 0");
+            send_rl_cut(groups, 20, "RLSHIFT cut");
+            packet = rl_build(groups, 20);
+            send_rlshift(groups, packet.sent, packet.beats, RL_CUT, "RLSHIFT cut before its CRC");
+          end
+          RL_ENCODING: begin
+            send_rl_bad_token(groups, 40, RL_ENCODING, "RLSHIFT with a bad token");
+            packet = rl_build(groups, 10);
+            packet.beats.delete();
+            packet.sent[0][31:16] = 16'h8000;
+            send_rlshift(groups, packet.sent, packet.beats, RL_ENCODING,
+                         "RLSHIFT with word 0 reserved");
+          end
+          default: begin
+            packet = rl_build(groups, 10);
+            packet.beats.delete();
+            packet.sent[0][15:0] = 16'(2 * groups - 1);
+            send_rlshift(groups, packet.sent, packet.beats, RL_SHORT_E, "RLSHIFT with E below 2G");
+          end
+        endcase
+        payload.delete();
+        build_good(close + k, ptype, aux, payload);
+        send(ptype, aux, payload, 1, -1, "packet after a failed RLSHIFT");
+      end
+    end
+    drain("RLSHIFT closing codes");
+    check_status("RLSHIFT closing codes");
+  endtask
+
+  // A long RLSHIFT at full rate streams out one word per cycle ahead of its CRC
+  task automatic phase_rlshift_rate();
+    rl_pkt packet;
+    bit contiguous;
+    $display("[%0d] phase: RLSHIFT cut-through rate", cycle);
+    set_traffic(0, 0, 0, 0);
+    packet = rl_build(4'd3, 300);
+    send_rlshift(4'd3, packet.sent, packet.beats, RL_GOOD, "long RLSHIFT");
+    drain("RLSHIFT rate");
+    contiguous = last_shift_cycles.size() == packet.beats.size() + 2;
+    for (int i = 1; i < last_shift_cycles.size(); i++) begin
+      if (last_shift_cycles[i] != last_shift_cycles[i-1] + 1) contiguous = 0;
+    end
+    check(contiguous, $sformatf(
+          "RLSHIFT of %0d sent words left as %0d words in %0d cycles",
+          packet.sent.size(),
+          last_shift_cycles.size(),
+          last_shift_cycles[$] - last_shift_cycles[0] + 1
+          ));
+    check(last_shift_cycles[1] < crc_accept_cycle, "RLSHIFT payload waited for its CRC");
+    $display("[%0d] RLSHIFT of %0d sent words left as %0d words in %0d cycles", cycle,
+             packet.sent.size(), last_shift_cycles.size(),
+             last_shift_cycles[$] - last_shift_cycles[0] + 1);
+  endtask
+
+  // RLSHIFTs mixed with random packets of the other types, good and bad
+  task automatic phase_rlshift_mix(int packets, int frm_gap, int fwd_stall, int out_stall,
+                                   int inject);
+    $display("[%0d] phase: %0d packets with RLSHIFTs, gaps %0d%%, stalls %0d%% and %0d%%", cycle,
+             packets, frm_gap, fwd_stall, out_stall);
+    set_traffic(frm_gap, fwd_stall, out_stall, inject);
+    for (int i = 0; i < packets; i++) begin
+      if ($urandom_range(99, 0) < 40) send_rl_random();
+      else send_random(15);
+      while (drive_queue.size() > 200) @(posedge clk);
+    end
+    inject_pct = 0;
+    drain("RLSHIFT mix");
+    check_status("RLSHIFT mix");
+  endtask
+
+  // Reset with RLSHIFTs in flight, then a packet in the first cycle after it
+  task automatic phase_rlshift_reset();
+    word_t payload[$];
+    rl_pkt packet;
+    $display("[%0d] phase: reset with RLSHIFTs in flight", cycle);
+    for (int round = 0; round < 3; round++) begin
+      set_traffic(20, 20, 20, 10);
+      for (int i = 0; i < 20; i++) begin
+        if (i % 2 == 0) send_rl_good(4'($urandom_range(8, 1)), $urandom_range(200, 20), "RLSHIFT");
+        else send_random(15);
+      end
+      repeat ($urandom_range(300, 20)) @(posedge clk);
+      apply_reset($urandom_range(5, 1));
+      inject_pct = 0;
+      packet = rl_build(4'($urandom_range(8, 1)), 12);
+      send_rlshift(packet.groups, packet.sent, packet.beats, RL_GOOD, "RLSHIFT after reset");
+      payload = '{32'hC000_0011};
+      send(4'h5, 0, payload, 1, -1, "STATUS after reset");
+      release_reset();
+      check(reset_faults == 0, $sformatf("%0d cycles with a port open in reset", reset_faults));
+      check(frm_valid, "no RLSHIFT offered in the first cycle after reset");
+      drain("RLSHIFT reset");
+      check_status("RLSHIFT reset");
+    end
+  endtask
+
   // Watchdog
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
@@ -1276,6 +1731,21 @@ module tb_sequencer;
     phase_reset();
     phase_sequence_wrap();
     phase_egress_rate();
+    phase_rlshift_directed();
+    phase_rlshift_rate();
+    phase_rlshift_mix(300, 0, 0, 0, 0);
+    phase_rlshift_mix(300, 30, 30, 30, 20);
+    phase_rlshift_mix(300, 10, 60, 50, 30);
+    phase_rlshift_reset();
+    check(rl_longer > 0 && rl_shorter > 0 && rl_equal > 0, $sformatf(
+          "RLSHIFTs with more beats than words sent %0d, with fewer %0d, with as many %0d",
+          rl_longer,
+          rl_shorter,
+          rl_equal
+          ));
+    $display(
+        "RLSHIFT packets sent: %0d, with more beats than words sent %0d, fewer %0d, as many %0d",
+        rl_sent, rl_longer, rl_shorter, rl_equal);
     phase_saturation();
 
     $display("CFG writes issued: %0d", cfg_issues);
