@@ -597,7 +597,17 @@ Testbenches
        status, egress CRC against zlib, resets, and the CFG_DONE sequence over 300 writes. SIGN
        with each flag pair, held until its CRC word has been taken, with a failed CRC, cut after
        each word, at lengths 0 to 63 other than 3, and between LAUNCH and SHIFT packets at full
-       rate and under backpressure
+       rate and under backpressure. RLSHIFT packets as the run-length decoder hands them on, with
+       the expected messages and ERROR responses from the testbench's own rules for type 14: good
+       headers at G = 1, 2 and 8 with more, fewer and as many beats as words sent, which must leave
+       as a SHIFT with G and a good END, lengths of 2G and below rejected and 1 + 2G accepted at
+       every G (beside a SHIFT of length 2G, which is accepted), G of 0 and 9 to 15, and closing
+       beats with a bad CRC, a cut (also before word 0), ``ERR_ENCODING`` and ``ERR_LENGTH``, each
+       followed by a packet of another type. Every ERROR of an RLSHIFT must carry its header as
+       sent. A header that fails the length rule is sent with no payload, as the decoder passes
+       it, and also with its payload words. A long RLSHIFT must leave one word per cycle ahead of
+       its CRC. Three runs of 300 packets, two in five of them RLSHIFTs, go at full rate and under
+       backpressure, followed by resets with RLSHIFTs in flight
    * - ``tb_fabric``
      - unit
      - 8 x 17, 2 x 3 and 1 x 8, every word at every endpoint in order, mask substitution, endpoint
