@@ -74,8 +74,9 @@ Weaknesses
      - the network reset of ``tb_top_rlshift_resets`` and ``tb_mem_rlshift_errors`` is placed by
        time while a REPEAT of 39 words waits for the tiles, and no port shows that the REPEAT was
        still running. The ``tp_stop_o`` check sends its REPEATs to a group that no endpoint holds,
-       so that only the decoder can stop the stream. ``tb_sequencer`` does not send type 14, which
-       only the decoder and top-level tests reach. The hunt's RLSHIFT packets have no REPEAT of 100
+       so that only the decoder can stop the stream. ``tb_sequencer`` sends type 14 in the form that
+       its model expects from the decoder, so the sequencer and ``ctm_rl_decode`` are checked
+       together only by the top-level tests. The hunt's RLSHIFT packets have no REPEAT of 100
        words or more, and their encoding faults fall only on the first packet of a line.
    * - run-length decoder proof
      - the ``rl_decode`` proof is bounded at 10 cycles with a history of 4 words and a 3-bit count.
