@@ -134,10 +134,11 @@ weaknesses.
 | `make targets-full` | `tb_rl_figures` with `+full` (the tester words of the full-length pattern sets with and without run-length coding), then `tb_top_targets` with `+full`: the mixed pattern set at full size, again with the tiles in signature mode, the serial writes, and the stall-target mix with run-length coding, on the seed in `SEED` (1 by default) |
 | `make hunt` | `tb_top_hunt` built once without coverage and run on seeds 1 to 200 in its default configuration and in those of `tb_top_hunt_weighted` and `tb_top_hunt_signature`, `HUNT_JOBS` runs at a time (4 by default), with one log per run in `build/hunt/logs`, every failing run named, and the signature checks of each configuration summed as passed, failed, void, missed and undecided |
 | `make mutants-ci` | the mutants that CI runs, which are every row of `dv/mutants/mutants.tsv` |
-| `make model` | the Murphi models of `model/` (installs the Debian package rumur) |
+| `make model` | the Murphi models of `model/` (installs the Debian package rumur), then the run-length checker `dv/tools/ctm_rl_check.py` on the worked example of the interface specification and on 2000 random packets |
+| `make rl-check` | the run-length checker alone |
 | `make synth` | full-size synthesis of the pin-fed build on ASAP7 in three parts, timed at the slow and fast corners (`build/synth/cells.txt`, `build/synth/timing.txt`) |
 | `make timing` | synthesis of the layout configuration (`make synth-layout`) and its timing at both corners |
-| `make coverage` | line, branch and cover-point coverage of `rtl/` from the data of the last `make test` (`build/coverage/summary.txt`) |
+| `make coverage` | line, branch and cover-point coverage of `rtl/` from the data of the last `make test`, and the cover properties of `ctm_rl_decode`, each in the testbenches named for it (`build/coverage/summary.txt`) |
 | `make formal` | the SymbiYosys proofs of `dv/formal`, and the same properties in Verilator |
 | `make pnr` | the OpenROAD flow on ASAP7 for each unit of the layout configuration, routed and timed at both corners (`build/pnr/summary.txt`) |
 | `make gate` | `tb_top_smoke` on the synthesized netlist in Verilator, and a reset check of the netlist from unknown state in Icarus |
