@@ -511,6 +511,14 @@ endpoint. The network reset of ``rlshift_resets.tam`` falls 500 ns after the las
 RLSHIFT was presented, while its REPEAT still waits for the tiles, but no port shows that the
 REPEAT was running when the reset came.
 
+While the tiles take one word every 53 ns, the fabric alone lets ``tp_stop_o`` fall each time a
+FIFO word is freed, so a stop of 2 us at every tester edge also needs the decoder to hold its
+input. ``tb_top_rlshift_stop`` relies on this, because no port shows the decoder's state. Run with
+``scripts/run_test.sh``, seed 1 and ``CTM_COVERAGE=0`` on the decoder of commit 06aaeb0, it closed
+with ``151 passed, 0 failed`` and hit the cover point of a REPEAT of 100 words or more six times.
+The same program with ``rlshift off`` in a copy, so that only the fabric held the stream, failed
+both stop checks (``147 passed, 2 failed``).
+
 Testbenches
 -----------
 
@@ -1051,6 +1059,15 @@ Testbenches
        endpoint holds, so the fabric never holds the stream: ``tp_stop_o`` must be high for 100 ns
        with words waiting and no more than the skid words presented, and the root and TAM_STATUS
        must show no overflow
+   * - ``tb_top_rlshift_stop``
+     - as ``tb_top_rlshift``
+     - the simulator of ``tb_top_rlshift`` on ``rlshift_stop.tam``: RLSHIFT packets at full rate to
+       the tiles in broadcast at divider 4 and the cores at divider 2, in compare mode with known
+       masks, zero padding and a capture fault in one tile. The tiles' fill loads are a LITERAL of
+       3 words and a REPEAT of 117, so the decoder holds its input during the REPEAT while the
+       fabric holds its output. ``tp_stop_o`` must be high at every tester edge for 2 us with
+       words waiting and no more than the skid words presented, twice, and every load, compare
+       result, count and the root and TAM_STATUS counters are checked against the model
    * - ``tb_mem_rlshift``
      - as ``tb_top_rlshift``, memory-fed
      - ``rlshift.tam`` through descriptors and the response ring
@@ -1066,8 +1083,8 @@ A test folder holds either a module of its own name that sets the parameters of 
 ``ctm_tb_top_mem``, or a file ``build`` that names the folder whose simulator it runs, with its
 program given in ``args``. ``tb_top_errors``, ``tb_top_egress_reset``, ``tb_top_held_reset``,
 ``tb_top_unload_pause`` and the six ``tb_top_sign_*`` folders run the
-simulator of ``tb_top_resets``, ``tb_top_rlshift_errors`` and ``tb_top_rlshift_resets`` run that of
-``tb_top_rlshift``, ``tb_mem_rlshift_errors`` runs that of ``tb_mem_rlshift``, ``tb_top_wrap_order`` and ``tb_top_lifo`` run that of
+simulator of ``tb_top_resets``, ``tb_top_rlshift_errors``, ``tb_top_rlshift_resets`` and
+``tb_top_rlshift_stop`` run that of ``tb_top_rlshift``, ``tb_mem_rlshift_errors`` runs that of ``tb_mem_rlshift``, ``tb_top_wrap_order`` and ``tb_top_lifo`` run that of
 ``tb_top_wrap``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3``, ``tb_top_hunt_signature`` and
 ``tb_top_hunt_reset_cut`` run that of ``tb_top_hunt``, ``tb_mem_errors``, ``tb_mem_sign``,
 ``tb_mem_rate``, ``tb_mem_rate_burst`` and ``tb_mem_ring_rate`` run that of ``tb_mem_host``, and
