@@ -991,7 +991,7 @@ Testbenches
        last hop had its WRCK runs ordered. Run it on several values of ``+seed``, which draws the
        clock phases
    * - ``tb_top_hunt``
-     - 2 x 4, wrapped, chains of 4 x 21, 9 x 12 and 2 x 20
+     - 2 x 4, wrapped, chains of 4 x 21, 9 x 200 and 2 x 20
      - constrained random programs drawn from the seed of the run (``SEED``, or ``+seed``), with
        every core clock drawn from 100 to 600 MHz and groups drawn again at random with dividers 1
        to 4 and compare on or off. Each of 120 steps (``+steps``) sends patterns in one to three
@@ -1217,12 +1217,20 @@ a seed gives the same program with or without them.
      - 50
      - percent of those lines sent on patterns 8 to 15, which have 5 % care bits, with known masks
        and zero padding, so that their RLSHIFT packets hold REPEATs
+   * - ``+fill=P``
+     - 100
+     - percent of the sparse lines without an injection, pause or cut that send each group of
+       9 x 200 chains on its own, in one packet and on patterns 16 to 23, which have no care bits.
+       In signature mode, and in compare mode at the group's first load or after a launch of such a
+       pattern, the load then holds a REPEAT of 100 words or more, unless data of another group
+       rides along in the packet
    * - ``+rl_error=P``
      - 4
-     - percent of those lines without another injection, pause or cut whose first packet gets an
-       encoding fault under a good CRC (reserved bit in word 0 or in a control word, operation 2 or
-       3, distance bits in a LITERAL, a REPEAT reaching past the body produced, a count one too
-       large, or the last payload word removed)
+     - percent of those lines without another injection, pause or cut in which one of the packets
+       that the line asks for (its ``packets``, or its ``hold`` where it holds some back), drawn at
+       random, gets an encoding fault under a good CRC (reserved bit in word 0 or in a control
+       word, operation 2 or 3, distance bits in a LITERAL, a REPEAT reaching past the body
+       produced, a count one too large, or the last payload word removed)
    * - ``+reset_sweep``
      - off
      - the reset sweep of ``tb_top_hunt_reset_cut`` in place of the drawn program, with
@@ -1254,7 +1262,9 @@ the void verdict is tested.
 
 The run-length choices come from a third generator in the same way, so ``+run_length=0`` gives the
 program of the same seed with plain SHIFT packets only. Each run lists its shift lines sent as
-RLSHIFT packets, the sparse ones and the encoding faults among its actions. ``tb_top_hunt_seed3``
+RLSHIFT packets, the sparse and fill ones, the long groups loaded with fill only, and the encoding
+faults on the first or a later packet of their line among its actions. The model's cover point
+``RLSHIFT REPEAT of 100 words or more`` shows the long REPEATs that reached the decoder. ``tb_top_hunt_seed3``
 runs with ``+run_length=0``, so that its cut still falls in a plain SHIFT packet.
 
 ``make hunt`` runs ``tb_top_hunt`` outside CI on seeds 1 to 200 in its default configuration and

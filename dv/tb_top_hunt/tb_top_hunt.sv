@@ -10,9 +10,11 @@ module tb_top_hunt;
   localparam int unsigned NumEp = Branches * Hops;
 
   // Four tiles of 4 chains, two of 9 chains (one shift cycle per queue entry) and the two wrapped
-  // cores of the last hop, whose chains are one cycle shorter than the tiles'
+  // cores of the last hop, whose chains are one cycle shorter than the tiles'. The 9-chain tiles
+  // are long enough that a load of fill only in compare or signature mode holds a REPEAT of 100
+  // words or more.
   localparam logic [135:0][4:0] Chains = banded_chains('{4, 6, NumEp}, '{4, 9, 2});
-  localparam logic [135:0][11:0] Lengths = banded_lengths('{4, 6, NumEp}, '{21, 12, 20});
+  localparam logic [135:0][11:0] Lengths = banded_lengths('{4, 6, NumEp}, '{21, 200, 20});
 
   ctm_tb_if tbif ();
 

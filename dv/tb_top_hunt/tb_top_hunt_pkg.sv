@@ -49,6 +49,7 @@ package tb_top_hunt_pkg;
     // Run-length coding, drawn from a third generator
     int run_length;
     int sparse;
+    int fill;
     int rl_error;
 
     function new();
@@ -86,6 +87,7 @@ package tb_top_hunt_pkg;
       noise = 50;
       run_length = 30;
       sparse = 50;
+      fill = 100;
       rl_error = 4;
     endfunction
 
@@ -114,6 +116,7 @@ package tb_top_hunt_pkg;
       void'($value$plusargs("noise=%d", noise));
       void'($value$plusargs("run_length=%d", run_length));
       void'($value$plusargs("sparse=%d", sparse));
+      void'($value$plusargs("fill=%d", fill));
       void'($value$plusargs("rl_error=%d", rl_error));
     endfunction
 
@@ -153,6 +156,7 @@ package tb_top_hunt_pkg;
           noise,
           run_length,
           sparse,
+          fill,
           rl_error
       };
       foreach (percents[i]) if (percents[i] < 0 || percents[i] > 100) return "percent out of range";
@@ -200,7 +204,9 @@ package tb_top_hunt_pkg;
             sign_error,
             noise
         ),
-        $sformatf(" run_length %0d sparse %0d rl_error %0d", run_length, sparse, rl_error)
+        $sformatf(
+            " run_length %0d sparse %0d fill %0d rl_error %0d", run_length, sparse, fill, rl_error
+        )
       };
     endfunction
   endclass
@@ -241,6 +247,9 @@ package tb_top_hunt_pkg;
   localparam int ModeSignUnmasked = 3;
   localparam string ModeNames[4] = '{"off", "on", "sig", "sig_nomask"};
   localparam string ModeLabels[4] = '{"off", "compare", "signature", "signature unmasked"};
+
+  // Chain length from which a load of fill only holds a REPEAT of 100 words or more
+  localparam int LongLength = 100;
 
   // Run-length faults of the ATE compiler that keep the CRC good
   localparam string RlFaults[7] = '{
@@ -374,35 +383,102 @@ package tb_top_hunt_pkg;
     // Send the packets of a shift line as RLSHIFT packets at the odds of the run-length knobs.
     // Every SHIFT of the line is coded, also where coding makes it longer. A sparse line takes
     // the same pattern number from the patterns with few care bits, known masks and zero padding,
-    // which give long REPEATs.
+    // which give long REPEATs. A fill line also sends each long group of the line on its own, in
+    // one packet, from the patterns with no care bit, so that its load holds a REPEAT of 100 words
+    // or more. An encoding fault falls on any packet that the line sends.
     task shift_line(string text);
-      int at;
       bit sparse;
+      bit fill;
+      string tokens[$];
+      string names[$];
+      string rest;
+      int pattern_number;
+      int sent;
+      int faulty;
       if (!rl_rng.chance(knobs.run_length)) begin
         line(text);
         return;
       end
       sparse = rl_rng.chance(knobs.sparse);
+      pattern_number = option_value(text, "pat=atpg_", -1);
+      if (sparse && pattern_number >= 0) text = with_pattern(text, pattern_number + 8);
+
+      // Fault one packet of those sent now
+      if (!contains(text, "inject=") && !contains(text, "pause=") && !contains(text, "cut=") &&
+          rl_rng.chance(knobs.rl_error)) begin
+        sent = option_value(text, "hold=", option_value(text, "packets=", 1));
+        faulty = 1 + rl_rng.below(sent);
+        text = {text, " inject=", RlFaults[rl_rng.below($size(RlFaults))], $sformatf("@%0d", faulty)};
+        count(either(faulty == 1, "RLSHIFT fault on the first packet of its line",
+                     "RLSHIFT fault on a later packet of its line"));
+      end
+
+      // Split the long groups off a fill line
+      fill = sparse && pattern_number >= 0 && rl_rng.chance(knobs.fill) &&
+          !contains(text, "inject=") && !contains(text, "pause=") && !contains(text, "cut=");
+      rest = "";
+      if (fill) begin
+        split(text, " ", tokens);
+        split(tokens[1], ",", names);
+        foreach (names[i]) begin
+          if (!is_long(names[i].substr(1, names[i].len() - 1).atoi())) begin
+            rest = {rest, either(rest == "", "", ","), names[i]};
+          end
+        end
+        if (rest == tokens[1]) fill = 0;
+      end
+
+      if (sparse) line("masks known; padding zero");
+      line("rlshift always");
+      if (fill) begin
+        foreach (names[i]) begin
+          if (!is_long(names[i].substr(1, names[i].len() - 1).atoi())) continue;
+          line($sformatf("shift %s pat=atpg_%04d", names[i], pattern_number + 16));
+          count("long group loaded with fill only");
+        end
+        if (rest != "") begin
+          tokens[1] = rest;
+          text = tokens[0];
+          for (int i = 1; i < tokens.size(); i++) text = {text, " ", tokens[i]};
+          line(text);
+        end
+      end else begin
+        line(text);
+      end
+      line("rlshift off");
+      if (sparse) line("masks random; padding random");
+      count({"shift line in RLSHIFT packets", either(sparse, ", sparse", ""),
+             either(fill, ", fill", "")});
+      if (contains(text, "inject=rl")) count("RLSHIFT encoding or length fault");
+    endtask
+
+    // A group whose chains are long enough for a REPEAT of 100 words in any response mode
+    function bit is_long(int id);
+      hunt_group g;
+      g = group_by_id(id);
+      return g != null && g.length >= LongLength;
+    endfunction
+
+    // The number after NAME in a line, or the default when the line has none
+    function int option_value(string text, string name, int default_value);
+      for (int i = 0; i + name.len() <= text.len(); i++) begin
+        if (text.substr(i, i + name.len() - 1) == name) begin
+          return text.substr(i + name.len(), text.len() - 1).atoi();
+        end
+      end
+      return default_value;
+    endfunction
+
+    function string with_pattern(string text, int pattern_number);
+      int at;
       at = -1;
       for (int i = 0; i + 9 <= text.len(); i++) begin
         if (text.substr(i, i + 8) == "pat=atpg_") at = i + 9;
       end
-      if (sparse && at > 0) begin
-        text = {text.substr(0, at - 1), $sformatf("%04d", text.substr(at, at + 3).atoi() + 8),
-                text.substr(at + 4, text.len() - 1)};
-      end
-      if (!contains(text, "inject=") && !contains(text, "pause=") && !contains(text, "cut=") &&
-          rl_rng.chance(knobs.rl_error)) begin
-        text = {text, " inject=", RlFaults[rl_rng.below($size(RlFaults))], "@1"};
-      end
-      if (sparse) line("masks known; padding zero");
-      line("rlshift always");
-      line(text);
-      line("rlshift off");
-      if (sparse) line("masks random; padding random");
-      count({"shift line in RLSHIFT packets", either(sparse, ", sparse", "")});
-      if (contains(text, "inject=rl")) count("RLSHIFT encoding or length fault");
-    endtask
+      if (at < 0) return text;
+      return {text.substr(0, at - 1), $sformatf("%04d", pattern_number),
+              text.substr(at + 4, text.len() - 1)};
+    endfunction
 
     function bit contains(string text, string part);
       for (int i = 0; i + part.len() <= text.len(); i++) begin
