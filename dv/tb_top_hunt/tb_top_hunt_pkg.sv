@@ -1327,6 +1327,9 @@ package tb_top_hunt_pkg;
         for (int k = 0; k < shape_count; k++) begin
           int e;
           e = shape_eps[k][0];
+
+          // Leave out the long chains, whose shift data would hold the LAUNCH back past the sweep
+          if (env.cfg.lengths[e] >= LongLength) continue;
           members = ep_list(shape_eps[k]);
           line($sformatf(
                "group g%0d ep=%s chans=%0d len=%0d div=4 cmp=on",
@@ -1335,7 +1338,7 @@ package tb_top_hunt_pkg;
                env.cfg.chains[e],
                env.cfg.lengths[e]
                ));
-          names = {names, either(k == 0, "", ","), $sformatf("g%0d", k)};
+          names = {names, either(names == "", "", ","), $sformatf("g%0d", k)};
         end
         line("wait idle");
         line($sformatf("shift %s pat=atpg_0000", names));
