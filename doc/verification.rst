@@ -1025,7 +1025,8 @@ Testbenches
    * - ``tb_top_hunt_reset_cut``
      - as ``tb_top_hunt``
      - ``tb_top_hunt`` with ``+reset_sweep`` on the clocks of seed 1: 46 rounds of a pattern in every
-       group at divider 4, its LAUNCH and a network reset, moved by 2 ns from round to round. At
+       group at divider 4 but the 9 x 200 tiles, whose shift data would hold the LAUNCH back past the
+       sweep, its LAUNCH and a network reset, moved by 2 ns from round to round. At
        least one capture request must rise in the first core cycle after a reset and be cut off,
        which the clock controller model must accept
    * - ``tb_top_rlshift``
@@ -1264,8 +1265,39 @@ The run-length choices come from a third generator in the same way, so ``+run_le
 program of the same seed with plain SHIFT packets only. Each run lists its shift lines sent as
 RLSHIFT packets, the sparse and fill ones, the long groups loaded with fill only, and the encoding
 faults on the first or a later packet of their line among its actions. The model's cover point
-``RLSHIFT REPEAT of 100 words or more`` shows the long REPEATs that reached the decoder. ``tb_top_hunt_seed3``
-runs with ``+run_length=0``, so that its cut still falls in a plain SHIFT packet.
+``RLSHIFT REPEAT of 100 words or more`` shows the long REPEATs that reached the decoder.
+``tb_top_hunt_seed3`` runs with ``+run_length=0``, so that its cut still falls in a plain SHIFT
+packet.
+
+The fill lines and the faults on later packets were run with ``scripts/run_test.sh``,
+``CTM_COVERAGE=0`` and the seed of each folder on the decoder of commit 06aaeb0, and the default
+configuration also on seeds 2 to 7 by running the simulator with ``+seed``. Each closed with no
+failure, as the table gives. ``make hunt`` and coverage builds were not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - closing line
+     - REPEATs of 100 words or more
+   * - ``tb_top_hunt``, seed 1
+     - 1679 passed, 0 failed
+     - 0
+   * - ``tb_top_hunt``, seeds 2 to 7
+     - 1559, 1811, 1783, 1691, 1639 and 1677 passed, 0 failed
+     - 2, 1, 1, 1, 0 and 0
+   * - ``tb_top_hunt_weighted``
+     - 2656 passed, 0 failed
+     - 2
+   * - ``tb_top_hunt_signature``
+     - 1973 passed, 0 failed (one fault on a later packet of its line)
+     - 0
+   * - ``tb_top_hunt_seed3``
+     - 1812 passed, 0 failed
+     - 0
+   * - ``tb_top_hunt_reset_cut``
+     - 774 passed, 0 failed (9 capture requests cut off)
+     - 0
 
 ``make hunt`` runs ``tb_top_hunt`` outside CI on seeds 1 to 200 in its default configuration and
 in those of ``tb_top_hunt_weighted`` and ``tb_top_hunt_signature``, 600 runs in all, with any
