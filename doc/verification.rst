@@ -511,6 +511,14 @@ endpoint. The network reset of ``rlshift_resets.tam`` falls 500 ns after the las
 RLSHIFT was presented, while its REPEAT still waits for the tiles, but no port shows that the
 REPEAT was running when the reset came.
 
+While the tiles take one word every 53 ns, the fabric alone lets ``tp_stop_o`` fall each time a
+FIFO word is freed, so a stop of 2 us at every tester edge also needs the decoder to hold its
+input. ``tb_top_rlshift_stop`` relies on this, because no port shows the decoder's state. Run with
+``scripts/run_test.sh``, seed 1 and ``CTM_COVERAGE=0`` on the decoder of commit 06aaeb0, it closed
+with ``151 passed, 0 failed`` and hit the cover point of a REPEAT of 100 words or more six times.
+The same program with ``rlshift off`` in a copy, so that only the fabric held the stream, failed
+both stop checks (``147 passed, 2 failed``).
+
 Testbenches
 -----------
 
@@ -993,7 +1001,7 @@ Testbenches
        last hop had its WRCK runs ordered. Run it on several values of ``+seed``, which draws the
        clock phases
    * - ``tb_top_hunt``
-     - 2 x 4, wrapped, chains of 4 x 21, 9 x 12 and 2 x 20
+     - 2 x 4, wrapped, chains of 4 x 21, 9 x 200 and 2 x 20
      - constrained random programs drawn from the seed of the run (``SEED``, or ``+seed``), with
        every core clock drawn from 100 to 600 MHz and groups drawn again at random with dividers 1
        to 4 and compare on or off. Each of 120 steps (``+steps``) sends patterns in one to three
@@ -1027,7 +1035,8 @@ Testbenches
    * - ``tb_top_hunt_reset_cut``
      - as ``tb_top_hunt``
      - ``tb_top_hunt`` with ``+reset_sweep`` on the clocks of seed 1: 46 rounds of a pattern in every
-       group at divider 4, its LAUNCH and a network reset, moved by 2 ns from round to round. At
+       group at divider 4 but the 9 x 200 tiles, whose shift data would hold the LAUNCH back past the
+       sweep, its LAUNCH and a network reset, moved by 2 ns from round to round. At
        least one capture request must rise in the first core cycle after a reset and be cut off,
        which the clock controller model must accept
    * - ``tb_top_rlshift``
@@ -1061,6 +1070,15 @@ Testbenches
        endpoint holds, so the fabric never holds the stream: ``tp_stop_o`` must be high for 100 ns
        with words waiting and no more than the skid words presented, and the root and TAM_STATUS
        must show no overflow
+   * - ``tb_top_rlshift_stop``
+     - as ``tb_top_rlshift``
+     - the simulator of ``tb_top_rlshift`` on ``rlshift_stop.tam``: RLSHIFT packets at full rate to
+       the tiles in broadcast at divider 4 and the cores at divider 2, in compare mode with known
+       masks, zero padding and a capture fault in one tile. The tiles' fill loads are a LITERAL of
+       3 words and a REPEAT of 117, so the decoder holds its input during the REPEAT while the
+       fabric holds its output. ``tp_stop_o`` must be high at every tester edge for 2 us with
+       words waiting and no more than the skid words presented, twice, and every load, compare
+       result, count and the root and TAM_STATUS counters are checked against the model
    * - ``tb_mem_rlshift``
      - as ``tb_top_rlshift``, memory-fed
      - ``rlshift.tam`` through descriptors and the response ring
@@ -1076,8 +1094,8 @@ A test folder holds either a module of its own name that sets the parameters of 
 ``ctm_tb_top_mem``, or a file ``build`` that names the folder whose simulator it runs, with its
 program given in ``args``. ``tb_top_errors``, ``tb_top_egress_reset``, ``tb_top_held_reset``,
 ``tb_top_unload_pause`` and the six ``tb_top_sign_*`` folders run the
-simulator of ``tb_top_resets``, ``tb_top_rlshift_errors`` and ``tb_top_rlshift_resets`` run that of
-``tb_top_rlshift``, ``tb_mem_rlshift_errors`` runs that of ``tb_mem_rlshift``, ``tb_top_wrap_order`` and ``tb_top_lifo`` run that of
+simulator of ``tb_top_resets``, ``tb_top_rlshift_errors``, ``tb_top_rlshift_resets`` and
+``tb_top_rlshift_stop`` run that of ``tb_top_rlshift``, ``tb_mem_rlshift_errors`` runs that of ``tb_mem_rlshift``, ``tb_top_wrap_order`` and ``tb_top_lifo`` run that of
 ``tb_top_wrap``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3``, ``tb_top_hunt_signature`` and
 ``tb_top_hunt_reset_cut`` run that of ``tb_top_hunt``, ``tb_mem_errors``, ``tb_mem_sign``,
 ``tb_mem_rate``, ``tb_mem_rate_burst`` and ``tb_mem_ring_rate`` run that of ``tb_mem_host``, and
@@ -1210,12 +1228,20 @@ a seed gives the same program with or without them.
      - 50
      - percent of those lines sent on patterns 8 to 15, which have 5 % care bits, with known masks
        and zero padding, so that their RLSHIFT packets hold REPEATs
+   * - ``+fill=P``
+     - 100
+     - percent of the sparse lines without an injection, pause or cut that send each group of
+       9 x 200 chains on its own, in one packet and on patterns 16 to 23, which have no care bits.
+       In signature mode, and in compare mode at the group's first load or after a launch of such a
+       pattern, the load then holds a REPEAT of 100 words or more, unless data of another group
+       rides along in the packet
    * - ``+rl_error=P``
      - 4
-     - percent of those lines without another injection, pause or cut whose first packet gets an
-       encoding fault under a good CRC (reserved bit in word 0 or in a control word, operation 2 or
-       3, distance bits in a LITERAL, a REPEAT reaching past the body produced, a count one too
-       large, or the last payload word removed)
+     - percent of those lines without another injection, pause or cut in which one of the packets
+       that the line asks for (its ``packets``, or its ``hold`` where it holds some back), drawn at
+       random, gets an encoding fault under a good CRC (reserved bit in word 0 or in a control
+       word, operation 2 or 3, distance bits in a LITERAL, a REPEAT reaching past the body
+       produced, a count one too large, or the last payload word removed)
    * - ``+reset_sweep``
      - off
      - the reset sweep of ``tb_top_hunt_reset_cut`` in place of the drawn program, with
@@ -1247,8 +1273,41 @@ the void verdict is tested.
 
 The run-length choices come from a third generator in the same way, so ``+run_length=0`` gives the
 program of the same seed with plain SHIFT packets only. Each run lists its shift lines sent as
-RLSHIFT packets, the sparse ones and the encoding faults among its actions. ``tb_top_hunt_seed3``
-runs with ``+run_length=0``, so that its cut still falls in a plain SHIFT packet.
+RLSHIFT packets, the sparse and fill ones, the long groups loaded with fill only, and the encoding
+faults on the first or a later packet of their line among its actions. The model's cover point
+``RLSHIFT REPEAT of 100 words or more`` shows the long REPEATs that reached the decoder.
+``tb_top_hunt_seed3`` runs with ``+run_length=0``, so that its cut still falls in a plain SHIFT
+packet.
+
+The fill lines and the faults on later packets were run with ``scripts/run_test.sh``,
+``CTM_COVERAGE=0`` and the seed of each folder on the decoder of commit 06aaeb0, and the default
+configuration also on seeds 2 to 7 by running the simulator with ``+seed``. Each closed with no
+failure, as the table gives. ``make hunt`` and coverage builds were not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - closing line
+     - REPEATs of 100 words or more
+   * - ``tb_top_hunt``, seed 1
+     - 1679 passed, 0 failed
+     - 0
+   * - ``tb_top_hunt``, seeds 2 to 7
+     - 1559, 1811, 1783, 1691, 1639 and 1677 passed, 0 failed
+     - 2, 1, 1, 1, 0 and 0
+   * - ``tb_top_hunt_weighted``
+     - 2656 passed, 0 failed
+     - 2
+   * - ``tb_top_hunt_signature``
+     - 1973 passed, 0 failed (one fault on a later packet of its line)
+     - 0
+   * - ``tb_top_hunt_seed3``
+     - 1812 passed, 0 failed
+     - 0
+   * - ``tb_top_hunt_reset_cut``
+     - 774 passed, 0 failed (9 capture requests cut off)
+     - 0
 
 ``make hunt`` runs ``tb_top_hunt`` outside CI on seeds 1 to 200 in its default configuration and
 in those of ``tb_top_hunt_weighted`` and ``tb_top_hunt_signature``, 600 runs in all, with any
