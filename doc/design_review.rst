@@ -684,8 +684,11 @@ The last column names the test or run that was written to cover the case.
      - The rule gains the decoder.
      - ``tb_top_rlshift_resets`` (``tp_stop_o`` at full rate behind REPEATs of 199 words with the
        fabric idle, skid words only and no overflow), the ``tb_rl_decode`` cover point of a full
-       input buffer during a REPEAT, and the decoder's cover property ``buffer_full_in_repeat``,
-       which ``make coverage`` requires in ``tb_rl_decode`` or ``tb_top_rlshift``
+       input buffer during a REPEAT, the decoder's cover property ``buffer_full_in_repeat``,
+       which ``make coverage`` requires in ``tb_rl_decode`` or ``tb_top_rlshift``, and
+       ``tb_top_rlshift_stop`` (``tp_stop_o`` high for 2 us at full rate behind REPEATs of 117
+       words to tiles in compare mode, skid words only, no overflow, every result checked by the
+       model)
    * - 68
      - The decoder picked the closing beat of a failed packet by an index computed from the input
        buffer's own contents. Yosys then took the buffer for a memory whose read address depends

@@ -73,11 +73,20 @@ Weaknesses
    * - run-length tests
      - the network reset of ``tb_top_rlshift_resets`` and ``tb_mem_rlshift_errors`` is placed by
        time while a REPEAT of 39 words waits for the tiles, and no port shows that the REPEAT was
-       still running. The ``tp_stop_o`` check sends its REPEATs to a group that no endpoint holds,
-       so that only the decoder can stop the stream. ``tb_sequencer`` sends type 14 in the form that
-       its model expects from the decoder, so the sequencer and ``ctm_rl_decode`` are checked
-       together only by the top-level tests. The hunt's RLSHIFT packets have no REPEAT of 100
-       words or more, and their encoding faults fall only on the first packet of a line.
+       still running. The ``tp_stop_o`` check of ``tb_top_rlshift_resets`` sends its REPEATs to a
+       group that no endpoint holds. ``tb_top_rlshift_stop`` sends full-rate REPEATs of 117 words
+       to held groups in compare mode, but no port shows that the decoder and the fabric held at
+       once, so the test relies on its stimulus for that. ``tb_sequencer`` sends type 14 in the form
+       that its model expects from the decoder, so the sequencer and ``ctm_rl_decode`` are checked
+       together only by the top-level tests. The hunt's REPEATs of 100 words or more come only from
+       the fill lines of its 9 x 200 tiles, in signature mode or in compare mode after a fill load,
+       and some seeds have none. An encoding fault can fall on any packet that a line asks for, but
+       not on a packet that the compiler adds for a group riding along.
+   * - reset sweep of the hunt
+     - the hunt's 9-chain tiles grew from 12 to 200 cells for long REPEATs, and their shift data
+       then held the LAUNCH back past the sweep window of ``tb_top_hunt_reset_cut``. The sweep now
+       leaves those tiles out, so it closes with 774 checks where it had 1050, and each remaining
+       tile is hit by fewer resets.
    * - run-length decoder proof
      - the ``rl_decode`` proof is bounded at 10 cycles with a history of 4 words and a 3-bit count.
        With 4 words the history has one candidate group, so the second-stage select and the
