@@ -242,12 +242,12 @@ module ctm_wrap_monitor #(
   if (ClockRuns) begin : g_clock_pin
     longint func_edge_ps = -1;
     longint pin_edge_ps = -1;
-    longint reset_fall_ps = -1;
-    logic wrstn_at_edge = 1'b0;
+    longint reset_edge_ps = -1;
+    logic wrstn_at_edge;
     bit phase_reset;
 
     always @(negedge wrstn_i) begin
-      reset_fall_ps = $time;
+      reset_edge_ps = $time;
     end
 
     always @(func_cell2_i[0]) begin
@@ -268,7 +268,7 @@ module ctm_wrap_monitor #(
     always @(core_cell2_i[0]) begin
       longint now_ps;
       now_ps = $time;
-      phase_reset = reset_fall_ps >= pin_edge_ps || (wrstn_at_edge === 1'b1 && wrstn_i !== 1'b1);
+      phase_reset = reset_edge_ps >= pin_edge_ps || (wrstn_at_edge === 1'b1 && wrstn_i !== 1'b1);
       wrstn_at_edge = wrstn_i;
       if (check_i && pin_edge_ps >= 0 && !phase_reset &&
           now_ps - pin_edge_ps < longint'(FUNC_HALF_PS)) begin
