@@ -104,6 +104,12 @@ class ctm_env;
   ctm_exp cut_root_q[$];
   ctm_exp cut_ep_q[MaxEp][$];
 
+  // Last RLSHIFT sent, for resets placed on the decoder's output
+  ctm_packet rl_last;
+  int unsigned rl_base;
+  int unsigned body_at_reset;
+  bit body_seen;
+
   function new(virtual ctm_tb_if vif, ctm_env_cfg cfg);
     string path;
     this.vif = vif;
@@ -882,6 +888,81 @@ class ctm_env;
     hold_tx = 0;
   endtask
 
+  // Apply a tester or network reset once the RLSHIFT has put out the given number of body words,
+  // and check that its tokens still had words to send when the reset pin fell
+  task body_event(string kind, int words, ctm_packet p);
+    realtime limit;
+    if (p == null || (kind != "net_reset" && kind != "tp_reset")) begin
+      check(0, $sformatf("%s placed after %0d body words of an RLSHIFT", kind, words));
+      return;
+    end
+
+    // Sample at the falling clock edge, when the probe's count of the rising edge has settled
+    limit = $realtime + 100us;
+    while ((rl_packets == rl_base || rl_body_words < words) && $realtime < limit) begin
+      @(negedge vif.net_clk);
+    end
+    check(rl_packets != rl_base && rl_body_words >= words, $sformatf(
+          "%0d body words of the RLSHIFT left the decoder before the %s", words, kind));
+    check(rl_header == p.words[0], $sformatf(
+          "decoder output is the RLSHIFT sent (header %08h, sent %08h)", rl_header, p.words[0]));
+    if (rl_body_words < words) return;
+
+    // Take the count when the reset pin falls, which the memory-fed build delays behind its ring
+    // poll
+    body_seen = 0;
+    fork
+      begin
+        if (kind == "tp_reset") @(negedge vif.tp_rst_n);
+        else @(negedge vif.net_rst_n);
+        #1ps;
+        body_at_reset = rl_body_words;
+        body_seen = 1;
+      end
+    join_none
+
+    // Let the watcher arm before link_event drives the pin, which it does without a delay
+    #0;
+    link_event(kind);
+    check(body_seen, $sformatf("%s pin fell", kind));
+    if (body_seen) check_body_left(kind, p, body_at_reset);
+  endtask
+
+  // Check that the reset fell inside a REPEAT that still had words to send
+  function void check_body_left(string kind, ctm_packet p, int seen);
+    int groups;
+    int body;
+    int index;
+    int position;
+    bit [1:0] operation;
+    int count;
+    int distance;
+    bit found;
+    groups = p.words[0][19:16];
+    body = int'(p.words[1][15:0]) - 2 * groups;
+    index = 2 + 2 * groups;
+    position = 0;
+    found = 0;
+    while (index < p.words.size() - 1 && !found) begin
+      operation = p.words[index][31:30];
+      count = int'(p.words[index][15:0]) + 1;
+      distance = int'(p.words[index][20:16]) + 1;
+      if (seen < position + count) found = 1;
+      else begin
+        position += count;
+        index += operation == 0 ? 1 + count : 1;
+      end
+    end
+    say($sformatf("%s after %0d of %0d body words", kind, seen, body));
+    check(seen < body, $sformatf(
+          "RLSHIFT had body words left at the %s (%0d of %0d out)", kind, seen, body));
+    check(found && operation == 1, $sformatf("%s falls inside a REPEAT", kind));
+    if (found && operation == 1) begin
+      say($sformatf("  inside the REPEAT of body words %0d to %0d, distance %0d, %0d words left",
+                    position, position + count - 1, distance, position + count - seen));
+    end
+  endfunction
+
   // Responses still owed by the network die with it
   function void net_reset_done();
     net_resets++;
@@ -1402,9 +1483,13 @@ class ctm_env;
         end
       end
       "event": begin
-        drain();
-        #500ns;
-        link_event(tokens[1]);
+        if (option(tokens, "body", "") != "") begin
+          body_event(tokens[1], option(tokens, "body", "0").atoi(), rl_last);
+        end else begin
+          drain();
+          #500ns;
+          link_event(tokens[1]);
+        end
       end
       "output_cut": output_cut(tokens);
       "tester_pause": tester_pause(tokens);
@@ -1709,6 +1794,7 @@ class ctm_env;
     string inject;
     string cut;
     string pause;
+    string body;
     int inject_at;
     int cut_at;
     int cut_words;
@@ -1719,6 +1805,7 @@ class ctm_env;
     inject = option(tokens, "inject", "");
     cut = option(tokens, "cut", "");
     pause = option(tokens, "pause", "");
+    body = option(tokens, "body", "");
     inject_at = 1;
     cut_at = 1;
     cut_words = -1;
@@ -1737,12 +1824,20 @@ class ctm_env;
       n = i + 1;
       if (inject != "" && n == inject_at) ate.corrupt(p, inject, inject_argument);
       say($sformatf("  send %s, %0d words", p.what, p.words.size()));
+      if (p.words[0][31:28] == PktRlshift) begin
+        rl_last = p;
+        rl_base = rl_packets;
+      end
       if (cut != "" && n == cut_at) begin
         int count;
         count = cut_words > 0 ? cut_words : p.words.size() / 2;
         count -= misalignment(count);
         queue_words(p.words, count);
         drain();
+        if (body != "") begin
+          body_event(cut, body.atoi(), p);
+          return;
+        end
         #1us;
         link_event(cut);
         return;

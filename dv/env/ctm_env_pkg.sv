@@ -33,6 +33,22 @@ package ctm_env_pkg;
   int unsigned net_resets;
   bit net_reset_pending;
 
+  // RLSHIFT packets that have left the run-length decoder, the last one's header, and the body
+  // words that it has put out so far. ctm_tb_rl_probe counts them through rl_probe_word.
+  int unsigned rl_packets;
+  bit [31:0] rl_header;
+  int unsigned rl_body_words;
+
+  function automatic void rl_probe_word(bit header, bit [31:0] word);
+    if (header) begin
+      rl_packets++;
+      rl_header = word;
+      rl_body_words = 0;
+    end else begin
+      rl_body_words++;
+    end
+  endfunction
+
   // Scan pulses that the model orders ahead of each run of WRCK pulses, for the order monitor. A
   // hold stops the check while the model cannot tell which WRAP packets reach the pins.
   int unsigned wrap_scan_before[MaxEp][$];
