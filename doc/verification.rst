@@ -507,9 +507,69 @@ other seeds were not run.
 To show that the checks see the words that reach the endpoints, the model's decoder was changed in
 a copy to drop the words of a token whose count runs past the body. ``tb_top_rlshift_errors`` then
 closed with ``448 passed, 46 failed``, the first failures being the scan pulse counts of every
-endpoint. The network reset of ``rlshift_resets.tam`` falls 500 ns after the last word of the
-RLSHIFT was presented, while its REPEAT still waits for the tiles, but no port shows that the
-REPEAT was running when the reset came.
+endpoint. The first network reset of ``rlshift_resets.tam`` and ``rlshift_resets_mem.tam`` falls
+500 ns after the last word of the RLSHIFT was presented, while its REPEAT of 39 words still waits
+for the tiles, but no port shows that the REPEAT was running when the reset came. Both programs
+keep that case and add the resets of the next section.
+
+Resets on the decoder output
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``event net_reset body=N`` waits until N body words of the last RLSHIFT sent have left
+``ctm_rl_decode`` and then applies the network reset. ``event tp_reset body=N`` does the same with a
+tester reset. On a ``shift`` line, ``cut=tp_reset@n:k body=N`` (or ``net_reset``) sends the first k
+words of the n-th packet and applies the reset at that point instead of 1 us after the words.
+
+The body words are counted by ``ctm_tb_rl_probe``, which ``env.f`` binds to every instance of
+``ctm_rl_decode``. It sees only the decoder's output ports (``out_valid_o``, ``out_ready_i`` and
+``out_o``). At each transfer it follows an RLSHIFT header, passes over the 2G descriptor words and
+counts the data beats behind them. The gate-level netlist has no such module, so nothing is bound
+in ``gate_smoke`` and a program run there cannot use ``body=``.
+
+The environment reads the count at each falling network clock edge and applies the reset once it
+has reached N. It reads the count again 1 ps after the reset pin falls, because the memory-fed
+build polls the response ring before the reset and words go on leaving in that time. Each such
+reset adds these checks:
+
+* the last header that left the decoder is that of the RLSHIFT sent,
+* fewer than E - 2G body words had left when the reset pin fell,
+* the next body word belongs to a REPEAT token of the packet as sent.
+
+The log gives the count and the span of the REPEAT, for example ``net_reset after 150 of 240 body
+words`` and ``inside the REPEAT of body words 1 to 239, distance 1, 90 words left``.
+
+The programs send the tiles' zero load of pattern 7 (or 5) in signature unmasked mode in one
+RLSHIFT with 200 zero words to g9, a group of 16 chains of 400 cells that no endpoint holds, with
+zero padding. Its body of 240 words is one LITERAL word and a REPEAT of 239 words of distance 1,
+which the tiles hold to their pace once their queues are full. The network reset falls after 150
+body words in both programs. In a copy of ``rlshift_resets.tam`` with the reset placed after 200
+words, the output took 1,285 ns from word 150 to word 200, about 26 ns a word against 1.7 ns at
+full rate, so the REPEAT was waiting for the tiles. ``rlshift_resets.tam`` then places a tester
+reset after 150 body words of the same kind of packet, sent up to the REPEAT's control word, so the
+REPEAT runs on after the reset and the cut closes the packet with a bad END.
+
+The two tests and the tests that share their environment were run one at a time with
+``scripts/run_test.sh`` and seed 1 on commit 83df877, first with ``CTM_COVERAGE=0``. The two
+tests were then run again with coverage and gave the same closing lines. Every simulator was built
+with three build jobs. ``make test``, the coverage report and other seeds were not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - testbench
+     - closing line
+   * - ``tb_top_rlshift_resets``
+     - 444 passed, 0 failed
+   * - ``tb_mem_rlshift_errors``
+     - 3693 passed, 0 failed
+   * - ``tb_top_rlshift``
+     - 334 passed, 0 failed
+   * - ``tb_top_smoke``
+     - 238 passed, 0 failed
+
+To show that the checks see a REPEAT that has ended, the first of these network resets was placed
+after 240 body words in a copy of ``rlshift_resets.tam``. ``tb_top_rlshift_resets`` then closed with
+``442 passed, 2 failed``, the failures being the body words left and the REPEAT at the reset.
 
 Testbenches
 -----------
@@ -1044,8 +1104,10 @@ Testbenches
      - the simulator of ``tb_top_rlshift`` on ``rlshift_resets.tam``: the tester clock paused
        inside a LITERAL, after a REPEAT's control word and later in a two-group RLSHIFT, a tester
        reset inside a LITERAL, TRST after the last token (a REPEAT) and before the CRC word, TAM
-       disable in the descriptors, TRST after the header and before word 0, and a network reset while a REPEAT of 39 words waits for tiles
-       that take one word every 160 ns, each followed by an access at once and a clean interval.
+       disable in the descriptors, TRST after the header and before word 0, a network reset while
+       a REPEAT of 39 words waits for tiles that take one word every 160 ns, and a network reset
+       and a tester reset each placed after 150 body words of a REPEAT of 239 words (see `Resets
+       on the decoder output`_), each followed by an access at once and a clean interval.
        A word-0 fault under a failing CRC must give its ERROR within 3 us of the CRC word. Last,
        four RLSHIFT packets with a REPEAT of 199 words each go at full rate to a group that no
        endpoint holds, so the fabric never holds the stream: ``tp_stop_o`` must be high for 100 ns
@@ -1059,8 +1121,8 @@ Testbenches
      - the simulator of ``tb_mem_rlshift`` on ``rlshift_errors.tam`` and ``rlshift_resets_mem.tam``:
        the descriptor queue running dry inside a LITERAL and after a REPEAT's control word, ENABLE
        cleared after the last token, inside a LITERAL and after the header before word 0, NET_SRST in
-       the descriptors and a
-       network reset while a REPEAT waits for the tiles
+       the descriptors, a network reset while a REPEAT of 39 words waits for the tiles, and a
+       network reset placed after 150 body words of a REPEAT of 239 words
 
 A test folder holds either a module of its own name that sets the parameters of ``ctm_tb_top`` or
 ``ctm_tb_top_mem``, or a file ``build`` that names the folder whose simulator it runs, with its
