@@ -71,9 +71,12 @@ Weaknesses
        group is masked as unknown. The stall count with run-length coding is measured at CI size on
        a fabric of four tiles and four cores (``tb_top_rl_targets``), not yet at full size.
    * - run-length tests
-     - the network reset of ``tb_top_rlshift_resets`` and ``tb_mem_rlshift_errors`` is placed by
-       time while a REPEAT of 39 words waits for the tiles, and no port shows that the REPEAT was
-       still running. The ``tp_stop_o`` check of ``tb_top_rlshift_resets`` sends its REPEATs to a
+     - ``tb_top_rlshift_resets`` and ``tb_mem_rlshift_errors`` place a network reset (and, in the
+       pin-fed build, a tester reset) after 150 body words of a REPEAT of 239 words, counted by a
+       probe bound to the decoder's output ports. Most of that REPEAT goes to a group that no
+       endpoint holds, and the token at the reset is inferred from the packet as sent. Their first
+       network reset is still placed by time, and nothing shows that its REPEAT of 39 words was
+       running. The ``tp_stop_o`` check of ``tb_top_rlshift_resets`` sends its REPEATs to a
        group that no endpoint holds. ``tb_top_rlshift_stop`` sends full-rate REPEATs of 117 words
        to held groups in compare mode, but no port shows that the decoder and the fabric held at
        once, so the test relies on its stimulus for that. ``tb_sequencer`` sends type 14 in the form
