@@ -6,6 +6,9 @@ class ctm_packet;
   int payload_bits;
   string what;
   bit [31:0] plain[$];
+
+  // ERROR code that the injections on the packet call for, 0 for none
+  bit [7:0] code;
 endclass
 
 class ctm_group;
@@ -98,6 +101,12 @@ class ctm_ate;
   bit known_masks;
   bit zero_padding;
 
+  // Log of the RLSHIFT packets sent, in the input format of the run-length checker
+  int rl_log;
+  string rl_log_path;
+  int rl_logged;
+  bit rl_check;
+
   function new(ctm_patterns patterns, int num_ep);
     this.patterns = patterns;
     this.num_ep = num_ep;
@@ -115,6 +124,7 @@ class ctm_ate;
       fault = ctm_rl_decoder::example_error();
       if (fault != "") error({"run-length decoder against the worked example: ", fault});
     end
+    if ($value$plusargs("rl_log=%s", rl_log_path)) open_rl_log();
   endfunction
 
   function int unsigned random_word();
@@ -754,7 +764,31 @@ class ctm_ate;
       end
       default: error($sformatf("unknown injection %s", kind));
     endcase
+    p.code = first_code(p.code, injection_code(kind));
     p.what = {p.what, " with ", kind, " error"};
+  endfunction
+
+  // ERROR code of one injection, by the fault that it gives an RLSHIFT
+  function bit [7:0] injection_code(string kind);
+    case (kind)
+      "len": return ErrHeader;
+      "crc", "desc", "rlflip", "typecrc": return ErrCrc;
+      "type": return ErrType;
+      "aux", "rlelen", "rllen": return ErrLength;
+      "rlword0", "rlop", "rlreserved", "rlliteral", "rldistance", "rlover", "rlextra", "rlshort",
+          "fit":
+      return ErrEncoding;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Code of two faults in one packet. A header error comes first, because the framer never frames
+  // such a packet, and then cut, CRC, type, length and encoding.
+  function bit [7:0] first_code(bit [7:0] first, bit [7:0] second);
+    bit [7:0] order[6];
+    order = '{ErrHeader, ErrCut, ErrCrc, ErrType, ErrLength, ErrEncoding};
+    foreach (order[i]) if (first == order[i] || second == order[i]) return order[i];
+    return 0;
   endfunction
 
   // Control word to corrupt: the one given, or one in the middle
@@ -771,5 +805,140 @@ class ctm_ate;
   function void rl_seal(ctm_packet p);
     p.words[0] = make_header(p.words[0][31:28], p.words[0][19:16], 16'(p.words.size() - 2));
     p.words[p.words.size()-1] = packet_crc(p.words, p.words.size() - 1);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // RLSHIFT log
+
+  // Open the log, taking a relative path from the build folder's test directory
+  function void open_rl_log();
+    if (rl_log_path.len() == 0 || rl_log_path[0] != "/") begin
+      string base;
+      base = ctm_env_getenv("CTM_BUILD");
+      if (base == "") base = {ctm_env_getenv("CTM_ROOT"), "/build"};
+      rl_log_path = {base, "/test/", rl_log_path};
+    end
+    rl_check = $test$plusargs("rl_check");
+    rl_log = $fopen(rl_log_path, "w");
+    if (rl_log == 0) begin
+      error({"cannot write the RLSHIFT log ", rl_log_path});
+      return;
+    end
+    $fdisplay(rl_log, "# RLSHIFT packets as sent by the ATE compiler");
+    $display("[ate] logging RLSHIFT packets to %s", rl_log_path);
+  endfunction
+
+  function void write_words(const ref bit [31:0] words[$]);
+    foreach (words[i]) begin
+      if (i > 0) $fwrite(rl_log, " ");
+      $fwrite(rl_log, "%08h", words[i]);
+    end
+  endfunction
+
+  // Log an RLSHIFT as sent, to its CRC word or to the first count words where a cut ends it. A
+  // good packet is followed by the plain SHIFT packet that it encodes, and a faulty one by the code
+  // that its faults call for and the words that the reference model's decoder passes on.
+  function void log_sent(ctm_packet p, int count = -1, string cut = "");
+    bit [31:0] sent[$];
+    bit [31:0] passed[$];
+    bit cut_short;
+    bit cleared;
+    bit [7:0] code;
+    if (rl_log == 0 || p.plain.size() == 0) return;
+    cut_short = count >= 0 && count < p.words.size();
+    if (!cut_short) count = p.words.size();
+    if (count == 0) return;
+    for (int i = 0; i < count; i++) sent.push_back(p.words[i]);
+
+    // Leave a packet that is no longer an RLSHIFT, or that a network reset clears, as a comment
+    cleared = cut_short && cut != "trst" && cut != "tp_reset" && cut != "disable";
+    if (sent[0][31:28] != PktRlshift || cleared) begin
+      $fwrite(rl_log, "# %s, not checked: ", p.what);
+      if (sent[0][31:28] != PktRlshift) $fwrite(rl_log, "type %0d\n# ", sent[0][31:28]);
+      else $fwrite(rl_log, "%s after %0d words\n# ", cut, count);
+      write_words(sent);
+      $fwrite(rl_log, "\n");
+      $fflush(rl_log);
+      return;
+    end
+
+    code = cut_short ? first_code(p.code, ErrCut) : p.code;
+    $fwrite(rl_log, "# %s\n", p.what);
+    write_words(sent);
+    if (cut_short) $fwrite(rl_log, " cut");
+    if (code == 0) begin
+      $fwrite(rl_log, " = ");
+      write_words(p.plain);
+    end else begin
+      $fwrite(rl_log, " = error %0d :", code);
+      model_passes(sent, !cut_short, passed);
+      if (passed.size() > 0) $fwrite(rl_log, " ");
+      write_words(passed);
+    end
+    $fwrite(rl_log, "\n");
+    $fflush(rl_log);
+    rl_logged++;
+  endfunction
+
+  // Words that the reference model's decoder passes to the endpoints. The framer drops a header
+  // whose check fails, and the sequencer one that breaks the length rule.
+  function void model_passes(const ref bit [31:0] sent[$], input bit complete,
+                             ref bit [31:0] passed[$]);
+    ctm_rl_decoder decoder;
+    bit [31:0] payload[$];
+    int groups;
+    int length;
+    int last;
+    passed.delete();
+    groups = sent[0][19:16];
+    length = sent[0][15:0];
+    if (make_header(sent[0][31:28], sent[0][19:16], sent[0][15:0]) != sent[0]) return;
+    if (groups < 1 || groups > 8 || length < 1 + 2 * groups) return;
+    last = complete ? length : sent.size() - 1;
+    for (int i = 1; i <= last; i++) payload.push_back(sent[i]);
+    decoder = new();
+    decoder.expand(sent[0], payload, complete);
+    passed = decoder.out;
+  endfunction
+
+  // Close the log and, with +rl_check, run the run-length checker on it
+  function void close_rl_log();
+    string report;
+    string text;
+    string closing;
+    int status;
+    int fd;
+    if (rl_log == 0) return;
+    $fclose(rl_log);
+    rl_log = 0;
+    $display("[ate] %0d RLSHIFT packets logged to %s", rl_logged, rl_log_path);
+    if (!rl_check) return;
+    if (rl_logged == 0) begin
+      error("no RLSHIFT packet logged for the run-length checker");
+      return;
+    end
+    report = {rl_log_path, ".check"};
+    $display("[ate] running the run-length checker on the log");
+    status = $system({"python3 ", ctm_env_getenv("CTM_ROOT"), "/dv/tools/ctm_rl_check.py ",
+                      rl_log_path, " >", report, " 2>&1"});
+
+    // Show what the checker printed and keep its closing line
+    closing = "";
+    fd = $fopen(report, "r");
+    if (fd != 0) begin
+      while ($fgets(text, fd)) begin
+        if (text.len() > 0 && text[text.len()-1] == "\n") text = text.substr(0, text.len() - 2);
+        $display("[ate] rl_check: %s", text);
+        if (text.len() > 7 && text.substr(text.len() - 7, text.len() - 1) == " failed") begin
+          closing = text;
+        end
+      end
+      $fclose(fd);
+    end
+    if (closing == "") closing = "no closing line";
+    if (status != 0 || closing.substr(closing.len() - 9, closing.len() - 1) != " 0 failed") begin
+      error($sformatf("run-length checker on %s: exit status %0d, %s", rl_log_path, status,
+                      closing));
+    end
   endfunction
 endclass

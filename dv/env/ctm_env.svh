@@ -1741,12 +1741,14 @@ class ctm_env;
         int count;
         count = cut_words > 0 ? cut_words : p.words.size() / 2;
         count -= misalignment(count);
+        ate.log_sent(p, count, cut);
         queue_words(p.words, count);
         drain();
         #1us;
         link_event(cut);
         return;
       end
+      ate.log_sent(p);
       if (pause != "" && n == pause_at) begin
         int count;
         bit [31:0] rest[$];
@@ -1854,6 +1856,7 @@ class ctm_env;
     int errors;
     errors = ctm_env_error_count();
     check(errors == 0, $sformatf("%0d assertion or $error messages during the run", errors));
+    ate.close_rl_log();
     foreach (ate.errors[i]) check(0, {"pattern program: ", ate.errors[i]});
     if (ate.plain_words > 0) begin
       say($sformatf("run-length coding: SHIFT packets of %0d words sent in %0d words", ate.plain_words,
