@@ -1058,6 +1058,10 @@ Testbenches
        with encoding, two encoding faults) and each bit of word 0 flipped under a failing CRC
        (code 2). Each ERROR is checked with its data word, the scan pulse counts show the words
        that reached the endpoints, and a clean pattern follows
+   * - ``tb_top_rlshift_log``
+     - as ``tb_top_rlshift``
+     - the simulator of ``tb_top_rlshift`` on ``rlshift.tam`` with the RLSHIFT log, which the
+       run-length checker then checks (`Packets from the ATE compiler`_)
    * - ``tb_top_rlshift_resets``
      - as ``tb_top_rlshift``
      - the simulator of ``tb_top_rlshift`` on ``rlshift_resets.tam``: the tester clock paused
@@ -1094,7 +1098,7 @@ A test folder holds either a module of its own name that sets the parameters of 
 ``ctm_tb_top_mem``, or a file ``build`` that names the folder whose simulator it runs, with its
 program given in ``args``. ``tb_top_errors``, ``tb_top_egress_reset``, ``tb_top_held_reset``,
 ``tb_top_unload_pause`` and the six ``tb_top_sign_*`` folders run the
-simulator of ``tb_top_resets``, ``tb_top_rlshift_errors``, ``tb_top_rlshift_resets`` and
+simulator of ``tb_top_resets``, ``tb_top_rlshift_errors``, ``tb_top_rlshift_log``, ``tb_top_rlshift_resets`` and
 ``tb_top_rlshift_stop`` run that of ``tb_top_rlshift``, ``tb_mem_rlshift_errors`` runs that of ``tb_mem_rlshift``, ``tb_top_wrap_order`` and ``tb_top_lifo`` run that of
 ``tb_top_wrap``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3``, ``tb_top_hunt_signature`` and
 ``tb_top_hunt_reset_cut`` run that of ``tb_top_hunt``, ``tb_mem_errors``, ``tb_mem_sign``,
@@ -1853,8 +1857,104 @@ the random packets.
 
 Where the specification leaves a choice, the checker sends no word to the endpoints for a packet
 cut before word 0 whose header already fails the length rule, as the fault table gives for that
-header. The testbench environment documents no log of the words that it sends, so the checker has
-not been run on packets from the ATE compiler.
+header.
+
+Packets from the ATE compiler
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``+rl_log=FILE`` the ATE compiler writes every RLSHIFT that the environment sends to FILE, one
+line each in the checker's format below a comment that names the packet. A relative FILE is placed
+under ``build/test/`` (``$CTM_BUILD/test/`` when that is set). The words before the ``=`` are the
+packet as it went to the tester port, after any injection, from the header to the CRC word or to
+the last word sent before a cut. What follows the ``=`` is the compiler's claim, which the checker
+then tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - packet
+     - logged as
+   * - sent whole, no injection
+     - the plain SHIFT packet that the compiler encoded
+   * - sent whole with an injection, or cut short by TRST, a tester reset or a TAM disable
+     - ``error C : WORDS``. C is the first code, in the order header, cut, CRC, type, length and
+       encoding, that the injections of `Run-length coding`_ and the cut call for. A header error
+       comes first because the framer never frames such a packet. WORDS are the words that the
+       reference model's decoder passes to the endpoints, none when the header check fails or the
+       header breaks the length rule
+   * - its type changed by ``type`` or ``typecrc``, or cut short by a network reset or NET_SRST
+     - a comment with the words sent, not checked, because the packet is no longer an RLSHIFT or
+       the reset clears the decoder and sends no ERROR
+
+A plain SHIFT packet sent under ``rlshift on`` is not logged. With ``+rl_check`` as well, the ATE
+closes the log when the test ends, runs the checker on it through ``$system``, prints the
+checker's output and keeps it in ``FILE.check``. The test counts one failed check when the checker
+does not close with ``0 failed``, when it cannot run, or when no RLSHIFT was logged. The codes come
+from the injection table, not from a decoder, so a good line tests the compiler's encoder and an
+error line tests the reference model's decoder, each against the checker.
+
+``tb_top_rlshift_log`` runs the simulator of ``tb_top_rlshift`` on ``rlshift.tam`` with
+``+rl_log=tb_top_rlshift_log/rl_log.txt +rl_check``, so ``make test`` checks every RLSHIFT of that
+program. It adds one run of about 5 s of CPU time and no build. To check the log of another test,
+run it like this:
+
+.. code-block:: sh
+
+   TEST_ARGS="+rl_log=tb_top_hunt/rl_log.txt +rl_check" scripts/run_test.sh tb_top_hunt
+
+The runs below were made with ``scripts/run_test.sh``, ``CTM_COVERAGE=0`` and the seed given, on
+commit 19c5bac with the log added. The first column is the checker's closing line and the second
+that of the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - RLSHIFT packets checked
+     - checker
+     - test
+   * - ``tb_top_rlshift``, seed 1
+     - 23, all good
+     - 23 passed, 0 failed
+     - 334 passed, 0 failed
+   * - ``tb_top_rlshift_log``, seed 1
+     - 23, all good
+     - 23 passed, 0 failed
+     - 334 passed, 0 failed
+   * - ``tb_top_rlshift_errors``, seed 1
+     - 75 (22 good, codes 1, 2, 3 and 6), and the ``type`` packet left as a comment
+     - 75 passed, 0 failed
+     - 494 passed, 0 failed
+   * - ``tb_top_rlshift_resets``, seed 1
+     - 20 (15 good, 4 cuts with code 5, 1 with code 2)
+     - 20 passed, 0 failed
+     - 303 passed, 0 failed
+   * - ``tb_top_hunt``, seeds 1 to 10
+     - 162 (7 with code 2, 6 cuts with code 5, 3 with code 6), and 7 packets cut by a network
+       reset or NET_SRST left as comments
+     - 0 failed on every seed
+     - 0 failed on every seed
+   * - ``tb_top_hunt_weighted``, seeds 1 to 3
+     - 73
+     - 0 failed on every seed
+     - 0 failed on seeds 1 and 2, ``2063 passed, 16 failed`` on seed 3
+   * - ``tb_top_hunt_signature`` (seed 4 from its arguments)
+     - 16
+     - 16 passed, 0 failed
+     - 1973 passed, 0 failed
+
+No packet was judged differently by the checker and the log. Seed 3 of ``tb_top_hunt_weighted``
+fails in the same way without the log and with ``+run_length=0``, so its failures do not come from
+the log or from an RLSHIFT. Its first failure is the empty final WRAP_DATA of a WRAP that holds
+only an UPDATE of the WIR of endpoint 6, sent in whole about 1 us before a TRST, which never
+arrives. The memory-fed tests were not run with the log.
+
+Each disagreement between the log and the checker fails the test. To show that, a copy of the
+checker that reads the history one place too near for distances above 1 failed 6 of the 23 lines
+of ``rlshift.tam`` and the test closed with ``334 passed, 1 failed``. With ``CTM_ROOT`` pointing to
+a folder without the program, nothing was logged and the test closed with ``51 passed, 2 failed``.
+One word of a plain SHIFT packet, one code and one endpoint word changed by hand in copies of the
+``rlshift_errors.tam`` log each failed exactly that line.
 
 Cover points
 ------------
