@@ -107,9 +107,14 @@ Weaknesses
        spans two lines, which ``scripts/draw_mutants.sh`` does not read as one statement, so it has
        no row.
    * - run-length checker inputs
-     - ``dv/tools/ctm_rl_check.py`` checks the worked example, 32 variants of it and its own random
-       packets. The test environment keeps no log of the words that it sends, so the checker has not
-       been run on packets from the ATE compiler or compared with the decoder.
+     - ``tb_top_rlshift_log`` checks the RLSHIFT log of ``rlshift.tam`` in ``make test``, and the
+       logs of ``tb_top_rlshift_errors``, ``tb_top_rlshift_resets`` and the hunt were checked by
+       hand (Verification, Packets from the ATE compiler). The code of a faulty packet comes from
+       the compiler's table of injections and its endpoint words from the reference model's
+       decoder, so the checker meets the RTL decoder only through what the tests check at the
+       ports. RLSHIFT packets cut by a network reset or NET_SRST, and those whose type an injection
+       changed, are logged as comments and not checked. The memory-fed tests were not run with the
+       log.
    * - decoder bypass
      - outside an RLSHIFT, a beat that finds the decoder's buffer empty passes to the sequencer in
        the cycle that it arrives, so there is one combinational path from the framer's output
