@@ -104,9 +104,24 @@ module tb_top_hunt;
     if (sweep) begin
       traffic.reset_sweep(sweep_from, sweep_to);
       cuts = 0;
-      foreach (reset_cuts[e]) cuts += reset_cuts[e];
+      foreach (reset_cuts[e]) begin
+        if (reset_cuts[e] != 0) begin
+          env.say(
+              $sformatf(
+              "endpoint %0d: %0d capture requests cut off after a network reset", e, reset_cuts[e]
+              ));
+        end
+        cuts += reset_cuts[e];
+      end
       env.say($sformatf("capture requests cut off after a network reset: %0d", cuts));
       env.check(cuts != 0, "no capture request was cut off after a network reset");
+
+      // Expect a cut at every long tile, whose window sits on its own last shift pulse
+      for (int e = 0; e < NumEp; e++) begin
+        if (Lengths[e] < LongLength) continue;
+        env.check(reset_cuts[e] != 0, $sformatf("no capture request of endpoint %0d was cut off", e
+                  ));
+      end
     end else begin
       traffic.run(steps);
     end

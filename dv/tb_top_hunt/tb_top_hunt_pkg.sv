@@ -251,9 +251,18 @@ package tb_top_hunt_pkg;
   // Chain length from which a load of fill only holds a REPEAT of 100 words or more
   localparam int LongLength = 100;
 
+  // Start of the reset sweep's window before a long tile's last shift pulse, in ns
+  localparam int LastPulseLead = 30;
+
   // Run-length faults of the ATE compiler that keep the CRC good
   localparam string RlFaults[7] = '{
-      "rlword0", "rlop", "rlreserved", "rlliteral", "rldistance", "rlover", "rlshort"
+      "rlword0",
+      "rlop",
+      "rlreserved",
+      "rlliteral",
+      "rldistance",
+      "rlover",
+      "rlshort"
   };
 
   // Draws program lines from a seed and runs them through the environment, so that the ATE
@@ -404,13 +413,25 @@ package tb_top_hunt_pkg;
       if (sparse && pattern_number >= 0) text = with_pattern(text, pattern_number + 8);
 
       // Fault one packet of those sent now
-      if (!contains(text, "inject=") && !contains(text, "pause=") && !contains(text, "cut=") &&
-          rl_rng.chance(knobs.rl_error)) begin
+      if (!contains(
+              text, "inject="
+          ) && !contains(
+              text, "pause="
+          ) && !contains(
+              text, "cut="
+          ) && rl_rng.chance(
+              knobs.rl_error
+          )) begin
         sent = option_value(text, "hold=", option_value(text, "packets=", 1));
         faulty = 1 + rl_rng.below(sent);
-        text = {text, " inject=", RlFaults[rl_rng.below($size(RlFaults))], $sformatf("@%0d", faulty)};
-        count(either(faulty == 1, "RLSHIFT fault on the first packet of its line",
-                     "RLSHIFT fault on a later packet of its line"));
+        text = {
+          text, " inject=", RlFaults[rl_rng.below($size(RlFaults))], $sformatf("@%0d", faulty)
+        };
+        count(either(
+              faulty == 1,
+              "RLSHIFT fault on the first packet of its line",
+              "RLSHIFT fault on a later packet of its line"
+              ));
       end
 
       // Split the long groups off a fill line
@@ -447,8 +468,11 @@ package tb_top_hunt_pkg;
       end
       line("rlshift off");
       if (sparse) line("masks random; padding random");
-      count({"shift line in RLSHIFT packets", either(sparse, ", sparse", ""),
-             either(fill, ", fill", "")});
+      count({
+            "shift line in RLSHIFT packets",
+            either(sparse, ", sparse", ""),
+            either(fill, ", fill", "")
+            });
       if (contains(text, "inject=rl")) count("RLSHIFT encoding or length fault");
     endtask
 
@@ -476,8 +500,11 @@ package tb_top_hunt_pkg;
         if (text.substr(i, i + 8) == "pat=atpg_") at = i + 9;
       end
       if (at < 0) return text;
-      return {text.substr(0, at - 1), $sformatf("%04d", pattern_number),
-              text.substr(at + 4, text.len() - 1)};
+      return {
+        text.substr(0, at - 1),
+        $sformatf("%04d", pattern_number),
+        text.substr(at + 4, text.len() - 1)
+      };
     endfunction
 
     function bit contains(string text, string part);
@@ -1316,40 +1343,101 @@ package tb_top_hunt_pkg;
 
     // A LAUNCH of every group at divider 4 with a network reset after it, the reset moved in steps
     // of 2 ns from one round to the next, so that in some rounds a capture request rises in the
-    // first core cycle after the reset and is then cut off
+    // first core cycle after the reset and is then cut off. The long tiles would hold the LAUNCH
+    // back past a window placed from the LAUNCH line, so each of them is swept in rounds of its
+    // own, with the window placed on its own last shift pulse.
     task reset_sweep(int first_ns, int last_ns);
-      string names;
-      string members;
       line("ir TAM_EN");
       line("sync");
-      for (int wait_ns = first_ns; wait_ns <= last_ns; wait_ns += 2) begin
-        names = "";
-        for (int k = 0; k < shape_count; k++) begin
-          int e;
-          e = shape_eps[k][0];
-
-          // Leave out the long chains, whose shift data would hold the LAUNCH back past the sweep
-          if (env.cfg.lengths[e] >= LongLength) continue;
-          members = ep_list(shape_eps[k]);
-          line($sformatf(
-               "group g%0d ep=%s chans=%0d len=%0d div=4 cmp=on",
-               k,
-               members,
-               env.cfg.chains[e],
-               env.cfg.lengths[e]
-               ));
-          names = {names, either(names == "", "", ","), $sformatf("g%0d", k)};
+      for (int wait_ns = first_ns; wait_ns <= last_ns; wait_ns += 2) short_round(wait_ns);
+      for (int e = 0; e < num_ep; e++) begin
+        if (env.cfg.lengths[e] < LongLength) continue;
+        for (int wait_ns = first_ns; wait_ns <= last_ns; wait_ns += 2) begin
+          long_round(e, wait_ns - first_ns - LastPulseLead);
         end
-        line("wait idle");
-        line($sformatf("shift %s pat=atpg_0000", names));
-        line($sformatf("launch %s pulses=2", names));
-        line($sformatf("wait ns=%0d", wait_ns));
-        line("event net_reset");
-        line("sync");
-        line("settle");
       end
       line("status fails");
       line("wait idle");
+    endtask
+
+    // Define the groups of a sweep round. The long tiles are left out, except the target where it
+    // is one of them.
+    task sweep_groups(int target, output string names);
+      int members[$];
+      string list;
+      names = "";
+      for (int k = 0; k < shape_count; k++) begin
+        int e;
+        e = shape_eps[k][0];
+        members = shape_eps[k];
+        if (env.cfg.lengths[e] >= LongLength) begin
+          if (!(target inside {shape_eps[k]})) continue;
+          members = '{target};
+        end
+        list = ep_list(members);
+        line($sformatf(
+             "group g%0d ep=%s chans=%0d len=%0d div=4 cmp=on",
+             k,
+             list,
+             env.cfg.chains[e],
+             env.cfg.lengths[e]
+             ));
+        names = {names, either(names == "", "", ","), $sformatf("g%0d", k)};
+      end
+    endtask
+
+    // Reset the network a fixed time after the LAUNCH line
+    task short_round(int wait_ns);
+      string names;
+      sweep_groups(-1, names);
+      line("wait idle");
+      line($sformatf("shift %s pat=atpg_0000", names));
+      line($sformatf("launch %s pulses=2", names));
+      line($sformatf("wait ns=%0d", wait_ns));
+      line("event net_reset");
+      line("sync");
+      line("settle");
+    endtask
+
+    // Reset the network offset_ns after the target's last shift pulse of the pattern, a negative
+    // offset falling inside its shift. The target shifts alone among the long tiles, so that its
+    // last pulses come at its own shift period and the last one can be foreseen from an earlier
+    // one.
+    task long_round(int target, int offset_ns);
+      string names;
+      real period_ns;
+      int lead_pulses;
+      int unsigned goal;
+      string side;
+      sweep_groups(target, names);
+      line("wait idle");
+      period_ns = 4 * env.cfg.core_period_ns[target];
+      lead_pulses = int'($ceil(LastPulseLead / period_ns));
+      goal = env.vif.shift_pulses[target] + env.cfg.lengths[target] - lead_pulses;
+      if (offset_ns < 0) side = $sformatf("%0d ns before", -offset_ns);
+      else side = $sformatf("%0d ns after", offset_ns);
+      env.say($sformatf("tile %0d: network reset %s its last shift pulse", target, side));
+      line($sformatf("shift %s pat=atpg_0000", names));
+      line($sformatf("launch %s pulses=2", names));
+
+      // Place the reset from a pulse shortly before the last one
+      env.drain();
+      env.check(env.vif.shift_pulses[target] < goal, $sformatf(
+                "tile %0d reached its last %0d shift pulses before the LAUNCH was sent",
+                target,
+                lead_pulses
+                ));
+      wait (env.vif.shift_pulses[target] >= goal);
+      #((lead_pulses * period_ns + offset_ns) * 1ns);
+
+      // Reset at once, because the event command waits 500 ns after the last word sent
+      snapshot();
+      env.say("> event net_reset");
+      env.link_event("net_reset");
+      sample_line("event net_reset");
+      settle_checks();
+      line("sync");
+      line("settle");
     endtask
 
     task run(int steps);
