@@ -1034,11 +1034,14 @@ Testbenches
        masked bits in four in five programs
    * - ``tb_top_hunt_reset_cut``
      - as ``tb_top_hunt``
-     - ``tb_top_hunt`` with ``+reset_sweep`` on the clocks of seed 1: 46 rounds of a pattern in every
-       group at divider 4 but the 9 x 200 tiles, whose shift data would hold the LAUNCH back past the
-       sweep, its LAUNCH and a network reset, moved by 2 ns from round to round. At
-       least one capture request must rise in the first core cycle after a reset and be cut off,
-       which the clock controller model must accept
+     - ``tb_top_hunt`` with ``+reset_sweep`` on the clocks of seed 1. The first 46 rounds load a
+       pattern into every group but the 9 x 200 tiles at divider 4, send its LAUNCH and reset the
+       network a fixed time after the LAUNCH line, moved by 2 ns from round to round. Then each
+       9 x 200 tile gets 46 rounds of its own, with the same groups and that tile alone in a group,
+       and the reset is placed from 30 ns before to 60 ns after the tile's last shift pulse in
+       steps of 2 ns. At least one capture request must rise in the first core cycle after a reset
+       and be cut off, at each 9 x 200 tile among others, which the clock controller model must
+       accept
    * - ``tb_top_rlshift``
      - 2 x 3, chains of 4 x 320 and 2 x 321
      - ``rlshift.tam``, every SHIFT packet sent as an RLSHIFT: four groups in compare mode and mode
@@ -1246,7 +1249,8 @@ a seed gives the same program with or without them.
      - off
      - the reset sweep of ``tb_top_hunt_reset_cut`` in place of the drawn program, with
        ``wait ns=N`` between the LAUNCH and ``event net_reset`` and N from ``+sweep_from=N`` to
-       ``+sweep_to=N`` (180 to 270)
+       ``+sweep_to=N`` (180 to 270). The rounds of each tile with chains of 100 cells or more take
+       as many steps, starting 30 ns before its last shift pulse
 
 Every signature choice is drawn from a second generator, so the groups, patterns and events of a
 seed are those of the compare-mode program, with some groups in a signature mode and SIGN packets
@@ -1308,6 +1312,40 @@ failure, as the table gives. ``make hunt`` and coverage builds were not run.
    * - ``tb_top_hunt_reset_cut``
      - 774 passed, 0 failed (9 capture requests cut off)
      - 0
+
+The reset sweep with rounds of its own for each 9 x 200 tile was run with
+``scripts/run_test.sh tb_top_hunt_reset_cut`` on seed 1, first with ``CTM_COVERAGE=0`` and then
+with coverage, and closed with ``2800 passed, 0 failed`` both times, against 774 checks without
+those tiles and 1050 with the earlier 9 x 12 tiles. It cut off 15 capture requests: 9 at endpoint 1,
+2 at endpoint 4 and 4 at endpoint 5. The run takes 100 s of wall time with coverage (84 s without),
+where it took about 21 s. On the same coverage build ``tb_top_hunt``, ``tb_top_hunt_weighted``,
+``tb_top_hunt_signature`` and ``tb_top_hunt_seed3`` closed with the lines of the table above.
+
+Where the resets fell was measured once, without coverage, on a copy of the testbench that logged
+scan enable, capture request, acknowledge and pulse count of every tile. That logging is not part of
+the testbench. Each reset of a 9 x 200 tile round fell within 0.1 ns of its place. The table gives
+the phase of the tile at each of its 46 resets. In the first 46 rounds only endpoint 1 was reset
+inside its shift or handshake (16 and 26 times), and every other tile only after its capture
+handshake had completed, as with the 9 x 12 tiles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - endpoint
+     - in the shift
+     - after the last pulse, before the request
+     - in the capture handshake
+     - after the handshake
+   * - 4 (1.667 ns)
+     - 16
+     - 1
+     - 11
+     - 18
+   * - 5 (3.333 ns)
+     - 17
+     - 2
+     - 21
+     - 6
 
 ``make hunt`` runs ``tb_top_hunt`` outside CI on seeds 1 to 200 in its default configuration and
 in those of ``tb_top_hunt_weighted`` and ``tb_top_hunt_signature``, 600 runs in all, with any
