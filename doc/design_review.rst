@@ -18,7 +18,8 @@ requirements, the plan and the interface specification of the block as built, an
 proof. Row 69 comes from a top-level test that failed on the run-length branch. Rows 70 to 73 come
 from an independent checker of the run-length rules, written from the interface specification
 alone during the sign-off of run-length decompression, and row 74 from a reading of the decoder
-RTL against the specification in the same sign-off.
+RTL against the specification in the same sign-off. Row 75 comes from a change to the hunt's
+tiles in the same work.
 The last column names the test or run that was written to cover the case.
 
 .. list-table::
@@ -742,3 +743,11 @@ The last column names the test or run that was written to cover the case.
      - The interface specification (Performance) counts the added cycle from the later of the
        acceptance and the departure of the beat ahead. The RTL is not changed.
      - ``tb_rl_decode`` (plain packet behind a REPEAT, closing beat around a REPEAT)
+   * - 75
+     - Lengthening the hunt's 9-chain tiles from 12 to 200 cells holds the LAUNCH back past the
+       fixed reset window of the hunt's reset sweep, so the sweep left those tiles out and fell from
+       1050 checks to 774.
+     - minor
+     - Each 9 x 200 tile is swept in 46 rounds of its own, with the reset placed from 30 ns before
+       to 60 ns after its own last shift pulse, and a cut-off capture request is expected at each.
+     - ``tb_top_hunt_reset_cut`` (2800 passed on seed 1)

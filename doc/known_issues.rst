@@ -86,10 +86,11 @@ Weaknesses
        and some seeds have none. An encoding fault can fall on any packet that a line asks for, but
        not on a packet that the compiler adds for a group riding along.
    * - reset sweep of the hunt
-     - the hunt's 9-chain tiles grew from 12 to 200 cells for long REPEATs, and their shift data
-       then held the LAUNCH back past the sweep window of ``tb_top_hunt_reset_cut``. The sweep now
-       leaves those tiles out, so it closes with 774 checks where it had 1050, and each remaining
-       tile is hit by fewer resets.
+     - the fixed-time rounds of ``tb_top_hunt_reset_cut`` reach a tile's shift, LAUNCH and capture
+       handshake only at endpoint 1, the slowest short tile on seed 1, and reset the other short
+       tiles after their handshake has completed. Each 9 x 200 tile gets 46 rounds of its own with
+       the reset placed on its own last shift pulse, and the other 9 x 200 tile is left out of
+       them, so the pair is not swept as a broadcast group. The sweep takes 100 s with coverage.
    * - run-length decoder proof
      - the ``rl_decode`` proof is bounded at 10 cycles with a history of 4 words and a 3-bit count.
        With 4 words the history has one candidate group, so the second-stage select and the
