@@ -312,27 +312,26 @@ decoder to ``ModePass`` with an empty buffer. The history and the candidates hav
 REPEAT reads only entries written in its own packet, because the distance is checked against the
 fill count.
 
-.. list-table:: Decoder synthesized alone (``make synth-time-rl_decode``), slow corner
+.. list-table:: Decoder synthesized alone (``make synth-time-rl_decode``)
    :header-rows: 1
 
    * - figure
      - value
    * - cells
-     - 7,195
+     - 7,384
    * - flops
      - 1,358, of which 66 have a reset
-   * - worst setup slack
-     - +608.7 ps, from the buffer level to ``out_o``, against the 20 % output delay
-   * - worst setup slack between flops
-     - +830.3 ps
+   * - worst setup slack, slow corner
+     - +592.6 ps, from the buffer level to ``out_o``, against the 20 % output delay
+   * - worst setup slack between flops, slow corner
+     - +861.3 ps
    * - worst hold slack between flops
-     - +84.0 ps (+38.8 ps at the fast corner)
+     - +83.9 ps at the slow corner, +38.8 ps at the fast corner
 
 The closing beat of a failed packet is selected from the buffer entries by constant indices. An
 indexed read at the found position makes Yosys infer the buffer as a memory whose read address
 depends on its own read data, and the conversion for the proof then stops with a logic loop,
-although the netlist has none. The synthesis figures above come from the indexed read and have
-not been taken again with this select.
+although the netlist has none.
 
 The decoder is also a unit of ``make pnr`` (``rl_decode``), which has not been run for it.
 
