@@ -316,6 +316,17 @@ class ctm_env;
     repeat (2) @(posedge vif.tp_clk);
   endtask
 
+  // Wait until the framer has taken every presented word. A cut drops the words that the tester
+  // port still holds, and the model has already taken them in, so an event placed behind a packet
+  // must wait for them while the fabric holds the stream back.
+  task settle_ingress();
+    realtime limit;
+    if (!ingress_probed) return;
+    limit = $realtime + 200us;
+    while (ingress_holding && $realtime < limit) @(posedge vif.net_clk);
+    if (ingress_holding) check(0, "the framer took every presented word before the event");
+  endtask
+
   // -----------------------------------------------------------------------------------------------
   // Tester output and scoreboard
 
@@ -1488,6 +1499,7 @@ class ctm_env;
         end else begin
           drain();
           #500ns;
+          settle_ingress();
           link_event(tokens[1]);
         end
       end
@@ -1840,6 +1852,7 @@ class ctm_env;
           return;
         end
         #1us;
+        settle_ingress();
         link_event(cut);
         return;
       end

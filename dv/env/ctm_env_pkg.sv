@@ -49,6 +49,16 @@ package ctm_env_pkg;
     end
   endfunction
 
+  // Whether the tester port holds words that the framer has not yet taken, set by
+  // ctm_tb_ingress_probe at every network clock of the pin-fed build
+  bit ingress_probed;
+  bit ingress_holding;
+
+  function automatic void ingress_probe_state(bit holding);
+    ingress_probed  = 1;
+    ingress_holding = holding;
+  endfunction
+
   // Scan pulses that the model orders ahead of each run of WRCK pulses, for the order monitor. A
   // hold stops the check while the model cannot tell which WRAP packets reach the pins.
   int unsigned wrap_scan_before[MaxEp][$];

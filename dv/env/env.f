@@ -12,5 +12,6 @@ ${CTM_ROOT}/dv/env/ctm_tb_wrapped_core.sv
 ${CTM_ROOT}/dv/env/ctm_wrap_order_monitor.sv
 ${CTM_ROOT}/dv/env/ctm_tb_endpoints.sv
 ${CTM_ROOT}/dv/env/ctm_tb_rl_probe.sv
+${CTM_ROOT}/dv/env/ctm_tb_ingress_probe.sv
 ${CTM_ROOT}/dv/env/ctm_tb_harness.sv
 ${CTM_ROOT}/dv/env/ctm_tb_top.sv
