@@ -985,6 +985,19 @@ Testbenches
      - ``tb_top_wrap`` with ``wrap_order.tam``: a WRAP right behind the last SHIFT packet of a
        pattern on the tiles at 200 MHz, with dividers 1 and 4, and on the wrapped cores in a pattern
        of both groups, each followed by its LAUNCH, with the order monitor checking the pins
+   * - ``tb_top_wrap_trst``
+     - 2 x 3, wrapped
+     - the simulator of ``tb_top_wrap`` with ``wrap_trst.tam``: ten slow patterns at divider 48
+       that fill the command queues, the fabric and the tester port, then a WRAP that loads the
+       WIR followed by TRST between packets, and six more patterns, a WBR load with UPDATE and a
+       tester reset. Each event is followed by SYNC and a read-back that must show the WRAP
+       executed. Before a link event placed between packets (``event``) or after k words of a
+       packet (``cut=``), the environment waits until ``ctm_tb_ingress_probe``, bound to
+       ``ctm_tp_ingress``, shows that the framer has taken every word presented, because a cut
+       drops the words that the tester port still holds and the model has already taken them in.
+       With the wait removed the test fails, as seed 3 of ``tb_top_hunt_weighted`` did. The
+       memory-fed build and the gate-level netlist have no ``ctm_tp_ingress``, so they keep the
+       fixed waits
    * - ``tb_top_targets``
      - 8 x 17
      - the targets at full size. Payload efficiency and stalls over a mixed pattern set with 128
