@@ -19,7 +19,7 @@ proof. Row 69 comes from a top-level test that failed on the run-length branch. 
 from an independent checker of the run-length rules, written from the interface specification
 alone during the sign-off of run-length decompression, and row 74 from a reading of the decoder
 RTL against the specification in the same sign-off. Row 75 comes from a change to the hunt's
-tiles in the same work.
+tiles in the same work, and row 76 from a hunt seed that failed after it.
 The last column names the test or run that was written to cover the case.
 
 .. list-table::
@@ -751,3 +751,13 @@ The last column names the test or run that was written to cover the case.
      - Each 9 x 200 tile is swept in 46 rounds of its own, with the reset placed from 30 ns before
        to 60 ns after its own last shift pulse, and a cut-off capture request is expected at each.
      - ``tb_top_hunt_reset_cut`` (2800 passed on seed 1)
+   * - 76
+     - A TRST placed 500 ns after a WRAP was presented fell while the WRAP still waited in the
+       tester port behind slow shift data. The port dropped it with the cut, as it must, and the
+       reference model still expected its answer, so the weighted hunt's seed 3 failed 16 checks.
+       The specification did not say that words the framer has not taken are dropped.
+     - minor
+     - The environment waits for the framer to take every presented word before a link event, and
+       the specification (Clocks and resets) states that such words are dropped and never answered.
+     - ``tb_top_wrap_trst`` (a WRAP behind backed-up shift data, then TRST, and a WBR update then a
+       tester reset), seed 3 of ``tb_top_hunt_weighted``

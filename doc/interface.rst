@@ -178,7 +178,9 @@ it is in reset. The table gives the effect of each reset asserted alone.
      - The TAP goes to Test-Logic-Reset, IR holds IDCODE and TAM_CTRL returns to zero, which
        disables the network and raises ``tp_stop_o``. The network sees ENABLE low within 5 network
        cycles of TRST falling, however short the TRST pulse. A packet that the framer has partly received
-       is aborted. Words already past the framer complete.
+       is aborted. Words already past the framer complete. Words that the tester port has accepted
+       and the framer has not yet taken are dropped with the cut and never answered, so a packet
+       counts as sent only once the framer has taken its CRC word.
    * - ``tp_rst_ni``
      - ``tp_stop_o`` and ``tp_out_valid_o`` are held in their idle states (stop high, valid low). A
        packet that is partly received is aborted and a link error is counted. A response that was

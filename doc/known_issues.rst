@@ -85,6 +85,10 @@ Weaknesses
        the fill lines of its 9 x 200 tiles, in signature mode or in compare mode after a fill load,
        and some seeds have none. An encoding fault can fall on any packet that a line asks for, but
        not on a packet that the compiler adds for a group riding along.
+   * - link events in the memory-fed build
+     - the test environment waits for the framer to take every presented word before a link event
+       only in the pin-fed build. The memory-fed environment keeps fixed waits before its events,
+       and no test checks whether the reader still holds words when they fall.
    * - reset sweep of the hunt
      - the fixed-time rounds of ``tb_top_hunt_reset_cut`` reach a tile's shift, LAUNCH and capture
        handshake only at endpoint 1, the slowest short tile on seed 1, and reset the other short

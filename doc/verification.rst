@@ -2057,10 +2057,10 @@ that of the test.
      - 1973 passed, 0 failed
 
 No packet was judged differently by the checker and the log. Seed 3 of ``tb_top_hunt_weighted``
-fails in the same way without the log and with ``+run_length=0``, so its failures do not come from
-the log or from an RLSHIFT. Its first failure is the empty final WRAP_DATA of a WRAP that holds
-only an UPDATE of the WIR of endpoint 6, sent in whole about 1 us before a TRST, which never
-arrives. The memory-fed tests were not run with the log.
+failed at that time, also without the log and with ``+run_length=0``, because its TRST fell while a
+WRAP was still in the tester port. The environment now waits for the framer to take every presented
+word before a link event, and the seed closes with ``2085 passed, 0 failed``. The memory-fed tests
+were not run with the log.
 
 Each disagreement between the log and the checker fails the test. To show that, a copy of the
 checker that reads the history one place too near for distances above 1 failed 6 of the 23 lines
