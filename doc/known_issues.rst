@@ -52,10 +52,6 @@ Features not built or not passing
 
 Every feature of the interface specification is built, signature compaction and run-length
 decompression included. The README's Release status gives the release and its sign-off runs.
-Run-length decompression (the RLSHIFT packet and ``ctm_rl_decode``) came after release 1.1.1 and
-has passed the checks of ``.ci/run`` only. ``make timing``, ``make synth``, ``make pnr`` with the
-decoder, ``make gate``, ``make targets-full`` with its run-length pass and ``make hunt`` with
-RLSHIFT packets have not been run on it, so it is in no release yet.
 
 Weaknesses
 ----------

@@ -333,7 +333,8 @@ indexed read at the found position makes Yosys infer the buffer as a memory whos
 depends on its own read data, and the conversion for the proof then stops with a logic loop,
 although the netlist has none.
 
-The decoder is also a unit of ``make pnr`` (``rl_decode``), which has not been run for it.
+The decoder is also a unit of ``make pnr`` (``rl_decode``). Its layout figures are in Verification
+(Sign-off runs, Release 1.2).
 
 Forward lane messages
 ---------------------

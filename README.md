@@ -160,11 +160,11 @@ The tests need Verilator 5, slang, Yosys with `read_slang`, zlib and Python 3 wi
 0.0.6, needs Python 3.12 or later, so `dv/requirements.txt` pins 0.0.5 for Python 3.11.
 
 `make pnr` lays out the layout configuration, eight endpoints on one branch (`NUM_BRANCHES = 1`,
-`HOPS = 8`), not the full block. At about 226,000 cells that configuration is past what the flow
+`HOPS = 8`), not the full block. At about 233,000 cells that configuration is past what the flow
 routes here, so each of its units is placed, routed and timed alone from the same `syn/config.mk`
 (`CTM_SIZE = layout`, with the unit in `CTM_UNIT`) and `syn/constraint.sdc`. The units are the
 endpoint, the sequencer, the fabric root, an ordinary and a last fabric hop, the tester port
-ingress and egress, the framer, the run-length decoder (not yet laid out), the egress, the
+ingress and egress, the framer, the run-length decoder, the egress, the
 broadcast root and the TAP, and the memory-fed host, whose read buffer is laid out on four ASAP7 `fakeregfile_128x64` macros. Every port has a
 maximum delay of 20 % of its own clock's period. Tester, JTAG and core ports have a hold window of
 83 ps against the ideal clock. The network inputs of a unit are timed from the clock arrival at one
