@@ -3659,7 +3659,19 @@ operator applies to the line that selects the length rule of type 14, and the ru
 What was run
 ------------
 
-``.ci/run`` passed from a clean clone with an empty HOME in 1547 s, on the release commit f6e90d6
+``.ci/run`` passed from a clean clone with an empty HOME in 1917 s on commit 37d1077, the code of
+release 1.2, beside ``make hunt`` and seeds 1 to 3 of ``make targets-full``. Its processes used
+11,956 s of user and 820 s of system CPU time on the 8 cores of this machine, 12,776 s in all,
+against the 14,400 s of CPU time that two cores give in the CI limit of 7,200 s. Its ``make test``
+built and ran every testbench with seed 1 and random initial state, and every one passed but the
+two listed in Known issues (Failing tests), which do not fail the run. ``make formal`` closed with
+``39 passed, 0 failed``, ``make mutants-ci`` with ``104 passed, 0 failed`` (96 killed, 6 proved
+equivalent, 2 waived), ``make misr-distance`` with ``242 passed, 0 failed`` and ``make coverage``
+with ``166 passed, 0 failed`` (99.4 % of 3,570 lines, 98.5 % of 1,424 branches, 95 of 95 cover
+points and 4 of 4 cover properties of ``ctm_rl_decode``). The closing lines of the tests below are
+those of this run. ``tb_top_targets`` took 1868 s of it, with its build.
+
+Before it, ``.ci/run`` passed from a clean clone with an empty HOME in 1547 s, on the release commit f6e90d6
 of release 1.1.1, beside the last half of ``make hunt``. Its processes used 8,812 s of user and
 667 s of system CPU time on the 8 cores of this machine, 9,479 s in all, against the 14,400 s of
 CPU time that two cores give in the CI limit of 7,200 s. Its ``make test`` built and ran every
@@ -3670,8 +3682,7 @@ with ``242 passed, 0 failed`` and ``make coverage`` with ``130 passed, 0 failed`
 lines, 98.6 % of 1,275 branches, 73 of 73 cover points).
 
 Before it, ``.ci/run`` of release 1.1 passed in 1360 s with 8,332 s of CPU time on commit 84bbdb8,
-whose code is that of 121d441, and the closing lines of the tests below are those of that run unless
-their own subsection gives a later one.
+whose code is that of 121d441.
 
 Before it, ``.ci/run`` passed in 1742 s with 13,453 s of CPU time on commit 066b29a, whose RTL is
 that of 121d441. That commit lacked ``tb_ep_sign_stall``, the later programs of
@@ -3696,11 +3707,13 @@ the test builds at ``-O1`` and built a separate simulator for ``tb_top_lifo``.
    * - ``tb_axi_rate_burst``
      - 1 passed, 0 failed
    * - ``tb_endpoint``
-     - 19983 passed, 0 failed
+     - 20339 passed, 0 failed
    * - ``tb_ep_core``
      - 64 passed, 0 failed
+   * - ``tb_ep_sign_reset``
+     - 494 passed, 0 failed
    * - ``tb_ep_sign_stall``
-     - 11 passed, 4 failed
+     - 15 passed, 0 failed
    * - ``tb_fabric``
      - 120 passed, 0 failed
    * - ``tb_fabric_ep``
@@ -3708,11 +3721,11 @@ the test builds at ``-O1`` and built a separate simulator for ``tb_top_lifo``.
    * - ``tb_framer``
      - 18 passed, 0 failed
    * - ``tb_mem_bcast``
-     - 778 passed, 0 failed
+     - 789 passed, 0 failed
    * - ``tb_mem_errors``
-     - 2531 passed, 0 failed
+     - 2535 passed, 0 failed
    * - ``tb_mem_host``
-     - 3000 passed, 0 failed
+     - 2999 passed, 0 failed
    * - ``tb_mem_host_macro``
      - 437 passed, 0 failed
    * - ``tb_mem_rate``
@@ -3721,18 +3734,26 @@ the test builds at ``-O1`` and built a separate simulator for ``tb_top_lifo``.
      - 1002 passed, 0 failed
    * - ``tb_mem_ring_rate``
      - 9850 passed, 0 failed
+   * - ``tb_mem_rlshift``
+     - 1793 passed, 0 failed
+   * - ``tb_mem_rlshift_errors``
+     - 3693 passed, 0 failed
    * - ``tb_mem_shift``
      - 437 passed, 0 failed
    * - ``tb_mem_sign``
-     - 773 passed, 0 failed
+     - 778 passed, 0 failed
    * - ``tb_mem_wrap``
-     - 1796 passed, 0 failed
+     - 1795 passed, 0 failed
    * - ``tb_misr``
      - 70 passed, 0 failed
    * - ``tb_regfile``
      - 9 passed, 0 failed
+   * - ``tb_rl_decode``
+     - 22 passed, 0 failed
+   * - ``tb_rl_figures``
+     - 26 passed, 0 failed
    * - ``tb_sequencer``
-     - 274343 passed, 0 failed
+     - 283305 passed, 0 failed
    * - ``tb_tap``
      - 53 passed, 0 failed
    * - ``tb_tap_resets``
@@ -3746,27 +3767,39 @@ the test builds at ``-O1`` and built a separate simulator for ``tb_top_lifo``.
    * - ``tb_top_held_reset``
      - 130 passed, 0 failed
    * - ``tb_top_hunt``
-     - 1752 passed, 0 failed
+     - 1679 passed, 0 failed
    * - ``tb_top_hunt_reset_cut``
-     - 1050 passed, 0 failed
+     - 2800 passed, 0 failed
    * - ``tb_top_hunt_seed3``
-     - 1790 passed, 0 failed
+     - 1812 passed, 0 failed
    * - ``tb_top_hunt_signature``
-     - 2039 passed, 0 failed
+     - 1973 passed, 0 failed
    * - ``tb_top_hunt_weighted``
-     - 2603 passed, 0 failed
+     - 2656 passed, 0 failed
    * - ``tb_top_lifo``
      - 143 passed, 0 failed
    * - ``tb_top_lifo_clock``
      - 823 passed, 0 failed
    * - ``tb_top_resets``
      - 469 passed, 0 failed
+   * - ``tb_top_rl_targets``
+     - 182 passed, 0 failed
+   * - ``tb_top_rlshift``
+     - 334 passed, 0 failed
+   * - ``tb_top_rlshift_errors``
+     - 494 passed, 0 failed
+   * - ``tb_top_rlshift_log``
+     - 334 passed, 0 failed
+   * - ``tb_top_rlshift_resets``
+     - 444 passed, 0 failed
+   * - ``tb_top_rlshift_stop``
+     - 151 passed, 0 failed
    * - ``tb_top_shift``
      - 241 passed, 0 failed
    * - ``tb_top_sign_bcast``
      - 383 passed, 0 failed
    * - ``tb_top_sign_meet``
-     - 2623 passed, 0 failed
+     - 2761 passed, 0 failed
    * - ``tb_top_sign_missed``
      - 509 passed, 0 failed
    * - ``tb_top_sign_queue``
@@ -3778,7 +3811,7 @@ the test builds at ``-O1`` and built a separate simulator for ``tb_top_lifo``.
    * - ``tb_top_sign_void``
      - 574 passed, 0 failed
    * - ``tb_top_smoke``
-     - 230 passed, 0 failed
+     - 238 passed, 0 failed
    * - ``tb_top_targets``
      - 2112 passed, 0 failed
    * - ``tb_top_unload_pause``
@@ -3789,12 +3822,12 @@ the test builds at ``-O1`` and built a separate simulator for ``tb_top_lifo``.
      - 517 passed, 0 failed
    * - ``tb_top_wrap_order``
      - 253 passed, 0 failed
+   * - ``tb_top_wrap_trst``
+     - 198 passed, 0 failed
    * - ``tb_tp_port``
      - 55 passed, 0 failed
    * - ``tb_wrapper``
      - 142 passed, 0 failed
-
-
 
 ``tb_mem_ring_rate`` measured 1.000 words per network cycle into the ring with the write response
 500 cycles after AW, against 0.999 at the shortest write latency, so the egress and not the writer
