@@ -412,6 +412,13 @@ class ctm_ref_model;
   function void cut();
     link_errors = saturate16(link_errors + 1);
     accepted_known = 0;
+
+    // A root answer still owed is built once the packets ahead of it have executed, so it may
+    // count this cut or not
+    foreach (root_q[i]) begin
+      if (root_q[i].kind == RspStatus) root_q[i].widen(0, 16, 16, 1);
+    end
+
     if (in_packet) begin
       if (packet[0][31:28] == PktShift && length_fits(packet[0])) begin
         shift_packet(0, 0);
