@@ -1509,6 +1509,13 @@ A domain-down answer has zeros in every field that the core side holds.
 The counts in words 0 to 2 saturate at their maximum. Word 4 lets you measure the payload
 efficiency of a program in the field.
 
+The root reads its counts when it builds the answer, after every packet ahead of the STATUS has
+executed. This can be well after the framer took the STATUS packet's CRC word, for example while the
+fabric holds the stream. The packet error count includes exactly the packets ahead of the STATUS.
+The link error, header error, lost response and overflow counts and word 4 can also include events
+that reach the block after that CRC word and before the answer is built, such as a cut by TRST or a
+tester reset.
+
 Where requests meet
 -------------------
 
