@@ -1099,6 +1099,11 @@ Testbenches
      - as ``tb_top_hunt``
      - ``tb_top_hunt`` on the program of seed 3 (``+seed=3 +run_length=0``), which cuts a SHIFT
        packet by a tester reset after its descriptors and before the first word of its groups
+   * - ``tb_top_hunt_weighted_seed190``
+     - as ``tb_top_hunt``
+     - ``tb_top_hunt_weighted`` on the program of seed 190, in which TRST cuts the link while a
+       root STATUS that the framer has taken waits behind slow endpoints, so the root answer counts
+       the cut
    * - ``tb_top_hunt_signature``
      - as ``tb_top_hunt``
      - ``tb_top_hunt`` on the program of seed 4 with heavy signature traffic: nine in ten groups
