@@ -19,7 +19,7 @@ proof. Row 69 comes from a top-level test that failed on the run-length branch. 
 from an independent checker of the run-length rules, written from the interface specification
 alone during the sign-off of run-length decompression, and row 74 from a reading of the decoder
 RTL against the specification in the same sign-off. Row 75 comes from a change to the hunt's
-tiles in the same work, and row 76 from a hunt seed that failed after it.
+tiles in the same work, and rows 76 and 77 from hunt seeds that failed after it.
 The last column names the test or run that was written to cover the case.
 
 .. list-table::
@@ -761,3 +761,13 @@ The last column names the test or run that was written to cover the case.
        the specification (Clocks and resets) states that such words are dropped and never answered.
      - ``tb_top_wrap_trst`` (a WRAP behind backed-up shift data, then TRST, and a WBR update then a
        tester reset), seed 3 of ``tb_top_hunt_weighted``
+   * - 77
+     - A root STATUS that the framer has taken waits behind held packets while TRST cuts the link,
+       and its answer counts the cut. The reference model froze the root's counts at the STATUS
+       packet's CRC word and expected one link error fewer, so the weighted hunt's seed 190 failed.
+       The specification did not say when the root reads its counts.
+     - minor
+     - The specification (Responses) states that the root reads its counts when it builds the
+       answer, and the model accepts a later cut counted or not until the answer arrives. The RTL
+       is not changed.
+     - ``tb_top_hunt_weighted_seed190``

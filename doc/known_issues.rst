@@ -81,6 +81,11 @@ Weaknesses
        the fill lines of its 9 x 200 tiles, in signature mode or in compare mode after a fill load,
        and some seeds have none. An encoding fault can fall on any packet that a line asks for, but
        not on a packet that the compiler adds for a group riding along.
+   * - root counts in an owed status answer
+     - after a cut the scoreboard accepts the root's link error count with or without that cut until
+       the answer arrives, slightly past the moment the answer is built, and after a header error it
+       ignores the header error count of every owed root answer. It has no such allowance for the
+       lost response and overflow counts, which no test moves while an answer is owed.
    * - link events in the memory-fed build
      - the test environment waits for the framer to take every presented word before a link event
        only in the pin-fed build. The memory-fed environment keeps fixed waits before its events,
