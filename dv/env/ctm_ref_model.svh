@@ -103,6 +103,10 @@ class ctm_ep_model;
   int marker_answers;
   bit noise;
 
+  // A pattern start of the SHIFT packet that a network reset cut, which may not have left the
+  // fabric or the queue before the reset
+  bit start_cut;
+
   // Last causes of a cleared chain-valid and of a down domain, for the cover points
   string invalid_cause;
   string down_cause;
@@ -287,6 +291,7 @@ class ctm_ref_model;
   bit in_packet;
   bit [31:0] packet[$];
   int expected_words;
+  bit reset_cut;
 
   // Predicted responses, per source
   ctm_exp root_q[$];
@@ -1501,6 +1506,7 @@ class ctm_ref_model;
     bit void_set;
     s = ep[e];
     if (start) begin
+      s.start_cut = reset_cut;
       hold_marker(s);
       if (s.is_open()) begin
         note($sformatf("endpoint %0d started a pattern while one was open", e));
@@ -1664,16 +1670,28 @@ class ctm_ref_model;
   // Resets and domains
 
   function void net_reset();
-    // Words of a cut SHIFT packet that were presented before the reset reached the endpoints
+    // Slice the words of a cut SHIFT packet that were presented before the reset. The reset
+    // clears the fabric and the queues, so any of them may never reach a core side.
+    reset_cut = 1;
     if (in_packet && packet[0][31:28] == PktShift && length_fits(packet[0])) shift_packet(0, 0);
     if (in_packet && packet[0][31:28] == PktRlshift && length_fits(packet[0])) begin
       rl_shift_packet(0, 0);
     end
+    reset_cut = 0;
     reset_root();
     accepted_known = 0;
     for (int e = 0; e < num_ep; e++) begin
       ctm_ep_model s;
       s = ep[e];
+
+      // A pattern start of the cut packet counts an unchecked load and an abort only if the core
+      // side took it before the reset, and no port shows whether it did
+      if (!s.down && s.start_cut && s.is_open()) begin
+        hit("network reset behind a pattern start of the cut packet");
+        s.aborts_known = 0;
+        s.unchecked_known = 0;
+      end
+      s.start_cut = 0;
       if (!s.down && s.is_open()) s.aborts = saturate16(s.aborts + 1);
       s.state = PatSkip;
 
