@@ -19,7 +19,7 @@ proof. Row 69 comes from a top-level test that failed on the run-length branch. 
 from an independent checker of the run-length rules, written from the interface specification
 alone during the sign-off of run-length decompression, and row 74 from a reading of the decoder
 RTL against the specification in the same sign-off. Row 75 comes from a change to the hunt's
-tiles in the same work, and rows 76 and 77 from hunt seeds that failed after it.
+tiles in the same work, and rows 76 to 78 from hunt seeds that failed after it.
 The last column names the test or run that was written to cover the case.
 
 .. list-table::
@@ -771,3 +771,13 @@ The last column names the test or run that was written to cover the case.
        answer, and the model accepts a later cut counted or not until the answer arrives. The RTL
        is not changed.
      - ``tb_top_hunt_weighted_seed190``
+   * - 78
+     - A SHIFT that carries endpoint 3's pattern start, behind 9 x 200 tiles at dividers 4 and 2,
+       is cut by NET_SRST after the start has passed the framer. The start is still in the fabric
+       or the queue and is dropped, but the model counted an unchecked load and an abort, so the
+       weighted hunt's seed 167 failed two checks.
+     - minor
+     - The design follows the specification, which now states both outcomes (Clocks and resets,
+       network reset row). The model leaves those two counts unknown after such a reset.
+     - ``tb_top_hunt_weighted`` seed 167, ``tb_top_resets`` (the model's cover point for a network
+       reset behind a pattern start of the cut packet)

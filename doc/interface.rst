@@ -196,7 +196,10 @@ it is in reset. The table gives the effect of each reset asserted alone.
        TAM_CTRL keep their state, TAM_STATUS reads the reset values of its sources, and after
        ``net_rst_ni`` rises the network takes ENABLE from TAM_CTRL again within 8 network cycles.
        The output queue is emptied, and a response that the tester port is sending is cut off
-       after whole words, as described in `Output`_.
+       after whole words, as described in `Output`_. Words of a SHIFT packet that the framer has
+       taken and that no core side has taken from its queue are dropped with the network state, so
+       a pattern start of a packet cut by a network reset may or may not count an unchecked load
+       and an abort.
    * - ``core_rst_ni[e]``
      - Endpoint e's core side resets, including its results and common registers, and the domain
        is down as described in `Domain down`_.

@@ -86,6 +86,10 @@ Weaknesses
        the answer arrives, slightly past the moment the answer is built, and after a header error it
        ignores the header error count of every owed root answer. It has no such allowance for the
        lost response and overflow counts, which no test moves while an answer is owed.
+   * - counts after a network reset that cuts a pattern start
+     - the reset clears the fabric and the queues, so a start that the framer had taken may or may
+       not have reached the core side. The model leaves that endpoint's abort and unchecked counts
+       unchecked until the next CLEAR or core reset, rather than keeping the two outcomes as a pair.
    * - link events in the memory-fed build
      - the test environment waits for the framer to take every presented word before a link event
        only in the pin-fed build. The memory-fed environment keeps fixed waits before its events,
