@@ -36,10 +36,15 @@ Targets not met
        each burst keeps its slot for its latency plus its 16 beats, so no reader with eight
        outstanding bursts can reach full rate at 500 cycles (design review row 27).
    * - ``.ci/run`` within half an hour, and within the CPU time of two cores with margin
-     - 1547 s from a clean clone with an empty HOME on this machine's 8 cores, every check passing,
-       with 9,479 s of user and system CPU time (Verification, What was run)
-     - met on 8 cores, and the CPU time is 34 % under the 14,400 s that two cores give in the CI
-       limit of 7,200 s. On two cores the run would take at least 4,740 s, not half an hour.
+     - 1980 s from a clean clone with an empty HOME on this machine's 8 cores, beside other
+       sign-off runs at a load of about 30, every check passing, with 13,821 s of user and system
+       CPU time (Verification, What was run). An earlier run of the same tests at a lower load took
+       1917 s with 12,776 s of CPU time.
+     - missed. Release 1.2 added about 3,300 s of CPU time (the run-length tests, proof and mutants,
+       the longer hunt tiles and the restored reset sweep), so the CPU time is only 4 to 11 % under
+       the 14,400 s that two cores give in the CI limit of 7,200 s, which is not the margin that the
+       requirements ask for. On two cores the run would take at least 6,911 s, not half an hour.
+       ``tb_top_targets`` alone takes about 1,950 s of wall time with its build.
 
 The other three targets of the interface specification (Performance) are met by
 ``make targets-full`` on seeds 1, 2 and 3 (README, Results). The stall margin of the cores rests on
@@ -64,8 +69,9 @@ Weaknesses
    * - run-length figures
      - the tester word counts come from synthetic stimulus with care bits placed at random at 5 %
        and zero fill, and kyupy's responses hold no unknown values, so only the first load of each
-       group is masked as unknown. The stall count with run-length coding is measured at CI size on
-       a fabric of four tiles and four cores (``tb_top_rl_targets``), not yet at full size.
+       group is masked as unknown. The stall count with run-length coding at full size comes from
+       ``make targets-full`` on three seeds, with the mixed set sent with the ATE's run-length
+       option, which codes a SHIFT as an RLSHIFT only where that is shorter.
    * - run-length tests
      - ``tb_top_rlshift_resets`` and ``tb_mem_rlshift_errors`` place a network reset (and, in the
        pin-fed build, a tester reset) after 150 body words of a REPEAT of 239 words, counted by a

@@ -114,6 +114,10 @@ the next one. The model takes such a marker as executed only once an answer from
 to a later command has arrived, and at a network reset it marks the abort and unchecked counts of
 an endpoint with an unconfirmed marker unknown until the next CLEAR.
 
+A network reset also clears the fabric, so a pattern start of a SHIFT packet that the reset cuts
+may never reach the core side, although the framer has taken it. The model then marks the abort
+and unchecked counts of that start's endpoints unknown until the next CLEAR or core reset.
+
 A core reset flushes the endpoint's queue in the same way. The model takes shift cycles as executed
 only once an answer from the same endpoint to a later command has arrived, and no port shows how
 many of the cycles queued at a core reset had pulsed. From such a reset on, the scan pulse count of
@@ -1462,6 +1466,11 @@ scoreboard still checks every answer and count of the design against the model.
        overtakes it before an answer confirms it. A SIGN confirmed in the same program line as
        such an event is counted here too.
 
+``make hunt HUNT_JOBS=5`` on commit 0da06a5, the code of release 1.2, closed with
+``600 passed, 0 failed`` in 3544 s of wall time, beside ``.ci/run`` and two full-size simulations,
+with the check counts of Sign-off runs (Release 1.2). Its 9 x 200 tiles and fill lines make every
+seed's program differ from those of release 1.1.1.
+
 ``make hunt HUNT_JOBS=3`` on the release commit f6e90d6 of release 1.1.1 closed with
 ``600 passed, 0 failed`` in 3800 s of wall time, beside the other sign-off runs and ``.ci/run``, with
 the check counts of Sign-off runs (Release 1.1.1).
@@ -2544,6 +2553,85 @@ Sign-off runs
 ``make gate`` (Gate-level checks). The README's Results table gives their summary, and the figures of
 each unit, clock and seed are given here.
 
+Release 1.2
+~~~~~~~~~~~
+
+The sign-off runs of release 1.2 were made side by side on this machine's 8 cores, so their times
+are longer than on a quiet machine. The code of the release is that of commit 0da06a5. Each run
+names its commit. Where that is an earlier one, the files that the run reads are those of 0da06a5,
+except as stated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+     - wall time and peak memory
+   * - ``make pnr-endpoint PNR_CORES_endpoint=4``, commit b37f1f8, whose ``rtl/``, ``syn/`` and
+       ``scripts/pnr_summary.sh`` are those of 0da06a5 (its Makefile differs only in the new
+       ``rl-check`` target)
+     - ``1 passed, 0 failed``. 23,961 cells, 8,045.0 um2 of core at 47.7 %, every net routed, no
+       router DRC. Setup +130.6 ps (core clocks) and +449.2 ps (network clock) at the slow corner,
+       +318.2 ps and +867.6 ps at the fast corner. Hold +38.3 ps and +23.2 ps at the slow corner,
+       +23.7 ps and +11.6 ps at the fast corner. 361 crossings, worst +769.8 ps at the slow
+       corner. The shortest clock-to-port delay of a network output is 20.7 ps against the 11 ps
+       that the constraints assume. The figures are those of release 1.1.1, whose endpoint RTL this
+       is. It ran first, alone among the layouts, beside small simulations.
+     - 47 min 36 s (46.4 min in the flow's steps), 9.1 GB
+   * - ``make pnr-rl_decode pnr-sequencer -j2 PNR_CORES=3``, commit cbd45c0
+     - ``2 passed, 0 failed``. The decoder: 7,069 cells, 2,322.7 um2 of core at 46.6 %, setup
+       +204.3 ps and +624.2 ps, hold +41.7 ps and +23.5 ps (slow and fast corner), shortest
+       clock-to-port delay 41.9 ps. The sequencer: 9,295 cells, 4,611.1 um2 at 36.7 %, setup
+       +450.0 ps and +876.4 ps, hold +25.8 ps and +11.6 ps, shortest clock-to-port delay 17.2 ps.
+       Every net routed, no router DRC. They ran beside synthesis and a full-size simulation.
+     - 24 min 31 s for both (12.6 and 23.6 min in the flow's steps), 4.6 GB
+   * - ``make synth SYNTH_JOBS=2``, commit cbd45c0, whose ``scripts/synth_cells.sh`` lacked the
+       decoder's row, which was taken by running the script of 0da06a5 on the same reports
+     - every clock meets setup at both corners, hold between flops +30.8 ps. Flat parts: endpoint
+       24,783 cells, fabric 192,152, root 28,457 (the run-length decoder 7,230 of them with the
+       hierarchy kept), 3,591,097 cells at full size. Worst setup slack +446.5 ps (network clock
+       in the root, slow corner), +487.2 ps for the core clocks (endpoint). Crossings with a
+       maximum delay: 355 in the endpoint (worst +1,021.9 ps) and 198 in the root (worst
+       +1,325.8 ps), 48,478 at full size
+     - 10 min 36 s, 1.3 GB
+   * - ``make timing``, commit cbd45c0
+     - 232,936 cells. Setup +452.3 ps (network clock), +245.4 ps (core clocks), +2,385.5 ps
+       (tester clock) and +5,910.9 ps (TCK) at the slow corner. Hold between flops +30.8 ps at the
+       fast corner. 3,038 crossing endpoints with a maximum delay, worst +875.8 ps
+     - 12 min 59 s, 1.3 GB
+   * - ``make gate``, commit cbd45c0
+     - ``2 passed, 0 failed`` on a netlist of 180,813 cells (``gate_smoke`` ``238 passed, 0
+       failed``, the reset check ``19 passed, 0 failed``)
+     - 14 min 35 s, 2.4 GB
+   * - ``SEED=1 make targets-full``, commit cbd45c0, whose ``rtl/`` is that of 0da06a5. The
+       reference model and environment changed after it only for cuts, network resets, owed root
+       answers and link events, which the programs of ``tb_top_targets`` and ``tb_rl_figures`` do
+       not contain
+     - ``tb_rl_figures`` ``26 passed, 0 failed``: tester words without and with run-length coding
+       28,152 and 20,574 in compare mode (ratio 1.37), 22,092 and 12,366 in signature mode (1.79),
+       16,026 and 10,264 in signature mode unmasked (1.56). ``tb_top_targets`` ``3240 passed, 0
+       failed``: payload efficiency 97.51 %, 0 shift stalls, broadcast write at most 76.0 network
+       cycles, serial writes 8597.1 network cycles, in signature mode 96.41 % with 22,092 tester
+       words and 0 stalls, and the mixed set with run-length coding in 20,574 tester words with 0
+       shift stalls
+     - 93 min 23 s with the build, 5.7 GB
+   * - seeds 2 and 3 on the simulators that seed 1 built, with the arguments that
+       ``scripts/run_test.sh`` gives them
+     - the same closing lines and figures on each seed, but the serial writes, 8583.1 (seed 2) and
+       8571.1 (seed 3) network cycles
+     - 106 min and 97 min, 0.1 GB each
+   * - ``make hunt HUNT_JOBS=5``, commit 0da06a5
+     - ``600 passed, 0 failed``. Signature checks over the 200 runs of each configuration, as
+       passed, failed, void, missed and undecided: default 8,781, 122, 8,175, 1,637 and 855,
+       weighted 10,247, 153, 12,797, 2,628 and 2,775, signature 27,531, 294, 17,133, 4,453 and
+       1,562. Every verdict matched the model. A first run with ``HUNT_JOBS=3`` on commit 37d1077
+       closed with ``598 passed, 2 failed`` (weighted seeds 167 and 190, design review rows 77 and
+       78) in 83 min 34 s and 9,664 s of CPU time
+     - 59 min 4 s, 9,293 s of CPU time, at most 0.6 GB in one process
+   * - ``.ci/run``, commit 0da06a5, from a clean clone with an empty HOME
+     - every check passes (What was run)
+     - 1980 s, 13,821 s of CPU time, 5.7 GB
+
 Release 1.1.1
 ~~~~~~~~~~~~~
 
@@ -2966,7 +3054,8 @@ Full-size targets
 ~~~~~~~~~~~~~~~~~
 
 ``make targets-full`` runs ``tb_rl_figures`` and then ``tb_top_targets``, each with ``+full``, on
-the seed in ``SEED``. For release
+the seed in ``SEED``. Its runs for release 1.2 are given in Sign-off runs (Release 1.2), and the
+figures below are those of release 1.1, which the release 1.2 runs repeat. For release
 1.1 it was run on commit 8120ff2 with seeds 1, 2 and 3. Its RTL is that of 121d441. The reference
 model changed after it only for clock stops, core resets and UNLOADs inside an open pattern, which
 the programs of ``tb_top_targets`` do not send. Seed 1 ran as ``SEED=1 make targets-full``,
@@ -3664,17 +3753,22 @@ operator applies to the line that selects the length rule of type 14, and the ru
 What was run
 ------------
 
-``.ci/run`` passed from a clean clone with an empty HOME in 1917 s on commit 37d1077, the code of
-release 1.2, beside ``make hunt`` and seeds 1 to 3 of ``make targets-full``. Its processes used
-11,956 s of user and 820 s of system CPU time on the 8 cores of this machine, 12,776 s in all,
-against the 14,400 s of CPU time that two cores give in the CI limit of 7,200 s. Its ``make test``
-built and ran every testbench with seed 1 and random initial state, and every one passed but the
-two listed in Known issues (Failing tests), which do not fail the run. ``make formal`` closed with
-``39 passed, 0 failed``, ``make mutants-ci`` with ``104 passed, 0 failed`` (96 killed, 6 proved
-equivalent, 2 waived), ``make misr-distance`` with ``242 passed, 0 failed`` and ``make coverage``
-with ``166 passed, 0 failed`` (99.4 % of 3,570 lines, 98.5 % of 1,424 branches, 95 of 95 cover
-points and 4 of 4 cover properties of ``ctm_rl_decode``). The closing lines of the tests below are
-those of this run. ``tb_top_targets`` took 1868 s of it, with its build.
+``.ci/run`` passed from a clean clone with an empty HOME in 1980 s on commit 0da06a5, the code of
+release 1.2, beside ``make hunt`` and seeds 2 and 3 of ``make targets-full``, with a load of about
+30 on the 8 cores. Its processes used 12,983 s of user and 838 s of system CPU time, 13,821 s in
+all, against the 14,400 s of CPU time that two cores give in the CI limit of 7,200 s. Its
+``make test`` built and ran every testbench with seed 1 and random initial state, and every one
+passed but the two listed in Known issues (Failing tests), which do not fail the run.
+``make formal`` closed with ``39 passed, 0 failed``, ``make mutants-ci`` with ``104 passed, 0
+failed`` (96 killed, 6 proved equivalent, 2 waived), ``make misr-distance`` with ``242 passed, 0
+failed`` and ``make coverage`` with ``167 passed, 0 failed`` (99.4 % of 3,570 lines, 98.5 % of
+1,424 branches, 95 of 95 cover points and 4 of 4 cover properties of ``ctm_rl_decode``). The
+closing lines of the tests below are those of this run. ``tb_top_targets`` took 1950 s of it, with
+its build.
+
+An earlier ``.ci/run`` on commit 37d1077, before the two model fixes that the first ``make hunt``
+of the sign-off called for (design review rows 77 and 78), passed in 1917 s with 12,776 s of CPU
+time, beside ``make hunt`` and ``make targets-full``.
 
 Before it, ``.ci/run`` passed from a clean clone with an empty HOME in 1547 s, on the release commit f6e90d6
 of release 1.1.1, beside the last half of ``make hunt``. Its processes used 8,812 s of user and
@@ -3781,6 +3875,8 @@ the test builds at ``-O1`` and built a separate simulator for ``tb_top_lifo``.
      - 1973 passed, 0 failed
    * - ``tb_top_hunt_weighted``
      - 2656 passed, 0 failed
+   * - ``tb_top_hunt_weighted_seed190``
+     - 2747 passed, 0 failed
    * - ``tb_top_lifo``
      - 143 passed, 0 failed
    * - ``tb_top_lifo_clock``

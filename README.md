@@ -88,40 +88,50 @@ internal formats in [Microarchitecture](doc/microarchitecture.rst), and the test
 
 ## Release status
 
-This is release 1.1.1, whose code is that of commit f6e90d6. It fixes two faults and two weaknesses
-of signature compaction in release 1.1 (commit 121d441):
+This is release 1.2, whose code is that of commit 0da06a5. It adds run-length decompression to
+release 1.1.1 (commit f6e90d6). An RLSHIFT packet (type 14) carries the frame words of a SHIFT
+packet as LITERAL and REPEAT tokens over a 32-word history, and `ctm_rl_decode`, between the framer
+and the sequencer in both builds, expands it into that SHIFT at one word per network cycle while a
+REPEAT runs. A faulty encoding is discarded with ERROR code 6. The ATE compiler of the test
+environment encodes each SHIFT packet greedily and sends the RLSHIFT when it is shorter, and an
+independent checker written from the interface specification (`make rl-check`) checks the worked
+example, random packets and the compiler's own packets.
 
-- A SIGN between the shift cycles of a pattern no longer counts a stall when the next shift entry is
-  already queued (design review row 59).
-- An UNLOAD of one or more cycles that reaches an endpoint while a pattern is open aborts that
-  pattern first, so the abort is counted, chain-valid clears and the interval's check is void
-  (design review row 60, interface specification, Unload).
-- A core reset that tears the completion of a SIGN without REPORT can no longer leave that SIGN
-  with neither a verdict nor a missed check (row 61), and the response unit's assertions hold on
-  torn words (row 62).
+The release also states in the interface specification what a cut does to words that the framer
+has not taken (design review row 76), what WRSTN does to the phase of a clock pin (row 69), that
+response headers carry aux 0 (row 72), and the count and length limits of an RLSHIFT (row 71).
+The RTL of release 1.1.1 changed only in the decoder, its instance in `ctm_core`, the sequencer's
+type 14 and the package.
 
-The endpoint's core side is split into `ctm_ep_core`, `ctm_ep_unload` and `ctm_ep_sign`, an
-assertion checks that no command is dispatched from the take of a SIGN until its completion is
-written, every RTL file is as `verible-verilog-format` writes it (checked by `make lint`), and the
-hunt reopens the signature intervals that an event has voided and counts its checks by outcome.
+The sign-off runs were made on 0da06a5, or on an earlier commit whose files that the run reads are
+those of 0da06a5, as Verification (Sign-off runs, Release 1.2) gives for each.
 
-Every sign-off run was made on f6e90d6.
+| run | commit | result |
+|---|---|---|
+| `.ci/run` from a clean clone with an empty HOME: `make lint`, `make elab`, `make misr-distance`, `make formal`, `make mutants-ci`, `make test`, `make coverage` | 0da06a5 | every check passes, in 1980 s of wall time with 13,821 s of user and system CPU time, beside `make hunt` and `make targets-full`. The two tests listed as failing in the Known issues document do not fail `make test` |
+| `make pnr-endpoint` | b37f1f8 | `1 passed, 0 failed`, 23,961 cells, setup slack +130.6 ps (core clocks, slow corner), hold +11.6 ps (network clock, fast corner) |
+| `make pnr-rl_decode pnr-sequencer` | cbd45c0 | `2 passed, 0 failed`, the decoder at 7,069 cells with setup +204.3 ps and hold +23.5 ps, the sequencer at 9,295 cells with setup +450.0 ps and hold +11.6 ps |
+| `make synth`, all three parts | cbd45c0 | every clock meets setup at both corners at full size, and hold between flops |
+| `make timing` | cbd45c0 | every clock meets setup at both corners in the layout configuration, and hold between flops |
+| `make gate` | cbd45c0 | `2 passed, 0 failed` |
+| `make targets-full`, seeds 1, 2 and 3 | cbd45c0 | `3240 passed, 0 failed` on each seed, with the run-length pass at full size: 0 shift stalls, 20,574 tester words against 28,152 |
+| `make hunt` | 0da06a5 | `600 passed, 0 failed` (seeds 1 to 200 in the default, weighted and signature configurations) |
 
-| run | result |
-|---|---|
-| `.ci/run` from a clean clone with an empty HOME: `make lint`, `make elab`, `make misr-distance`, `make formal`, `make mutants-ci`, `make test`, `make coverage` | every check passes, in 1547 s of wall time with 9,479 s of user and system CPU time, beside the last half of `make hunt`. The two tests listed as failing in the Known issues document do not fail `make test` |
-| `make pnr-endpoint` | `1 passed, 0 failed`, 23,961 cells, setup slack +130.6 ps (core clocks, slow corner), hold +11.6 ps (network clock, fast corner) |
-| `make synth`, endpoint part (`make synth-time-endpoint synth-run-endpoint-parts`) | 24,783 cells flat, every clock meets setup at both corners, and hold between flops |
-| `make gate` | `2 passed, 0 failed` |
-| `make targets-full`, seed 1 | `2930 passed, 0 failed`, the signature run at full size included |
-| `make hunt` | `600 passed, 0 failed` (seeds 1 to 200 in the default, weighted and signature configurations) |
+The sign-off found four faults, none of them in the RTL, and each was fixed before this release.
+The top pin monitor demanded a full clock pin phase across WRSTN (design review row 69), the test
+environment placed a TRST while a WRAP still waited in the tester port (row 76), and the reference
+model froze the root's counts too early (row 77) and counted a pattern start that a network reset
+had dropped in the fabric (row 78). The last two were found by a first `make hunt` on commit 37d1077
+(`598 passed, 2 failed`), and `make hunt` and `.ci/run` were then run again on 0da06a5. The other
+runs did not depend on the changed model code, because their programs hold no cut, link event or
+reset after their first packet.
 
-The other units of `make pnr`, the fabric and root parts of `make synth`, `make timing` and seeds 2
-and 3 of `make targets-full` were not run again. Their RTL changed since release 1.1 only in the
-whitespace that Verible rewrote, so their figures are those of release 1.1 (Verification, Sign-off
-runs). The Known issues document lists the missed targets (the memory-fed reader at 500 cycles of
-read latency, and half an hour of CI on two cores), the failing tests and the other known
-weaknesses.
+The other ten units of `make pnr` were not laid out again. Their RTL differs from that of release 1.1,
+whose layouts passed, only in the whitespace that Verible rewrote and in names added to the package
+(type 14, code 6 and the token types) that none of them uses, so their figures are those of release
+1.1 (Verification, Sign-off runs). The Known issues document lists the missed targets (the
+memory-fed reader at 500 cycles of read latency, half an hour of CI and its margin of CPU time on
+two cores), the failing tests and the other known weaknesses.
 
 ## Using the repository
 
@@ -198,28 +208,28 @@ rows of `make timing` are after synthesis, before placement, with ideal clocks a
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| worst setup slack, network clock, slow corner, layout configuration | 0 ps or more at 600 MHz | +417 ps | `make timing` |
-| worst setup slack, core clocks, slow corner, layout configuration | 0 ps or more at 600 MHz | +302 ps | `make timing` |
-| worst setup slack, tester clock, slow corner, layout configuration | 0 ps or more at 300 MHz | +2350 ps | `make timing` |
+| worst setup slack, network clock, slow corner, layout configuration | 0 ps or more at 600 MHz | +452 ps | `make timing` |
+| worst setup slack, core clocks, slow corner, layout configuration | 0 ps or more at 600 MHz | +245 ps | `make timing` |
+| worst setup slack, tester clock, slow corner, layout configuration | 0 ps or more at 300 MHz | +2386 ps | `make timing` |
 | worst setup slack, TCK, slow corner, layout configuration | 0 ps or more at 50 MHz | +5911 ps | `make timing` |
 | worst hold slack between flops, both corners, layout configuration | 0 ps or more | +31 ps | `make timing` |
-| clock crossings with a maximum delay, layout configuration | every crossing | 3198 endpoints, worst +904 ps | `make timing` |
-| cells of the layout configuration | | 225,601 | `make timing` |
-| layout of every unit of the layout configuration, routed at both corners | every net routed, no DRC, no negative slack | all 12 units pass, the endpoint on the release 1.1.1 code and the others on that of release 1.1. The smallest setup slack is +130.6 ps (the endpoint, slow corner) and the smallest hold slack +2.6 ps (the host, fast corner) | `make pnr`, `make pnr-endpoint`, `make pnr-host` |
-| CI run: lint, elab, formal, mutants and tests side by side on 8 cores, then coverage, from a clean clone with an empty HOME | half an hour, and within the 14,400 s of CPU time that two cores give in 7,200 s, with margin | 1547 s, every check passing, with 9,479 s of CPU time, 34 % under the 14,400 s of two cores (at least 4,740 s on two cores) | `.ci/run` |
-| RTL lines and branches run by the tests | 90 % each | 99.4 % of 3,305 lines, 98.6 % of 1,275 branches, 73 of 73 cover points | `make coverage` |
-| formal proofs | every proof passes | 27 SymbiYosys tasks and 9 Verilator runs pass (`36 passed, 0 failed`), three of the tasks bounded (the hop at DEPTH 4, inside and at the end of a branch, and the broadcast root at eight branches) | `make formal` |
-| mutants | every one killed, proved equivalent or waived (at most two) | 98 rows: 90 killed, 6 proved equivalent, 2 waived (`98 passed, 0 failed` on the current design) | `make mutants-ci` |
-| synthesized netlist of the `tb_top_smoke` size: smoke test, and every output known after reset from X | both pass | 176,187 cells, `2 passed, 0 failed` | `make gate` |
-| cells of the full-size block (136 endpoints, the fabric and the root) | | 3,583,768, the endpoint part of release 1.1.1 (24,783 cells) with the fabric and root parts of release 1.1 | `make synth` |
-| worst slack at full size, every clock, both corners | 0 ps or more at the stated clocks, every crossing with a maximum delay | setup +440 ps (network clock, slow corner), hold between flops +31 ps, 51,198 crossing endpoints with a maximum delay, worst +993 ps, in release 1.1. The endpoint part of release 1.1.1 gives setup +487.2 ps (core clocks) and +750.4 ps (network clock) at the slow corner, hold between flops +30.8 ps, and 355 crossing endpoints, worst +1,021.9 ps | `make synth` |
+| clock crossings with a maximum delay, layout configuration | every crossing | 3038 endpoints, worst +876 ps | `make timing` |
+| cells of the layout configuration | | 232,936 | `make timing` |
+| layout of every unit of the layout configuration, routed at both corners | every net routed, no DRC, no negative slack | all 13 units pass, the endpoint, the run-length decoder and the sequencer on the release 1.2 code and the others on that of release 1.1. The smallest setup slack is +130.6 ps (the endpoint, slow corner) and the smallest hold slack +2.6 ps (the host, fast corner) | `make pnr`, `make pnr-endpoint`, `make pnr-rl_decode`, `make pnr-sequencer`, `make pnr-host` |
+| CI run: lint, elab, formal, mutants and tests side by side on 8 cores, then coverage, from a clean clone with an empty HOME | half an hour, and within the 14,400 s of CPU time that two cores give in 7,200 s, with margin | 1980 s beside other sign-off runs, every check passing, with 13,821 s of CPU time, 4 % under the 14,400 s of two cores (at least 6,911 s on two cores). The half hour is missed, and the CPU margin is thin | `.ci/run` |
+| RTL lines and branches run by the tests | 90 % each | 99.4 % of 3,570 lines, 98.5 % of 1,424 branches, 95 of 95 cover points, 4 of 4 cover properties of the decoder | `make coverage` |
+| formal proofs | every proof passes | 29 SymbiYosys tasks and 10 Verilator runs pass (`39 passed, 0 failed`), four of the proofs bounded (the hop at DEPTH 4, inside and at the end of a branch, the broadcast root at eight branches, and the run-length decoder at 10 cycles) | `make formal` |
+| mutants | every one killed, proved equivalent or waived (at most two) | 104 rows: 96 killed, 6 proved equivalent, 2 waived (`104 passed, 0 failed` on the current design) | `make mutants-ci` |
+| synthesized netlist of the `tb_top_smoke` size: smoke test, and every output known after reset from X | both pass | 180,813 cells, `2 passed, 0 failed` | `make gate` |
+| cells of the full-size block (136 endpoints, the fabric and the root) | | 3,591,097, of which 7,230 in the run-length decoder | `make synth` |
+| worst slack at full size, every clock, both corners | 0 ps or more at the stated clocks, every crossing with a maximum delay | setup +446.5 ps (network clock in the root part, slow corner), +487.2 ps for the core clocks, hold between flops +30.8 ps, 48,478 crossing endpoints with a maximum delay, worst +1,021.9 ps | `make synth` |
 | signature mode, full-size mixed pattern set with the 128 tiles in signature mode and the cores in compare mode | reported beside the compare-mode figures | payload efficiency 96.41 %, 22,092 tester words against 28,152 in compare mode (78.5 %), 0 stalls, on seeds 1, 2 and 3 | `make targets-full` |
 | the same, CI-sized | reported beside the compare-mode figures | payload efficiency 95.61 %, 4,530 tester words against 5,718 in compare mode (79.2 %), 0 stalls | `make test` (`tb_top_targets`) |
 | shortest distance at which two single-bit errors in two chains cancel in the MISR | reported for every chain pair | 3,281,448 cycles (chain 7, then chain 13), and 2^32 - 1 cycles within one chain | `make misr-distance` |
 | broadcast write model | no violation, under 5 minutes | 3.1 million states, 47 s on four threads | `make model` |
 | fabric credit model | no violation, under 5 minutes | 186,000 states, 53 s on four threads | `make model` |
-| tester words of the CI-sized mixed pattern set with and without run-length coding, 5 % care bits with zero fill, kyupy's responses with unknown responses masked | reported beside the targets | compare mode 5,718 and 4,198 (ratio 1.36), signature mode 4,530 and 2,520 (1.80), signature mode unmasked 3,294 and 2,036 (1.62) | `make test` (`tb_rl_figures`) |
-| shift stalls of the stall-target mix with run-length coding, four tiles at 200 MHz and four cores at 100 MHz | 0 | 0 over the CI-sized and the full-length mix (not yet measured on the full-size fabric) | `make test` (`tb_top_rl_targets`) |
+| tester words of the mixed pattern set without and with run-length coding, 5 % care bits with zero fill, kyupy's responses with unknown responses masked | reported beside the targets | full size: compare mode 28,152 and 20,574 (ratio 1.37), signature mode 22,092 and 12,366 (1.79), signature mode unmasked 16,026 and 10,264 (1.56). CI-sized: 5,718 and 4,198 (1.36), 4,530 and 2,520 (1.80), 3,294 and 2,036 (1.62) | `make targets-full`, `make test` (`tb_rl_figures`) |
+| shift stalls of the stall-target mix with run-length coding, 128 tiles at 200 MHz and four cores at 100 MHz, tester at full rate | 0 | 0 on seeds 1, 2 and 3 (20,574 tester words), and 0 over the CI-sized and the full-length mix on four tiles and four cores | `make targets-full`, `make test` (`tb_top_rl_targets`) |
 | payload efficiency, 128 tiles in broadcast and four cores | at least 94 % | 97.51 % on seeds 1, 2 and 3, 97.27 % in the CI-sized run | `make targets-full`, `make test` (`tb_top_targets`) |
 | shift stalls, 128 tiles at 200 MHz and four cores at 100 MHz, tester at full rate | 0 | 0 on seeds 1, 2 and 3, 0 in the CI-sized run | `make targets-full`, `make test` (`tb_top_targets`) |
 | broadcast write to all 136 domains | 64 network cycles plus 4 cycles of the slowest core, 76.1 cycles here | at most 76.0 network cycles (88.0 at the ports) on seeds 1, 2 and 3 and in the CI-sized run | `make targets-full`, `make test` (`tb_top_targets`) |
