@@ -251,7 +251,8 @@ select BYPASS.
      - reserved
      - read back as written, no effect
 
-TAM_CTRL is captured with its current value in Capture-DR and takes the shifted value in Update-DR.
+TAM_CTRL is captured with its current value in Capture-DR and takes the shifted value at the
+rising edge of ``tck_i`` that leaves Update-DR.
 The network sees a new ENABLE value at most 8 network cycles plus 2 TCK cycles after Update-DR.
 
 .. list-table:: TAM_STATUS (captured in Capture-DR)
@@ -1332,7 +1333,9 @@ A core domain is down while its reset is asserted, when its core side has not sh
 ``EP_TIMEOUT`` network cycles (its clock has stopped or runs below the rate the timeout covers; the
 default covers core clocks down to 10 MHz), and after a network reset until it has shown life. While
 its domain is down an endpoint drops the commands addressed to it and counts them in the dropped
-count, aborts its open pattern, reports broadcast writes as missed and answers status queries with
+count. Shift data counts one for each payload word in the group's slots. Commands that are queued
+or on their way to the endpoint when its domain goes down are dropped and may or may not be
+counted. The endpoint also aborts its open pattern, reports broadcast writes as missed and answers status queries with
 the domain-down code. A status query is answered, so it is never counted as dropped. Queries that
 were outstanding when the domain went down are answered with the domain-down code, so every query
 gets exactly one answer. Shift data addressed to a down endpoint
@@ -1469,7 +1472,7 @@ header's aux field is 0, and its length counts the source word and the data word
      - 15:0
      - dropped commands while down
 
-A domain-down answer has zeros in every field that the core side holds.
+A domain-down answer carries bits 1 and 2 of word 0 and word 4, and zeros in every other field.
 
 .. list-table:: Root status words
    :header-rows: 1
@@ -1497,7 +1500,8 @@ A domain-down answer has zeros in every field that the core side holds.
      - tag of the last CFG write
    * - 3
      - 16
-     - the last CFG write completed
+     - the last CFG write completed. Before the first CFG packet after a network reset, the tag
+       is 0, bit 16 is 1, the first missed endpoint id is 8'hFF and the missed count is 0.
    * - 3
      - 15:8
      - first missed endpoint id of the last CFG write
@@ -1511,6 +1515,8 @@ A domain-down answer has zeros in every field that the core side holds.
 
 The counts in words 0 to 2 saturate at their maximum. Word 4 lets you measure the payload
 efficiency of a program in the field.
+
+Bits that the tables do not list read 0.
 
 The root reads its counts when it builds the answer, after every packet ahead of the STATUS has
 executed. This can be well after the framer took the STATUS packet's CRC word, for example while the
