@@ -185,8 +185,10 @@ it is in reset. The table gives the effect of each reset asserted alone.
      - ``tp_stop_o`` and ``tp_out_valid_o`` are held in their idle states (stop high, valid low). A
        packet that is partly received is aborted and a link error is counted. A response that was
        partly sent, or still waiting in the output queue, is dropped and counted as lost, and the
-       first output word after the reset is the start of a whole response. No root counter is
-       cleared, so the overflow count keeps its value.
+       first output word after the reset is the start of a whole response. A response counts as
+       sent only once the rising edge of ``tp_clk_i`` that takes its last word has passed with
+       ``tp_rst_ni`` high, so a reset that lowers ``tp_out_valid_o`` under the last word counts
+       it as lost. No root counter is cleared, so the overflow count keeps its value.
    * - ``net_rst_ni`` or NET_SRST
      - All network state resets, ``tp_stop_o`` is high and every counter of the root returns to
        zero. Each core side stops within two core cycles, executing only the shift cycles and
@@ -1009,9 +1011,14 @@ While a pattern is open, ``scan_en_o`` is high. Each shift cycle drives ``scan_i
 a rising edge of the core clock, and one core cycle later ``scan_clk_o`` carries one pulse. The
 endpoint samples ``scan_out_i`` on the core clock edge that carries the pulse, so for a chain whose
 scan-in enters flop 0 and whose scan-out is the last flop, the first sample of a load is the last
-flop's captured value. Consecutive pulses are at least ``divider`` core cycles apart. The endpoint
-fires a pulse only for a shift cycle whose data it has received. A pulse slot of an open pattern at
-which the data has not arrived is a stall: no pulse fires and the stall is counted.
+flop's captured value. After the first pulse of a pattern its pulse slots follow every ``divider``
+core cycles. The endpoint fires a pulse only for a shift cycle whose data it has received. Every
+pulse slot of an open pattern after its first pulse at which no pulse fires is a stall and is
+counted, whether the data has not arrived or a command ahead of it in the queue (a CFG, STATUS,
+SIGN or WRAP) holds it back. Two consecutive pulses of one pattern that are g core cycles apart
+therefore have ``g / divider - 1`` stalls between them. The END of a SHIFT packet takes no pulse
+slot, so a pattern that continues in the next packet shifts on without a gap when that packet's
+data has arrived.
 
 The endpoint's command queue has 32 entries. An entry holds one shift cycle of a group of nine chains
 or more, two cycles of a group of five to eight chains and four cycles of a group of up to four

@@ -488,7 +488,11 @@ package ctm_pkg;
 
   localparam int unsigned CMD_ARG_W = $bits(cmd_shift_t);
 
+  // A good END of a SHIFT packet is not queued as an entry of its own. It sets commit on the next
+  // entry that the endpoint queues, and the core side commits the pending results before it
+  // executes that entry, so the END costs no pulse slot.
   typedef struct packed {
+    logic                 commit;
     cmd_e                 cmd;
     logic [CMD_ARG_W-1:0] arg;
   } cmd_t;
