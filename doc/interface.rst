@@ -1012,9 +1012,9 @@ a rising edge of the core clock, and one core cycle later ``scan_clk_o`` carries
 endpoint samples ``scan_out_i`` on the core clock edge that carries the pulse, so for a chain whose
 scan-in enters flop 0 and whose scan-out is the last flop, the first sample of a load is the last
 flop's captured value. After the first pulse of a pattern its pulse slots follow every ``divider``
-core cycles. The endpoint fires a pulse only for a shift cycle whose data it has received. Every
-pulse slot of an open pattern after its first pulse at which no pulse fires is a stall and is
-counted, whether the data has not arrived or a command ahead of it in the queue (a CFG, STATUS,
+core cycles. The endpoint fires a pulse only for a shift cycle whose data it has received. From the
+first pulse of a pattern until its last shift cycle has been pulsed or the pattern is aborted, every
+pulse slot at which no pulse fires is a stall and is counted, whether the data has not arrived or a command ahead of it in the queue (a CFG, STATUS,
 SIGN or WRAP) holds it back. Two consecutive pulses of one pattern that are g core cycles apart
 therefore have ``g / divider - 1`` stalls between them. The END of a SHIFT packet takes no pulse
 slot, so a pattern that continues in the next packet shifts on without a gap when that packet's
