@@ -142,7 +142,15 @@ module ctm_axi_mem #(
     end
   end
 
+  // Judge nothing before the first reset, whose random initial state is no AXI traffic yet
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_seen <= 1'b1;
+  end
+
   task automatic flag(string message);
+    if (!reset_seen) return;
     store.errors++;
     $error("AXI memory %m: %s", message);
   endtask
