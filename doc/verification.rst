@@ -408,6 +408,9 @@ Program commands
    * - ``check error_time ns=T``
      - waits for all predicted responses and requires the last ERROR to arrive at most T ns after
        the CRC word marked by ``mark`` was presented (pin-fed build)
+   * - ``tester_reset rsp=N|last word=K edge=present|take ps=P [cycles=C]``
+     - a tester reset placed under word K of the N-th response owed, as described in
+       `Tester resets under a response`_
 
 Run-length coding
 ~~~~~~~~~~~~~~~~~
@@ -582,6 +585,43 @@ input. ``tb_top_rlshift_stop`` relies on this, because no port shows the decoder
 with ``151 passed, 0 failed`` and hit the cover point of a REPEAT of 100 words or more six times.
 The same program with ``rlshift off`` in a copy, so that only the fabric held the stream, failed
 both stop checks (``147 passed, 2 failed``).
+
+Tester resets under a response
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tester_reset`` places a tester reset by what the receiver of the environment has taken of the
+response stream, not by time. It waits for the edge of ``tp_clk_i`` that presents word K (a 64-bit
+tester word) of the N-th response that the model owes, or of the last with ``rsp=last``. It lowers
+``tp_rst_ni`` P ps after that edge, or with ``edge=take`` P ps from the next edge, at which the
+receiver would take the word. A negative P places the reset before that edge. The reset is held for
+C tester cycles, 6 by default. When the reset falls, the receiver must hold exactly the words ahead
+of word K, or word K too when the reset falls after its taking edge, and ``tp_out_valid_o`` must be
+low at every tester edge while the reset is held.
+
+The expected lost count comes from the receiver and the model, never from the design. The response
+that the receiver holds in part is lost, and a later copy of it fails as unexpected. Answers still in
+the network can come out whole after the reset and are then checked as usual, so the environment
+waits until the output has been quiet for 2 us and counts every answer that the model still owes as
+lost. The first word after the reset must carry the header of a response. The next root STATUS_RSP
+(word 1, bits 15:0) and TAM_STATUS (bits 31:24) must show the new count.
+
+``tb_top_rsp_reset`` runs ``rsp_reset.tam`` in 27 rounds. Each round starts with a network reset,
+which clears the lost count, and a STATUS with ALL set, which the six endpoints answer with
+STATUS_RSPs of four tester words. The tester reset falls under words 1 to 4 of the first, the
+third and the last response, 200 ps after the edge that presents the word in one pass and 200 ps
+before the edge that would take it in another. Three more rounds place it 200 ps after the edge that
+takes the last word of those responses, which must then count as sent. Each round ends with a SYNC,
+a root STATUS and a TAM_STATUS read.
+
+Run with ``scripts/run_test.sh``, seed 1 and ``CTM_COVERAGE=0`` on the RTL of commit 516a961, the
+test closed with ``805 passed, 12 failed``. In each of the six rounds with the reset under word 4,
+whether after the edge that presents it or before the edge that would take it, the root answer and
+TAM_STATUS showed one lost response fewer than the receiver had failed to take whole. For example,
+with the reset 200 ps after the edge that presents word 4 of the first response, the receiver held
+three words of it and took four of the other five answers whole after the reset, so two were lost
+and the root counted one. Every other round passed, and so did ``tb_top_resets``
+(``469 passed, 0 failed``) and ``tb_top_egress_reset`` (``377 passed, 0 failed``) with the changed
+environment.
 
 Testbenches
 -----------
@@ -940,6 +980,11 @@ Testbenches
        chunks cut by a network reset at four points of a response and by NET_SRST, each followed by
        a status query and a fresh program, with each word received of a cut response checked
        against the model
+   * - ``tb_top_rsp_reset``
+     - 2 x 3
+     - the simulator of ``tb_top_resets`` on ``rsp_reset.tam``: a tester reset under each word of
+       the first, the third and the last STATUS answer of a stream, placed by the words that the
+       receiver has taken, with the lost count of the root and of TAM_STATUS checked after each
    * - ``tb_top_held_reset``
      - 2 x 3
      - the simulator of ``tb_top_resets`` on ``held_reset.tam``: a status query to core 5 while its
@@ -1184,7 +1229,7 @@ Testbenches
 A test folder holds either a module of its own name that sets the parameters of ``ctm_tb_top`` or
 ``ctm_tb_top_mem``, or a file ``build`` that names the folder whose simulator it runs, with its
 program given in ``args``. ``tb_top_errors``, ``tb_top_egress_reset``, ``tb_top_held_reset``,
-``tb_top_unload_pause`` and the six ``tb_top_sign_*`` folders run the
+``tb_top_rsp_reset``, ``tb_top_unload_pause`` and the six ``tb_top_sign_*`` folders run the
 simulator of ``tb_top_resets``, ``tb_top_rlshift_errors``, ``tb_top_rlshift_log``, ``tb_top_rlshift_resets`` and
 ``tb_top_rlshift_stop`` run that of ``tb_top_rlshift``, ``tb_mem_rlshift_errors`` runs that of ``tb_mem_rlshift``, ``tb_top_wrap_order`` and ``tb_top_lifo`` run that of
 ``tb_top_wrap``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3``, ``tb_top_hunt_signature`` and

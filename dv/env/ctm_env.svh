@@ -1504,6 +1504,7 @@ class ctm_env;
         end
       end
       "output_cut": output_cut(tokens);
+      "tester_reset": tester_reset(tokens);
       "tester_pause": tester_pause(tokens);
       "settle": begin
         #2us;
@@ -1799,6 +1800,142 @@ class ctm_env;
     say($sformatf("%s %0.3f tester periods after the header of response %0d", tokens[1], at,
                   wanted));
     link_event(tokens[1]);
+  endtask
+
+  // Tester reset placed by the words that the receiver holds. It falls PS after the edge that
+  // presents word K of the N-th response of a stream, or PS from the edge that would take that
+  // word, where a negative PS is before the edge.
+  task tester_reset(const ref string tokens[$]);
+    string text;
+    string side;
+    string edge_name;
+    int stream;
+    int wanted;
+    int position;
+    int offset_ps;
+    int cycles;
+    bit at_take;
+    int base;
+    int number;
+    int rsp_words;
+    int whole_due;
+    int taken_due;
+    int whole;
+    int late;
+    int lost_now;
+    bit found;
+    bit idle_ok;
+    bit [31:0] header;
+    bit [31:0] held[$];
+    realtime present_edge;
+    realtime quiet_since;
+    realtime limit;
+
+    // Read the placement, the stream being every answer still owed
+    stream = model.outstanding();
+    text = option(tokens, "rsp", "1");
+    wanted = text == "last" ? stream : text.atoi();
+    position = option(tokens, "word", "1").atoi();
+    at_take = option(tokens, "edge", "present") == "take";
+    text = option(tokens, "ps", "200");
+    offset_ps = text[0] == "-" ? -text.substr(1, text.len() - 1).atoi() : text.atoi();
+    cycles = option(tokens, "cycles", "6").atoi();
+    base = responses;
+
+    // Find the edge that presents the word
+    found = 0;
+    limit = $realtime + 50us;
+    while (!found && $realtime < limit) begin
+      @(posedge vif.tp_clk);
+      present_edge = $realtime;
+      #1ps;
+      if (vif.tp_out_valid !== 1'b1 || (rx_q.size() == 0 && vif.tp_out_data == '0)) continue;
+      number = responses - base + 1;
+      if (number > wanted) break;
+      found = number == wanted && rx_q.size() / 2 + 1 == position;
+    end
+    check(found, $sformatf("word %0d of response %0d of %0d presented on the tester output",
+                           position, wanted, stream));
+    if (!found) return;
+    header = position == 1 ? vif.tp_out_data[31:0] : rx_q[0];
+    rsp_words = (int'(header[15:0]) + 3) / 2;
+
+    #(present_edge + (at_take ? TesterPeriodPs : 0.0) * 1ps + offset_ps * 1ps - $realtime);
+
+    // Check what the receiver holds
+    taken_due = at_take && offset_ps > 0 ? position : position - 1;
+    whole_due = taken_due == rsp_words ? wanted : wanted - 1;
+    if (taken_due == rsp_words) taken_due = 0;
+    whole = responses - base;
+    check(whole == whole_due && rx_q.size() / 2 == taken_due, $sformatf(
+          "receiver holds %0d responses and %0d words at the tester reset, placed for %0d and %0d",
+          whole, rx_q.size() / 2, whole_due, taken_due));
+    side = offset_ps < 0 ? "before" : "after";
+    edge_name = at_take ? "takes" : "presents";
+    say($sformatf("tester reset %0d ps %s the edge that %s word %0d of %0d of response %0d of %0d",
+                  offset_ps < 0 ? -offset_ps : offset_ps, side, edge_name, position, rsp_words,
+                  wanted, stream));
+
+    // Assert the reset
+    held = rx_q;
+    hold_tx = 1;
+    vif.tp_rst_n = 0;
+    model.cut();
+    cut_header_due = 1;
+    check(tx_q.size() == 0, "no tester words waiting at the tester reset");
+
+    // Hold it with the output idle
+    idle_ok = 1;
+    fork
+      #(cycles * TesterPeriodPs * 1ps);
+      repeat (cycles) begin
+        @(posedge vif.tp_clk);
+        if (vif.tp_out_valid !== 1'b0 || vif.tp_out_data !== '0) idle_ok = 0;
+      end
+    join
+    check(idle_ok, $sformatf("tester output idle at the %0d edges of the tester reset", cycles));
+    vif.tp_rst_n = 1;
+    after_reset = 1;
+    hold_tx = 0;
+
+    // Retire the answer partly received. The monitor leaves a cut answer queued, so a copy of it
+    // arriving later would otherwise pass.
+    lost_now = 0;
+    if (held.size() >= 2) begin
+      lost_now++;
+      if (held[1][7:0] == RootId) begin
+        for (int i = 0; i < model.root_q.size(); i++) begin
+          if (model.root_q[i].kind == held[0][31:28]) begin
+            model.root_q.delete(i);
+            break;
+          end
+        end
+      end else if (held[1][7:0] < cfg.num_ep && model.ep_q[held[1][7:0]].size() != 0) begin
+        pop(0, held[1][7:0]);
+      end
+    end
+
+    // Count the answers that never arrive. Answers still in the network can come out after the
+    // reset, so the count waits for 2 us of quiet output.
+    quiet_since = $realtime;
+    limit = $realtime + 50us;
+    while ($realtime - quiet_since < 2us && $realtime < limit) begin
+      @(posedge vif.tp_clk);
+      #1ps;
+      if (vif.tp_out_valid === 1'b1 || rx_q.size() != 0) quiet_since = $realtime;
+    end
+    late = responses - base - whole;
+    foreach (model.root_q[i]) if (!model.root_q[i].optional) lost_now++;
+    model.root_q.delete();
+    for (int e = 0; e < cfg.num_ep; e++) begin
+      while (model.ep_q[e].size() != 0) begin
+        if (!model.ep_q[e][0].optional) lost_now++;
+        pop(0, e);
+      end
+    end
+    model.lost = saturate16(model.lost + lost_now);
+    say($sformatf("%0d responses received whole before the tester reset and %0d after it, %0d lost",
+                  whole, late, lost_now));
   endtask
 
   // Send compiled packets with any injection, pause or cut that the command asks for
