@@ -89,16 +89,23 @@ cycle after the reset ends.
        ``hold_valid_q`` and ``hold_entry_q`` take the read valid and word, which move on to
        ``tp_out_valid_q`` and ``tp_out_data_q`` one edge later only if ``read_up`` is still high
        then. ``tp_out_valid_q`` is the one flop that takes the up flag, and ``tp_out_data_o`` is
-       gated by it. The delivered count takes ``hold_valid_q`` at the presenting edge. A tester
-       reset clears ``hold_valid_q``, so a last word that it keeps from the port is charged as
-       lost, and a network reset clears the count itself.
-     - ``tb_tp_port`` phases "tester reset", "network reset" and "network reset within a
-       response" (8 offsets), and ``tb_top_egress_reset``
+       gated by it. ``tp_out_last_q`` is loaded beside ``tp_out_data_q``, and the delivered count
+       steps at the edge that takes a last word, when ``tp_out_valid_q`` and ``tp_out_last_q`` are
+       both high. A tester reset clears ``hold_valid_q`` and ``tp_out_valid_q`` without a clock,
+       so a last word that is held or presented but not yet taken is never counted and its
+       response is charged as lost. A network reset clears the count itself.
+     - ``tb_tp_port`` phases "tester reset", "tester reset at each word of a response", "network
+       reset" and "network reset within a response" (8 offsets), and ``tb_top_egress_reset``
    * - delivered count, tester to network, and the network reset in the tester domain
        (``ctm_tp_egress``, ``u_delivered_sync``, ``u_tp_net_reset_sync``)
-     - a tester reset keeps the count, a network reset clears it on both sides
+     - A tester reset keeps the count, and a network reset clears it on both sides. When the
+       queue comes back from a flush, the network side charges as lost the last words pushed and
+       not yet delivered. The two counts differ by at most the queue depth of 8 plus 3
+       (``LAST_SPAN``), one each for the holding register, the output register and the skew
+       between the pointer and count synchronizers, so 4 bits hold them.
      - ``u_delivered_sync``, ``u_tp_net_reset_sync``
-     - ``tb_tp_port`` phases "tester reset" and "network reset" (lost count)
+     - ``tb_tp_port`` phases "tester reset", "tester reset at each word of a response" and
+       "network reset" (lost count)
    * - TAM_CTRL, TCK to network (``ctm_tap``, ``u_trst_net_sync``, ``u_ctrl_sync``)
      - TRST clears TAM_CTRL and the update toggle. Because a short pulse can leave the toggle
        unchanged and fall between two network edges, TRST also asserts ``u_trst_net_sync`` without a

@@ -612,7 +612,12 @@ Testbenches
      - full rate, tester clock pauses, the stop allowance, tester and network resets, TAM disable, a
        response cut by a tester reset, and a network reset at eight points of a response, each at
        its own phase of ``tp_clk_i`` (20 ps before and after an edge among them). Each tester word
-       is checked against the words that the egress took, paired as they must be sent. Only whole
+       is checked against the words that the egress took, paired as they must be sent. The
+       receiver takes a tester word at the rising edge of ``tp_clk_i``, as the tester does. A
+       tester reset falls 200 ps after the edge that presents each word of a response of 8 words,
+       and 100 ps before the edge that would take it, and likewise at the last word of a response
+       of 7 words. The lost count must then grow by exactly the responses that the egress accepted
+       and the receiver did not take whole. Only whole
        words of the cut stream may follow the reset, none after the first tester edge, and the next
        word must head a response offered from the first cycle after the reset. A tester word is
        presented in the first cycle after each reset too. The overflow count is held through tester

@@ -405,7 +405,8 @@ module tb_tp_port;
     end
   end
 
-  // Tester side of the egress, sampled mid-cycle
+  // Tester side of the egress. It takes a word at each rising edge of tp_clk_i, as the tester
+  // does, so a word that a tester reset withdraws before that edge is never taken.
 
   word_t parse[$];
   int parse_length = -1;
@@ -416,6 +417,8 @@ module tb_tp_port;
   int unsigned egress_errors = 0;
   int unsigned tp_window_valid = 0;
   int unsigned first_after_reset = 0;
+  word_t watched = '0;
+  bit watched_taken = 1'b0;
 
   function automatic void egress_error(input string what);
     egress_errors++;
@@ -441,6 +444,7 @@ module tb_tp_port;
       if (expected[0] != parse) egress_error($sformatf("response %0d corrupted", id));
       void'(expected.pop_front());
       received++;
+      if (id == watched) watched_taken = 1'b1;
     end
     parser_reset();
   endfunction
@@ -463,18 +467,9 @@ module tb_tp_port;
     if (parse.size() == parse_length) finish_response();
   endfunction
 
+  // Take the word first, so that a word presented before a network reset is parsed before the
+  // resynchronization drops it
   always @(posedge tp_clk) begin
-    if (resync_pending) begin
-      parser_reset();
-      expected.delete();
-      accepted = 0;
-      received = 0;
-      skipped = 0;
-      resync_pending = 1'b0;
-    end
-  end
-
-  always @(negedge tp_clk) begin
     if (!cut_check) begin
       if (tp_out_valid) begin
         if (first_after_reset == 1) begin
@@ -486,6 +481,14 @@ module tb_tp_port;
       end else if (tp_out_data != '0) begin
         egress_error("data without valid is not idle");
       end
+    end
+    if (resync_pending) begin
+      parser_reset();
+      expected.delete();
+      accepted = 0;
+      received = 0;
+      skipped = 0;
+      resync_pending = 1'b0;
     end
   end
 
@@ -587,6 +590,75 @@ module tb_tp_port;
     $display("[tp_port]   next header after edge %0d", resume_edges);
     check(cut_state == CUT_NONE, $sformatf("cut %0d: output resumes with a new header", offset));
     net_cycles(200 + $urandom_range(200));
+  endtask
+
+  // Reset the tester port between the edge that presents a chosen word of a response and the edge
+  // that would take it, 200 ps after the first or 100 ps before the second. The receiver then
+  // holds only the words ahead of it, so the response is lost with every response still waiting.
+  // The lost count must grow by the responses that the egress accepted and the receiver did not
+  // take whole.
+  task automatic tester_reset_at_word(input int unsigned length, input int unsigned word,
+                                      input bit before_taking);
+    int unsigned words;
+    int unsigned held;
+    int unsigned lost_before;
+    int unsigned accepted_before;
+    int unsigned received_before;
+    int unsigned lost_grown;
+    int unsigned lost_expected;
+    word_t target;
+    real delay;
+    string place;
+
+    // Start from an empty port and stream responses of the given length
+    drain();
+    lost_before = lost_count;
+    accepted_before = accepted;
+    received_before = received;
+    words = (length + 1) / 2;
+    fixed_length = length;
+    source_on = 1'b1;
+    source_rate = 100;
+    net_cycles(300);
+
+    // Find the edge that presents the word
+    do begin
+      @(posedge tp_clk);
+      #0.001;
+    end while (!(tp_out_valid === 1'b1 && parse.size() == 2 * word &&
+                 (word != 0 || hdr_ok(tp_out_data[31:0])) &&
+                 (word == 0 || parse_length == int'(length))));
+    target = word == 0 ? tp_out_data[63:32] : parse[1];
+    watched = target;
+    watched_taken = 1'b0;
+
+    // Reset the port before the taking edge
+    delay = before_taking ? 2.0 * tp_half - 0.1 : 0.2;
+    place = before_taking ? "100 ps before the edge taking" : "200 ps after the edge presenting";
+    #(delay - 0.001);
+    held = parse.size() / 2;
+    tp_rst_n = 1'b0;
+    tp_cycles(6);
+    #0.05;
+    tp_rst_n = 1'b1;
+    mark_restored();
+    first_after_reset = 1;
+
+    // Stream on, then drain and compare the lost count with the receiver
+    net_cycles(400);
+    drain();
+    lost_grown = int'(lost_count) - lost_before;
+    lost_expected = (accepted - accepted_before) - (received - received_before);
+    $display("[tp_port] tester reset %s word %0d of %0d, response %0d of %0d words", place, word,
+             words, target, length);
+    $display("[tp_port]   %0d words of it held, %0d responses accepted, %0d taken whole", held,
+             accepted - accepted_before, received - received_before);
+    check(held == word && !watched_taken && expected.size() == 0, $sformatf(
+          "reset %s word %0d of %0d (length %0d): response %0d not taken whole", place, word, words,
+          length, target));
+    check(lost_grown == lost_expected, $sformatf(
+          "reset %s word %0d of %0d (length %0d): lost count grew by %0d, %0d expected", place,
+          word, words, length, lost_grown, lost_expected));
   endtask
 
   // Overflow count watch: it never falls outside a network reset, and holds its expected value
@@ -771,6 +843,19 @@ module tb_tp_port;
     check(lost_count == 16'(accepted - received), $sformatf(
           "lost count %0d, %0d accepted and %0d received", lost_count, accepted, received));
     check(skipped != 0, $sformatf("%0d responses lost to tester resets", skipped));
+
+    // Tester reset at each word of a response, against the words that the receiver took
+    $display("[tp_port] tester reset at each word of a response");
+    tp_half = TP_HALF;
+    tester_on = 1'b0;
+    for (int word = 0; word < 4; word++) begin
+      tester_reset_at_word(8, word, 1'b0);
+      tester_reset_at_word(8, word, 1'b1);
+    end
+    tester_reset_at_word(7, 3, 1'b0);
+    tester_reset_at_word(7, 3, 1'b1);
+    fixed_length = 0;
+    check(egress_errors == 0, "egress resumes at a header after every reset at a word");
     skips_allowed = 1'b0;
 
     // Network reset alone in mid-traffic

@@ -23,11 +23,14 @@ module ctm_tp_egress
   localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH) + 1;
   localparam int unsigned COUNT_W = 16;
 
-  // Every FIFO entry holds at most one last word, because responses start on an entry. A last word
-  // is counted delivered one tester edge after it leaves the FIFO, and the pointer and count
-  // synchronizers can differ by one edge, so the counts of last words pushed and delivered differ
-  // by at most the depth plus two.
-  localparam int unsigned LAST_SPAN = FIFO_DEPTH + 2;
+  // Every FIFO entry holds at most one last word, because responses start on an entry. The write
+  // side sees at most the depth of entries past the read pointer that it has synchronized. A last
+  // word is counted delivered two tester edges after it leaves the FIFO, when the tester takes it,
+  // so two more entries sit in the holding and output registers. The pointer and count
+  // synchronizers sample at the same network edges but can resolve one tester edge apart, which
+  // adds one more. The counts of last words pushed and delivered therefore differ by at most the
+  // depth plus three, and LAST_W holds that span.
+  localparam int unsigned LAST_SPAN = FIFO_DEPTH + 3;
   localparam int unsigned LAST_W = $clog2(LAST_SPAN + 1);
 
   typedef struct packed {
@@ -69,6 +72,8 @@ module ctm_tp_egress
   entry_t                 hold_entry_q;
   logic                   tp_out_valid_q;
   tp_word_t               tp_out_data_q;
+  logic                   tp_out_last_q;
+  logic                   taken_last;
 
   function automatic logic [LAST_W-1:0] gray_to_bin(input logic [LAST_W-1:0] gray);
     logic [LAST_W-1:0] bin;
@@ -182,8 +187,10 @@ module ctm_tp_egress
   always_ff @(posedge tp_clk_i or negedge tp_rst_ni) begin
     if (!tp_rst_ni) begin
       tp_out_data_q <= '0;
+      tp_out_last_q <= 1'b0;
     end else if (hold_valid_q) begin
       tp_out_data_q <= hold_entry_q.data;
+      tp_out_last_q <= hold_entry_q.last;
     end
   end
 
@@ -192,8 +199,9 @@ module ctm_tp_egress
   assign tp_out_valid_o = tp_out_valid_q;
   assign tp_out_data_o  = tp_out_valid_q ? tp_out_data_q : '0;
 
-  // Count last words as they are presented. The count belongs to the network reset, so that it
-  // survives a tester reset and tells which responses the flush took.
+  // Count a response delivered at the edge at which the tester takes its last word. The count
+  // belongs to the network reset, so that it survives a tester reset and tells which responses the
+  // flush took.
   ctm_reset_sync u_tp_net_reset_sync (
       .clk_i      (tp_clk_i),
       .rst_ni     (net_rst_ni),
@@ -202,11 +210,15 @@ module ctm_tp_egress
   );
 
   assign delivered_bin = gray_to_bin(delivered_gray_q);
+  assign taken_last = tp_out_valid_q && tp_out_last_q;
 
+  // A tester reset clears tp_out_valid_q without a clock, so a last word that it withdraws before
+  // the taking edge is never counted and the flush charges its response as lost. A reset that
+  // falls at that edge resolves the one changing Gray bit either way, as the tester's sample does.
   always_ff @(posedge tp_clk_i or negedge tp_net_rst_n) begin
     if (!tp_net_rst_n) begin
       delivered_gray_q <= '0;
-    end else if (hold_valid_q && hold_entry_q.last) begin
+    end else if (taken_last) begin
       delivered_gray_q <= bin_to_gray(delivered_bin + LAST_W'(1'b1));
     end
   end
@@ -279,5 +291,15 @@ module ctm_tp_egress
   `CTM_ASSERT(present_entry_read_up, tp_clk_i, tp_rst_ni, tp_out_valid_q |-> $past(read_valid, 2))
   `CTM_ASSERT(present_when_still_up, tp_clk_i, tp_rst_ni, tp_out_valid_q |-> $past(read_up))
   `CTM_ASSERT(hold_as_read, tp_clk_i, tp_rst_ni, hold_valid_q |-> hold_entry_q == $past(read_entry))
+  `CTM_ASSERT(present_as_held, tp_clk_i, tp_rst_ni,
+              tp_out_valid_q |-> {tp_out_last_q, tp_out_data_q} == $past(hold_entry_q))
+
+  // Count exactly the last words that the tester takes, one Gray bit at a time
+  `CTM_ASSERT(delivered_when_taken, tp_clk_i, tp_net_rst_n, $past(tp_net_rst_n && taken_last)
+                                                            |-> !$stable(delivered_gray_q))
+  `CTM_ASSERT(delivered_only_when_taken, tp_clk_i, tp_net_rst_n, $past(tp_net_rst_n && !taken_last)
+                                                                 |-> $stable(delivered_gray_q))
+  `CTM_ASSERT(delivered_one_bit, tp_clk_i, tp_net_rst_n,
+              $past(tp_net_rst_n) |-> $onehot0(delivered_gray_q ^ $past(delivered_gray_q)))
 
 endmodule

@@ -115,6 +115,7 @@ module ctm_tp_egress_miter
       `SAME(hold_valid_q)
       `SAME(tp_out_valid_q)
       `SAME(tp_out_data_q)
+      `SAME(tp_out_last_q)
       `SAME(delivered_gray_q)
       `SAME(u_write_up_sync.meta_q)
       `SAME(u_write_up_sync.sync_q)
