@@ -619,9 +619,14 @@ whether after the edge that presents it or before the edge that would take it, t
 TAM_STATUS showed one lost response fewer than the receiver had failed to take whole. For example,
 with the reset 200 ps after the edge that presents word 4 of the first response, the receiver held
 three words of it and took four of the other five answers whole after the reset, so two were lost
-and the root counted one. Every other round passed, and so did ``tb_top_resets``
-(``469 passed, 0 failed``) and ``tb_top_egress_reset`` (``377 passed, 0 failed``) with the changed
-environment.
+and the root counted one. Every other round passed.
+
+With commit 4356b11 merged, which counts a response as sent at the edge that takes its last word,
+the test closed with ``817 passed, 0 failed``, built once without and once with coverage. With the
+changed environment ``tb_top_resets`` closed with ``469 passed, 0 failed`` and
+``tb_top_egress_reset`` with ``377 passed, 0 failed``, on both RTL versions. Seeds 2 and 3 of
+``tb_top_rsp_reset`` also closed with ``817 passed, 0 failed`` on the merged RTL. Other seeds and
+``make test`` were not run.
 
 Testbenches
 -----------
