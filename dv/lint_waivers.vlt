@@ -17,6 +17,7 @@ lint_off -rule DECLFILENAME -file "*/gen/ctm_tile_logic_gates.v"
 lint_off -rule BLKSEQ -file "*/dv/env/ctm_axi_mem.sv"
 lint_off -rule BLKSEQ -file "*/dv/env/ctm_wrap_monitor.sv"
 lint_off -rule BLKSEQ -file "*/dv/env/ctm_wrap_order_monitor.sv"
+lint_off -rule BLKSEQ -file "*/dv/env/ctm_scan_stall_monitor.sv"
 lint_off -rule BLKSEQ -file "*/dv/tb_*"
 
 // Testbench variables get a start value where they are declared and are then driven by the

@@ -1402,6 +1402,11 @@ class ctm_env;
         foreach (empty_ids[i]) empty[empty_ids[i]] = 1'b1;
         ate.shift(ids, pattern, option(tokens, "packets", "1").atoi(), option(tokens, "hold", "0"
                   ).atoi(), flag(tokens, "defer"), packets, empty);
+        foreach (ids[i]) begin
+          ctm_group g;
+          g = ate.groups[ids[i]];
+          if (g != null) foreach (g.eps[k]) plan_scan(g.eps[k], g.length, g.divider, pattern, 0);
+        end
       end
       "launch": begin
         group_list(tokens[1], ids);
@@ -1420,8 +1425,12 @@ class ctm_env;
         packets.push_back(ate.status(all, root, eps));
       end
       "unload": begin
-        packets.push_back(ate.unload(
-                          option(tokens, "ep", "0").atoi(), option(tokens, "cycles", "1").atoi()));
+        int e;
+        int cycles;
+        e = option(tokens, "ep", "0").atoi();
+        cycles = option(tokens, "cycles", "1").atoi();
+        packets.push_back(ate.unload(e, cycles));
+        if (cycles > 0 && e < cfg.num_ep) plan_scan(e, cycles, model.ep[e].divider, -1, 1);
       end
       "wrap": begin
         packets.push_back(ate.wrap(
@@ -1533,6 +1542,12 @@ class ctm_env;
     endcase
     if (packets.size() != 0) send_packets(packets, tokens);
   endtask
+
+  // Announce a scan run to the stall monitor of an endpoint, with the registers as the program
+  // sets them
+  function void plan_scan(int e, int length, int divider, int pattern, bit unload);
+    scan_runs[e].push_back('{length < 1 ? 1 : length, divider < 1 ? 1 : divider, pattern, unload});
+  endfunction
 
   function int run_length_setting(string name);
     case (name)
@@ -1931,6 +1946,72 @@ class ctm_env;
     int most;
     most = 0;
     for (int e = 0; e < cfg.num_ep; e++) if (stalls[e] > most) most = stalls[e];
+    return most;
+  endfunction
+
+  // Start a run with the scan-port counts cleared and no endpoint answer taken yet
+  function void clear_port_stalls();
+    scan_counts_clear();
+    for (int e = 0; e < cfg.num_ep; e++) stalls[e] = -1;
+  endfunction
+
+  // Require that the scan ports saw every pattern of the run on its slots and no stall at any
+  // endpoint, and that each endpoint's last STATUS_RSP reports the stalls counted at its ports
+  // (the field saturates at 16 bits). Return the most stalls at one endpoint.
+  function int check_port_stalls(string run);
+    int total;
+    int most;
+    int reported;
+    int patterns;
+    int unplanned;
+    int off_slot;
+    int left;
+    int differ;
+    total = 0;
+    most = 0;
+    reported = 0;
+    patterns = 0;
+    unplanned = 0;
+    off_slot = 0;
+    left = 0;
+    differ = 0;
+    for (int e = 0; e < cfg.num_ep; e++) begin
+      int expected;
+      total += scan_stalls[e];
+      if (scan_stalls[e] > most) most = scan_stalls[e];
+      if (stalls[e] > 0) reported += stalls[e];
+      patterns += scan_patterns[e];
+      unplanned += scan_unplanned[e];
+      off_slot += scan_gap_errors[e];
+      left += scan_runs[e].size();
+      expected = scan_stalls[e] > 16'hFFFF ? 16'hFFFF : scan_stalls[e];
+      if (stalls[e] != expected) begin
+        if (differ < 8) begin
+          say($sformatf("%s: endpoint %0d reports %0d stalls, %0d counted at its scan ports", run, e,
+                        stalls[e], scan_stalls[e]));
+        end
+        differ++;
+      end
+    end
+
+    // List the first gaps with stalls
+    foreach (scan_gaps[i]) begin
+      say($sformatf("%s: endpoint %0d, pattern %0d, pulse %0d: %0d core cycles at divider %0d", run,
+                    scan_gaps[i].endpoint, scan_gaps[i].pattern, scan_gaps[i].pulse,
+                    scan_gaps[i].gap, scan_gaps[i].divider));
+    end
+    say($sformatf(
+        "%s: %0d stalls at the scan ports, %0d at most per endpoint, over %0d patterns, %0d reported",
+        run, total, most, patterns, reported));
+    check(patterns > 0 && unplanned == 0 && left == 0, $sformatf(
+          "%s: every pattern of the program seen at the scan ports (%0d unknown, %0d missing)",
+          run, unplanned, left));
+    check(off_slot == 0, $sformatf("%s: every pulse on a slot of its divider (%0d off)", run,
+                                   off_slot));
+    check(total == 0, $sformatf("%s: no stall at the scan ports of any endpoint", run));
+    check(differ == 0, $sformatf(
+          "%s: every endpoint reports the stalls counted at its scan ports (%0d differ)", run,
+          differ));
     return most;
   endfunction
 

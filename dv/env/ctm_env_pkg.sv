@@ -66,6 +66,47 @@ package ctm_env_pkg;
   bit wrap_order_hold[MaxEp];
   int unsigned wrap_order_epoch[MaxEp];
 
+  // Scan runs that the program sends to each endpoint, in program order, for the scan-port stall
+  // monitors. An unload run has the unload's cycle count as its length and pattern -1.
+  typedef struct {
+    int length;
+    int divider;
+    int pattern;
+    bit unload;
+  } scan_run_t;
+
+  typedef struct {
+    int endpoint;
+    int pattern;
+    int pulse;
+    int gap;
+    int divider;
+  } scan_gap_t;
+
+  localparam int unsigned ScanGapsKept = 64;
+
+  scan_run_t scan_runs[MaxEp][$];
+
+  // What the monitors measured since the last scan_counts_clear: stalls and completed patterns
+  // per endpoint, gaps off the divider's slots, runs that no program line announced, and the
+  // first gaps with stalls. Set scan_gap_check to report each gap off the slots as an error.
+  int unsigned scan_stalls[MaxEp];
+  int unsigned scan_patterns[MaxEp];
+  int unsigned scan_gap_errors[MaxEp];
+  int unsigned scan_unplanned[MaxEp];
+  scan_gap_t scan_gaps[$];
+  bit scan_gap_check = 0;
+
+  function automatic void scan_counts_clear();
+    for (int e = 0; e < MaxEp; e++) begin
+      scan_stalls[e] = 0;
+      scan_patterns[e] = 0;
+      scan_gap_errors[e] = 0;
+      scan_unplanned[e] = 0;
+    end
+    scan_gaps.delete();
+  endfunction
+
   `include "ctm_patterns.svh"
   `include "ctm_wrap_model.svh"
   `include "ctm_ref_model.svh"

@@ -189,6 +189,15 @@ module ctm_tb_endpoints #(
         .errors_o     (order_errors)
     );
 
+    // Stalls counted at the scan ports
+    ctm_scan_stall_monitor #(
+        .ENDPOINT(e)
+    ) u_stall (
+        .core_clk_i(tbif.core_clk[e]),
+        .scan_en_i (scan_en_i[e]),
+        .scan_clk_i(scan_clk_i[e])
+    );
+
     // Wrapped cores on the last hop, the LIFO core on branch 0
     if (WRAPPERS && e >= NUM_EP - NUM_BRANCHES) begin : g_wrapped
       int unsigned core_errors;

@@ -10,6 +10,7 @@ ${CTM_ROOT}/dv/env/ctm_reg_core_model.sv
 ${CTM_ROOT}/dv/env/ctm_wrap_monitor.sv
 ${CTM_ROOT}/dv/env/ctm_tb_wrapped_core.sv
 ${CTM_ROOT}/dv/env/ctm_wrap_order_monitor.sv
+${CTM_ROOT}/dv/env/ctm_scan_stall_monitor.sv
 ${CTM_ROOT}/dv/env/ctm_tb_endpoints.sv
 ${CTM_ROOT}/dv/env/ctm_tb_rl_probe.sv
 ${CTM_ROOT}/dv/env/ctm_tb_ingress_probe.sv
