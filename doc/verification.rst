@@ -1180,6 +1180,38 @@ Testbenches
        cleared after the last token, inside a LITERAL and after the header before word 0, NET_SRST in
        the descriptors, a network reset while a REPEAT of 39 words waits for the tiles, and a
        network reset placed after 150 body words of a REPEAT of 239 words
+   * - ``tb_top_end_stall``
+     - 2 x 2, chains of 16, 8 and 4 x 150 and 4 x 90
+     - ``end_stall.tam``, which shows that the END of a SHIFT packet takes no pulse slot and that
+       every empty pulse slot is counted. The tiles of 16, 8 and 4 chains by 150 cells each shift
+       alone in their group at a 200 MHz core clock in compare mode, with a capture fault, at
+       dividers 1, 2 and 3. Every pattern goes in two SHIFT packets. In three patterns at each
+       setting the second packet is sent once the first has drained, after a further 300, 700 and
+       1100 ns times the divider, and in three more it follows right behind the first. Then the
+       tile of 16 chains shifts patterns over three packets with the words of the 4 x 90 tile riding
+       along in the first two, the second packet ended where the last word of that tile is due, and
+       then the same patterns with a gap after the first packet. At each ``check stalls ep=LIST``
+       line of the program the testbench compares the stalls that each listed endpoint's last
+       STATUS_RSP adds since the previous check with the empty pulse slots that its scan-port stall
+       monitor counted meanwhile. ``none`` requires that no slot was empty (every packet queued)
+       and ``some`` that the gaps left slots empty. Every pulse must fall on a slot of its divider
+       and every pattern of the program must be seen at the scan ports. The compare results of each
+       STATUS_RSP are checked against the model, and the program ends by requiring a predicted fail
+       at every tile and the scan pulse and capture counts of the model
+   * - ``tb_top_end_stall_rl``
+     - as ``tb_top_end_stall``
+     - the simulator of ``tb_top_end_stall`` with ``+rlshift=always``, so that every SHIFT packet
+       of ``end_stall.tam`` is sent as an RLSHIFT
+   * - ``tb_mem_end_stall``
+     - 2 x 2, memory-fed, chains as ``tb_top_end_stall``
+     - ``end_stall_mem.tam``, the same checks through descriptors and the response ring for the
+       tile of 16 chains at divider 1 and the tile of 4 chains at dividers 1 and 2, each with the
+       second packet sent after a gap and right behind the first. The feeder pushes descriptors of
+       2 KB, or of every word waiting when fewer wait, so that a second packet sent right behind the
+       first reaches the reader in the same descriptor
+   * - ``tb_mem_end_stall_rl``
+     - as ``tb_mem_end_stall``
+     - the simulator of ``tb_mem_end_stall`` with ``+rlshift=always``
 
 A test folder holds either a module of its own name that sets the parameters of ``ctm_tb_top`` or
 ``ctm_tb_top_mem``, or a file ``build`` that names the folder whose simulator it runs, with its
