@@ -18,6 +18,8 @@ class ep_expected_rsp;
   logic [15:0] sign_id;
   // Missed checks that a CLEAR behind the query took from the count before the answer was built
   int missed_cleared;
+  // The stall count must equal the empty pulse slots that the testbench counted on the pins
+  bit check_stalls;
 endclass
 
 // Testbench wrapper: a 4-bit WIR and one data register, both entering at the top
@@ -50,6 +52,9 @@ class ep_model;
   int dropped;
   int missed_checks;
 
+  // A good END queues no entry and marks the next one with its commit
+  bit commit_pending;
+
   // Signature register and void flag of the core side, each followed only while known. The load
   // now shifting steps the register when it started with chain-valid set in a signature mode.
   word_t misr;
@@ -71,8 +76,8 @@ class ep_model;
   int aborts;
   int unchecked;
 
-  // Set by a phase whose patterns are all queued ahead of their pulses, after a CLEAR, so that
-  // every status answer must report no stall
+  // Set by a phase after a CLEAR, so that every status answer must report the stalls that the
+  // testbench counted on the pins since then
   bit stalls_checked;
 
   // Wrapper state and WRAP packets
@@ -103,6 +108,7 @@ class ep_model;
     missed  = 0;
     dropped = 0;
     missed_checks = 0;
+    commit_pending = 0;
     forget_state();
     commands.delete();
     responses.delete();
@@ -112,10 +118,13 @@ class ep_model;
     wrap_packets = 0;
   endfunction
 
+  // Queue one entry with the commit of any good END ahead of it, or drop it and lose the commit
   function void emit(cmd_e cmd, logic [CMD_ARG_W-1:0] arg);
     cmd_t entry;
+    entry.commit = commit_pending;
     entry.cmd = cmd;
     entry.arg = arg;
+    commit_pending = 0;
     if (up) commands.push_back(entry);
     else if (dropped != 16'hFFFF) dropped++;
   endfunction
@@ -218,6 +227,7 @@ class ep_model;
   // Domain transitions happen only while the lane is quiet
   function void set_up(bit now_up);
     if (now_up != up) forget_state();
+    if (!now_up) commit_pending = 0;
     if (!now_up) begin
       int lost_packet = -1;
       word_t none[$];
@@ -315,7 +325,10 @@ class ep_model;
       rsp.words[5] = word_t'(word3);
       rsp.care[5] = '1;
     end
-    if (from_core && stalls_checked) rsp.care[4] = 32'hFFFF_0000;
+    if (from_core && stalls_checked) begin
+      rsp.care[4] = 32'hFFFF_0000;
+      rsp.check_stalls = 1;
+    end
     return rsp;
   endfunction
 
@@ -658,7 +671,8 @@ class ep_model;
 
     // A start that met no word of its group opens nothing
     unpack(1);
-    emit(CMD_END, CMD_ARG_W'(end_word.good));
+    if (up && end_word.good) commit_pending = 1;
+    else emit(CMD_END, CMD_ARG_W'(end_word.good));
     if (up) begin
       if (!end_word.good) abort_pattern();
       else if (open && loaded) complete = 1;

@@ -205,6 +205,46 @@ module tb_endpoint;
     end
   end
 
+  // Count the empty pulse slots between the pulses of each pattern on the pins. Every pattern of a
+  // phase that counts them runs to its last cycle, so its pulses are told apart by the length.
+  bit track_stalls = 0;
+  int port_stalls = 0;
+  int pattern_pulses = 0;
+  int last_pattern_pulse = 0;
+  int widest_gap = 0;
+
+  always @(posedge scan_clk) begin
+    if (track_stalls) begin
+      int divider;
+      int gap;
+      divider = (model.shape.divider == 0) ? 1 : int'(model.shape.divider);
+      gap = core_cycles - last_pattern_pulse;
+      if (pattern_pulses != 0) begin
+        check(gap % divider == 0, $sformatf("pulses %0d core cycles apart at divider %0d", gap,
+                                            divider));
+        port_stalls += gap / divider - 1;
+        if (gap > widest_gap) widest_gap = gap;
+      end
+      last_pattern_pulse = core_cycles;
+      pattern_pulses++;
+      if (pattern_pulses == int'(model.length)) pattern_pulses = 0;
+    end
+  end
+
+  // Start counting stalls from a CLEAR that the core side has executed
+  function automatic void start_stall_count();
+    model.stalls_checked = 1;
+    port_stalls = 0;
+    pattern_pulses = 0;
+    widest_gap = 0;
+    track_stalls = 1;
+  endfunction
+
+  function automatic void stop_stall_count();
+    model.stalls_checked = 0;
+    track_stalls = 0;
+  endfunction
+
   // Words that the slicer refused
   bit track_refusals = 0;
   int refusals = 0;
@@ -388,6 +428,11 @@ module tb_endpoint;
       sign_answers++;
       if (expected.care[1][15:8] == 8'hFF) sign_codes_checked++;
       if (expected.care[2] == '1) sign_values_checked++;
+    end
+    if (expected.check_stalls) begin
+      expected.words[4][31:16] = 16'(port_stalls);
+      $display("[%0d] status %02h reports %0d stalls, %0d counted on the pins", cycle,
+               words[1][23:16], words[4][31:16], port_stalls);
     end
     same = words.size() == expected.words.size();
     for (int i = 0; i < words.size() && same; i++) begin
@@ -1375,7 +1420,7 @@ module tb_endpoint;
     $display("[%0d] SIGN behind a full command queue", cycle);
     set_group_mode(1'b1, 4'd4, 16, MODE_SIGN, 64, 40, "sign queue");
     cfg(REG_CLEAR, 32'd0, 1, "sign queue: clear");
-    model.stalls_checked = 1;
+    start_stall_count();
     for (int i = 0; i < 40; i++) stream.push_back($urandom());
     one_free_waits = 0;
     send_shift(1, 0, 4'd4, 1, 16'h4401, stream, 1);
@@ -1391,7 +1436,7 @@ module tb_endpoint;
     while (dut.core_cmd_fill != 0) @(posedge net_clk);
     repeat (200) @(posedge net_clk);
     wait_responses("sign queue");
-    model.stalls_checked = 0;
+    stop_stall_count();
   endtask
 
   // Owned SIGNs to a down domain, the missed check count and CLEAR while down and up
@@ -1559,7 +1604,7 @@ module tb_endpoint;
     $display("[%0d] signature intervals", cycle);
     set_group_mode(1'b1, 4'd11, 3, MODE_SIGN, 1, 4, "intervals");
     cfg(REG_CLEAR, 32'd0, 1, "intervals: clear");
-    model.stalls_checked = 1;
+    start_stall_count();
     send_sign(own_mask, 1'b0, 1'b1, 16'h5101, $urandom());
     expect_sign_code(SIGN_VOID, "intervals: first SIGN after the shape write");
     sign_pattern(4'd11, 1, 16'h5001);
@@ -1615,7 +1660,7 @@ module tb_endpoint;
     send_status(8'h51);
     wait_quiet("intervals: unmasked");
     wait_responses("intervals: unmasked");
-    model.stalls_checked = 0;
+    stop_stall_count();
   endtask
 
   // A pattern start while the group's last pattern is still open, inside an interval
@@ -1625,7 +1670,7 @@ module tb_endpoint;
     $display("[%0d] pattern start with the last pattern open", cycle);
     set_group_mode(1'b1, 4'd9, 5, MODE_SIGN, 2, 6, "open start");
     cfg(REG_CLEAR, 32'd0, 1, "open start: clear");
-    model.stalls_checked = 1;
+    start_stall_count();
     sign_pattern(4'd9, 2, 16'h5201);
     send_sign(own_mask, 1'b0, 1'b0, 16'h5301, $urandom());
 
@@ -1648,7 +1693,7 @@ module tb_endpoint;
     send_status(8'h52);
     wait_quiet("open start");
     wait_responses("open start");
-    model.stalls_checked = 0;
+    stop_stall_count();
   endtask
 
   // Owned SIGNs of every flag combination held behind a full command queue
@@ -1661,7 +1706,7 @@ module tb_endpoint;
     $display("[%0d] owned SIGNs behind a full command queue", cycle);
     set_group_mode(1'b1, 4'd4, 16, MODE_SIGN, 64, 40, "owned sign queue");
     cfg(REG_CLEAR, 32'd0, 1, "owned sign queue: clear");
-    model.stalls_checked = 1;
+    start_stall_count();
     wait_quiet("owned sign queue setup");
     wait_responses("owned sign queue setup");
     answers_before = sign_answers;
@@ -1678,10 +1723,12 @@ module tb_endpoint;
     send_sign(own_mask, 1'b1, 1'b1, 16'h4601, $urandom());
     expect_sign_code(SIGN_VOID, "owned sign queue: interval opened by the shape write");
 
-    // Compact the next slow load, with every flag combination queued behind it
+    // Compact the next slow load, with every flag combination queued behind it. The END of its
+    // packet takes no entry, so a STATUS behind the packet fills the queue before the first SIGN.
     stream.delete();
     for (int i = 0; i < 40; i++) stream.push_back($urandom());
     send_shift(1, 0, 4'd4, 1, 16'h4502, stream, 1);
+    send_status(8'h45);
     send_sign(own_mask, 1'b1, 1'b1, 16'h4602, model.misr);
     expect_sign_code(SIGN_PASS, "owned sign queue: compacted load");
     send_sign(own_mask, 1'b1, 1'b0, 16'h4603, 32'h0000_0001);
@@ -1708,11 +1755,11 @@ module tb_endpoint;
     check(status_missed_seen == model.missed_checks, $sformatf(
           "owned sign queue: STATUS reports %0d missed checks, model %0d", status_missed_seen,
           model.missed_checks));
-    model.stalls_checked = 0;
+    stop_stall_count();
   endtask
 
   // A SIGN between the two packets of a pattern that is queued before its first pulse. The data
-  // behind the SIGN has arrived, so no stall may be counted at any divider.
+  // behind the SIGN has arrived, and the slots that the SIGN holds it back are stalls.
   task automatic phase_sign_stall();
     logic [15:0] own_mask = 16'h2000;
     int dividers[5] = '{1, 2, 4, 6, 8};
@@ -1723,7 +1770,7 @@ module tb_endpoint;
       what = $sformatf("sign stall at divider %0d", dividers[d]);
       set_group_mode(1'b1, 4'd13, 16, MODE_SIGN, dividers[d], 20, what);
       cfg(REG_CLEAR, 32'd0, 1, {what, ": clear"});
-      model.stalls_checked = 1;
+      start_stall_count();
       sign_pattern(4'd13, 20, 16'h5400 + 16'(d));
       send_sign(own_mask, 1'b0, 1'b0, 16'h5500 + 16'(d), $urandom());
 
@@ -1744,8 +1791,11 @@ module tb_endpoint;
       wait_responses(what);
     end
 
-    // An UNLOAD between the two packets aborts the pattern, which then voids two checks
+    // An UNLOAD between the two packets aborts the pattern, which then voids two checks. The pins
+    // cannot tell its pulses from those of the pattern, so the count is left as it stands and the
+    // status answers must report no further stall.
     what = "unload inside an open pattern";
+    track_stalls = 0;
     stream.delete();
     for (int i = 0; i < 10; i++) stream.push_back($urandom());
     send_shift(1, 0, 4'd13, 1, 16'h5430, stream, 1);
@@ -1767,7 +1817,106 @@ module tb_endpoint;
     send_status(8'h56);
     wait_quiet(what);
     wait_responses(what);
-    model.stalls_checked = 0;
+    stop_stall_count();
+  endtask
+
+  // Send one pattern of the own group in the given number of packets and launch it
+  task automatic split_pattern(logic [3:0] group_id, int words, int packets,
+                               logic [15:0] pattern_id, int pause = 0);
+    word_t stream[$];
+    for (int i = 0; i < words; i++) stream.push_back($urandom());
+    for (int pk = 0; pk < packets; pk++) begin
+      word_t part[$];
+      int take = (pk == packets - 1) ? stream.size() : words / packets + $urandom_range(0, 2);
+      for (int i = 0; i < take && stream.size() != 0; i++) part.push_back(stream.pop_front());
+      if ((pk != 0) && (pause != 0)) begin
+        while (lane.size() != 0 || fwd_valid) @(posedge net_clk);
+        repeat (pause) @(posedge net_clk);
+      end
+      send_shift(1, 0, group_id, pk == 0, pattern_id, part, 1);
+    end
+    send_launch(16'(1) << group_id, 2'd1);
+  endtask
+
+  // Patterns in several packets with a core clock at a third of the network clock. Their data
+  // arrives ahead of the pulses, so the END of a packet must leave no empty slot on the pins. Then
+  // a second packet that comes 600 network cycles after the first stalls, and the count must
+  // equal the empty slots between the pulses.
+  task automatic phase_end_no_gap();
+    int chain_counts[3] = '{16, 8, 4};
+    int lengths[3] = '{60, 90, 160};
+    int dividers[3] = '{1, 2, 3};
+    string what;
+    $display("[%0d] END of a packet in the middle of a queued pattern", cycle);
+    core_half  = 15.0;
+    bubble_pct = 0;
+    foreach (chain_counts[c]) begin
+      foreach (dividers[d]) begin
+        int words;
+        what = $sformatf("END without a gap, %0d chains at divider %0d", chain_counts[c],
+                         dividers[d]);
+        set_group_mode(1'b1, 4'd10, chain_counts[c], MODE_COMPARE, dividers[d], lengths[c], what);
+        cfg(REG_CLEAR, 32'd0, 1, {what, ": clear"});
+        start_stall_count();
+        words = (lengths[c] * 3 * chain_counts[c] + 31) / 32;
+        split_pattern(4'd10, words, 3, 16'h6000 + 16'(4 * c + d));
+        split_pattern(4'd10, words, 5, 16'h6100 + 16'(4 * c + d));
+        send_status(8'h60);
+        wait_quiet(what);
+        wait_responses(what);
+        check(port_stalls == 0, $sformatf("%s: %0d empty slots, widest gap %0d core cycles", what,
+                                          port_stalls, widest_gap));
+        stop_stall_count();
+      end
+    end
+
+    // Two packets 600 network cycles apart, as a tester that sends each pattern in two parts
+    foreach (dividers[d]) begin
+      if (dividers[d] == 3) continue;
+      what = $sformatf("late second packet at divider %0d", dividers[d]);
+      set_group_mode(1'b1, 4'd10, 16, MODE_COMPARE, dividers[d], 150, what);
+      cfg(REG_CLEAR, 32'd0, 1, {what, ": clear"});
+      start_stall_count();
+      for (int p = 0; p < 2; p++) split_pattern(4'd10, 225, 2, 16'h6200 + 16'(2 * d + p), 600);
+      send_status(8'h62);
+      wait_quiet(what);
+      wait_responses(what);
+      $display("[%0d] %s: %0d stalls counted on the pins", cycle, what, port_stalls);
+      check(port_stalls > 0, {what, ": the pause left slots empty"});
+      stop_stall_count();
+    end
+    core_half  = 6.85;
+    bubble_pct = 30;
+  endtask
+
+  // A good END whose commit waits for the next entry, and a domain loss before that entry comes.
+  // The commit is lost with the domain, so the first entry after the return carries none.
+  task automatic phase_commit_domain_loss(bit by_reset);
+    word_t stream[$];
+    string what = by_reset ? "pending commit at a core reset" : "pending commit at a clock stop";
+    $display("[%0d] %s", cycle, what);
+    set_group_mode(1'b1, 4'd3, 16, MODE_COMPARE, 1, 40, what);
+    for (int i = 0; i < 6; i++) stream.push_back($urandom());
+    send_shift(2, 1, 4'd3, 1, 16'h6300, stream, 1);
+    check(model.commit_pending, {what, ": model holds the commit for the next entry"});
+    send_status(8'h63);
+    check(!model.commit_pending && model.commands[$].commit, {what, ": STATUS carries the commit"});
+    wait_quiet({what, ": status"});
+    wait_responses({what, ": status"});
+
+    stream.delete();
+    for (int i = 0; i < 6; i++) stream.push_back($urandom());
+    send_shift(1, 0, 4'd3, 0, 16'h6300, stream, 1);
+    wait_quiet({what, ": second packet"});
+    move_domain(by_reset, 0);
+    wait_domain(0, what);
+    move_domain(by_reset, 1);
+    wait_domain(1, what);
+    check(!model.commit_pending, {what, ": model drops the commit with the domain"});
+    send_status(8'h64);
+    send_launch(16'h0008, 2'd1);
+    wait_quiet({what, ": return"});
+    wait_responses({what, ": return"});
   endtask
 
   initial begin
@@ -1809,6 +1958,9 @@ module tb_endpoint;
     phase_sign_open_start();
     phase_sign_owned_queue();
     phase_sign_stall();
+    phase_end_no_gap();
+    phase_commit_domain_loss(1);
+    phase_commit_domain_loss(0);
     $display("[%0d] %0d SIGN_RSP answers, %0d with the code and %0d with the MISR value checked",
              cycle, sign_answers, sign_codes_checked, sign_values_checked);
     $display("[%0d] %0d commands and %0d responses checked", cycle, commands_seen, responses_seen);

@@ -90,6 +90,8 @@ module tb_ep_core;
   int                                       launches_done = 0;
   int                                       last_pulse_edge = -1000;
   int                                       last_pulse_load = -1;
+  int                                       last_pulse_divider = 1;
+  int                                       clear_edge = -1;
   int                                       stall_min = 0;
   int                                       stall_max = 0;
   bit                                       pulse_forbidden = 0;
@@ -216,10 +218,21 @@ module tb_ep_core;
     end
     if (expected.stall_field) begin
       stalls = int'(word.data[31:16]);
-      if ((stalls < stall_min) || (stalls > stall_max)) begin
-        error($sformatf("stall count %0d outside %0d..%0d", stalls, stall_min, stall_max));
+      if ((stalls < stall_min) || (stalls > stall_max + open_gap_slots())) begin
+        error($sformatf("stall count %0d outside %0d..%0d", stalls, stall_min,
+                        stall_max + open_gap_slots()));
       end
     end
+  endfunction
+
+  // A gap that is still open when a status word is built has counted some of its slots already
+  function automatic bit gap_open();
+    return (last_pulse_load >= 0) && (model.pulses.size() != 0) && !model.pulses[0].unload &&
+           (model.pulses[0].load == last_pulse_load);
+  endfunction
+
+  function automatic int open_gap_slots();
+    return gap_open() ? (now() - last_pulse_edge) / last_pulse_divider : 0;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -275,16 +288,16 @@ module tb_ep_core;
     if (gap < expected.divider) begin
       error($sformatf("pulses %0d cycles apart with divider %0d", gap, expected.divider));
     end
-    if (!expected.unload && (expected.index > 0) && (expected.load == last_pulse_load) &&
-        !expected.wrap_gap && !expected.sign_gap) begin
-      if (expected.plain_gap) begin
-        if (gap % expected.divider != 0) begin
-          error($sformatf("gap %0d off the divider %0d grid", gap, expected.divider));
-        end
-        stall_min += gap / expected.divider - 1;
+
+    // Every slot between two pulses of a pattern is a stall, so the pulses stay on the grid
+    if (!expected.unload && (expected.index > 0) && (expected.load == last_pulse_load)) begin
+      if (gap % expected.divider != 0) begin
+        error($sformatf("gap %0d off the divider %0d grid", gap, expected.divider));
       end
+      if (clear_edge <= last_pulse_edge) stall_min += gap / expected.divider - 1;
       stall_max += gap / expected.divider - 1;
     end
+    stall_max += expected.trailing;
     if ((expected.hold_level >= 0) &&
         (pushed_snapshot - expected.start_entry < expected.hold_level)) begin
       error($sformatf(
@@ -295,6 +308,7 @@ module tb_ep_core;
     end
     last_pulse_edge = edge_now;
     last_pulse_load = expected.unload ? -1 : expected.load;
+    last_pulse_divider = expected.divider;
   endfunction
 
   always @(posedge scan_clk) begin
@@ -469,8 +483,9 @@ module tb_ep_core;
     if (pulses_seen < expected.pulses_before) error("CFG ahead of earlier shift cycles");
     if (launches_done < expected.launches_before) error("CFG ahead of an earlier launch");
     if (expected.addr == REG_CLEAR) begin
-      stall_min = 0;
-      stall_max = 0;
+      stall_min  = 0;
+      stall_max  = 0;
+      clear_edge = now();
     end
     if (timed_pending) begin
       timed_pending = 0;
@@ -743,6 +758,175 @@ module tb_ep_core;
     end
   endtask
 
+  // Load one pattern of single or packed entries with a good END after every few entries
+  function automatic void build_split_load(int length, int divider, int chain_count,
+                                           int packet_entries);
+    int lanes;
+    int entries;
+    lanes = (chain_count <= 4) ? 4 : ((chain_count <= 8) ? 2 : 1);
+    model.start(length, pattern_id++, divider, 1, chain_count);
+    entries = 0;
+    for (int i = 0; i + lanes <= length; i += lanes) begin
+      if (lanes == 1) model.shift();
+      else model.shift_pack();
+      entries++;
+      if (entries % packet_entries == 0) model.end_packet(1);
+    end
+    for (int i = 0; i < length % lanes; i++) begin
+      model.shift();
+      entries++;
+      if (entries % packet_entries == 0) model.end_packet(1);
+    end
+    model.end_packet(1);
+  endfunction
+
+  // A good END between the entries of a pattern takes no pulse slot, so the pulses of a queued
+  // pattern stay exactly one divider apart across every packet boundary
+  task automatic test_end_between_entries();
+    int chain_counts[3] = '{16, 8, 4};
+    int dividers[3] = '{1, 2, 3};
+    foreach (chain_counts[c]) begin
+      foreach (dividers[d]) begin
+        int stalls_before;
+        int pulses_before;
+        int lanes;
+        begin_test($sformatf("end_between_entries_chains%0d_div%0d", chain_counts[c],
+                             dividers[d]));
+        set_chain_length(4);
+        build_warm_up();
+        run_until_drained();
+        stalls_before = stall_max;
+        pulses_before = pulses_seen;
+        lanes = (chain_counts[c] <= 4) ? 4 : ((chain_counts[c] <= 8) ? 2 : 1);
+        model.fail_rate = 3;
+        build_split_load(40 * lanes + 1, dividers[d], chain_counts[c], 1);
+        model.launch(1);
+        build_split_load(40 * lanes + lanes - 1, dividers[d], chain_counts[c], 3);
+        model.launch(2);
+        build_split_load(24 * lanes, dividers[d], chain_counts[c], 7);
+        model.launch(1);
+        model.fail_rate = 8;
+        build_status();
+        run_until_drained();
+        if (stall_max != stalls_before) begin
+          error($sformatf("%0d pulse slots left empty across the packet boundaries",
+                          stall_max - stalls_before));
+        end
+        $display("[%0d] %s: %0d pulses, %0d empty slots", now(), test_name,
+                 pulses_seen - pulses_before, stall_max - stalls_before);
+        end_test();
+      end
+    end
+  endtask
+
+  // A command in the middle of a queued pattern holds the data back, and every slot that it
+  // takes is a stall
+  task automatic test_held_slots();
+    string held[4] = '{"status", "cfg", "status_after_end", "cfg_after_end"};
+    int dividers[2] = '{1, 2};
+    foreach (held[h]) begin
+      foreach (dividers[d]) begin
+        int stalls_before;
+        begin_test($sformatf("held_by_%s_div%0d", held[h], dividers[d]));
+        set_chain_length(3);
+        build_warm_up();
+        run_until_drained();
+        stalls_before = stall_min;
+        model.start(30, pattern_id++, dividers[d], 1, 16);
+        for (int i = 0; i < 30; i++) begin
+          if (i == 12) begin
+            if (h >= 2) model.end_packet(1);
+            if (h % 2 == 0) build_status();
+            else model.cfg(REG_COMMON1, $urandom_range(16'hFFFF));
+          end
+          model.shift();
+        end
+        model.end_packet(1);
+        model.launch(1);
+        build_status();
+        run_until_drained();
+        if (stall_min == stalls_before) error("the held slots counted no stall");
+        if (stall_min != stall_max) error("stall count not exact for a queued pattern");
+        $display("[%0d] %s: %0d stalls while the command held the data", now(), test_name,
+                 stall_min - stalls_before);
+        end_test();
+      end
+    end
+  endtask
+
+  // The commit of a good END executes ahead of the command that carries it
+  task automatic test_commit_order();
+    string follower[7] = '{"launch", "status", "clear", "sign", "wrap", "start", "two_ends"};
+    foreach (follower[f]) begin
+      begin_test($sformatf("commit_before_%s", follower[f]));
+      set_chain_length(3);
+      build_opening();
+      model.cfg(REG_CLEAR, 0);
+      model.start(8, pattern_id++, 1 + f % 3, 1, 16);
+      for (int i = 0; i < 8; i++) model.shift(0, 1);
+      model.end_packet(1);
+      case (f)
+        0: model.launch(1);
+        1: begin
+          build_status();
+          model.launch(1);
+        end
+        2: begin
+          model.cfg(REG_CLEAR, 0);
+          model.launch(1);
+        end
+        3: begin
+          check_sign(1, 1, "behind a committing END", 0);
+          model.launch(1);
+        end
+        4: begin
+          model.wrap_op(WOP_WDR, 5, 0, 1);
+          model.wrap_send();
+          model.launch(1);
+        end
+        5: begin
+          build_load(6, 1, 1, 16);
+          model.launch(1);
+        end
+        default: begin
+          model.end_packet(1);
+          model.end_packet(1);
+          model.launch(1);
+        end
+      endcase
+      build_status();
+
+      // The launch made the chains valid, so the next load is compared
+      model.fail_rate = 2;
+      build_load(6, 1, 1, 16, 3);
+      model.fail_rate = 8;
+      model.launch(1);
+      build_status();
+      run_until_drained();
+      end_test();
+    end
+
+    // A bad END behind a pending commit keeps the results of the packet before it
+    begin_test("bad_end_after_commit");
+    set_chain_length(3);
+    build_warm_up();
+    model.cfg(REG_CLEAR, 0);
+    model.start(12, pattern_id++, 1, 1, 16);
+    for (int i = 0; i < 6; i++) model.shift(0, 1);
+    model.end_packet(1);
+    model.end_packet(0);
+    for (int i = 0; i < 6; i++) model.shift();
+    model.end_packet(1);
+    model.launch(1);
+    build_status();
+    build_load(8, 2, 1, 16);
+    model.launch(1);
+    build_status();
+    run_until_drained();
+    if (!model.fail || (model.aborts != 1)) error("model kept no committed failure or no abort");
+    end_test();
+  endtask
+
   task automatic test_aborts();
     begin_test("abort_and_chain_valid");
     set_chain_length(3);
@@ -917,6 +1101,7 @@ module tb_ep_core;
     @(negedge clk);
     flush = 1'b1;
     model.stream.delete();
+    model.commit_pending = 0;
     producing = 0;
     @(posedge clk);
     @(posedge clk);
@@ -1159,7 +1344,7 @@ module tb_ep_core;
     model.wrap_op(WOP_UPDATE, 0, 1, 2);
     model.wrap_send();
 
-    // The status after this pattern expects no stall for the gap that the operation fills
+    // The status after this pattern counts every slot that the operation holds the data back
     model.start(30, pattern_id++, 2, 1, 16);
     for (int i = 0; i < 12; i++) model.shift();
     model.end_packet(1);
@@ -1683,6 +1868,9 @@ module tb_ep_core;
     test_first_pulse_hold();
     test_hold_across_pause();
     test_packed_entries();
+    test_end_between_entries();
+    test_held_slots();
+    test_commit_order();
     test_aborts();
     test_launches();
     test_common_registers();

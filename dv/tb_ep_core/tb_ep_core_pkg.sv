@@ -11,6 +11,9 @@ package tb_ep_core_pkg;
   localparam int unsigned DR_LEN = 11;
   localparam logic [3:0] WIR_CAPTURE = 4'b1001;
   localparam logic [3:0] WRAP_NO_OP = 4'hF;
+  // Core cycles from the last shift cycle of a pattern that closes early to the command that
+  // closes it, which the stream always queues right behind
+  localparam int unsigned CLOSE_CYCLES = 4;
 
   typedef logic [MAX_LEN-1:0] chain_t;
   typedef logic [NUM_COMMON-1:0][COMMON_W-1:0] common_t;
@@ -30,14 +33,12 @@ package tb_ep_core_pkg;
     int               load;
     int               index;
     int               divider;
-    bit               plain_gap;
     int               entry;
     int               cfgs_before;
     int               hold_level;
     int               start_entry;
-    bit               wrap_gap;
-    bit               sign_gap;
     int               wrcks_before;
+    int               trailing;
   } pulse_t;
 
   // One expected WRCK pulse: the controls and WSI that it must see, and its spacing
@@ -231,8 +232,8 @@ package tb_ep_core_pkg;
     int          built_cfgs;
     int          built_launches;
     int          load;
-    bit          plain_gap;
     bit          first_pulse;
+    bit          commit_pending;
     int          start_entry;
     int          fail_rate;
 
@@ -241,8 +242,6 @@ package tb_ep_core_pkg;
     logic        [DR_LEN-1:0] dr;
     int                       captures;
     bit                       wrstn_high;
-    bit                       after_wrap;
-    bit                       after_sign;
     wrck_exp_t                wrcks               [$];
     item_t                    wrap_items          [$];
     word_t                    wrap_words          [$];
@@ -274,6 +273,7 @@ package tb_ep_core_pkg;
       misr = '0;
       misr_known = 1;
       void_flag = 1;
+      commit_pending = 0;
       clear_pending();
       clear_committed();
       common = '0;
@@ -289,8 +289,6 @@ package tb_ep_core_pkg;
       wir = '0;
       dr = '0;
       wrstn_high = 0;
-      after_wrap = 0;
-      after_sign = 0;
       wrcks.delete();
       wrap_items.delete();
       wrap_words.delete();
@@ -354,21 +352,33 @@ package tb_ep_core_pkg;
       end
     endfunction
 
+    // Queue one entry. The good END of a SHIFT packet is no entry of its own: its commit flag goes
+    // on the next entry, whatever that is.
     function void push(cmd_e kind, logic [CMD_ARG_W-1:0] arg, int delay = 0);
       item_t item;
+      item.cmd.commit = commit_pending;
       item.cmd.cmd = kind;
       item.cmd.arg = arg;
-      item.delay   = delay;
-      item.serial  = serial;
-      item.timed   = 0;
+      item.delay = delay;
+      item.serial = serial;
+      item.timed = 0;
       stream.push_back(item);
       serial++;
-      if ((kind != CMD_SHIFT) && (kind != CMD_PACK)) plain_gap = 0;
-      if (!(kind inside {CMD_SHIFT, CMD_PACK, CMD_SIGN, CMD_SEXPECT})) after_sign = 0;
+      commit_pending = 0;
+    endfunction
+
+    // A pattern closed after its first pulse and before its last one stalls in the slots up to the
+    // command that closes it
+    function void close_early();
+      if (!open || aborted || (shifted == 0) || (shifted >= length)) return;
+      if ((pulses.size() != 0) && !pulses[$].unload && (pulses[$].load == load)) begin
+        pulses[$].trailing = CLOSE_CYCLES / divider;
+      end
     endfunction
 
     // Every abort event voids the interval, also with no pattern open
     function void abort_pattern();
+      close_early();
       void_flag = 1;
       if (open) aborts = add_saturate(aborts, 1);
       open = 0;
@@ -396,6 +406,7 @@ package tb_ep_core_pkg;
       arg.mode = new_mode;
       arg.chains = 5'(new_chains);
       push(CMD_START, CMD_ARG_W'(arg));
+      close_early();
       valid_at_start = chain_valid && !open;
       sign_mode = (new_mode == MODE_SIGN) || (new_mode == MODE_SIGN_UNMASKED);
       if ((new_mode != MODE_OFF) && !valid_at_start) unchecked = add_saturate(unchecked, 1);
@@ -504,30 +515,26 @@ package tb_ep_core_pkg;
       pulse.load = load;
       pulse.index = shifted;
       pulse.divider = divider;
-      pulse.plain_gap = plain_gap;
       pulse.entry = entry;
       pulse.cfgs_before = built_cfgs;
       pulse.hold_level = first_pulse ? hold_entries(length, chains) : -1;
       pulse.start_entry = start_entry;
-      pulse.wrap_gap = after_wrap && (delay == 0);
-      pulse.sign_gap = after_sign && (delay == 0);
       pulse.wrcks_before = built_wrcks;
-      after_wrap = 0;
-      after_sign = 0;
+      pulse.trailing = 0;
       pulses.push_back(pulse);
       built_pulses++;
       first_pulse = 0;
-      plain_gap   = 1;
       shift_chains(arg.stim);
       shifted++;
     endfunction
 
     function void end_packet(bit good);
-      push(CMD_END, CMD_ARG_W'(good));
       if (!good) begin
+        push(CMD_END, CMD_ARG_W'(good));
         abort_pattern();
         return;
       end
+      commit_pending = 1;
       if (!fail && pending_fail) begin
         first_pattern = pending_pattern;
         first_cycle = pending_cycle;
@@ -548,6 +555,7 @@ package tb_ep_core_pkg;
       launch_exp_t expected;
       push(CMD_LAUNCH, CMD_ARG_W'(pulses_count));
       if (aborted) return;
+      close_early();
       expected.pulses = pulses_count;
       expected.pulses_before = built_pulses;
       expected.cfgs_before = built_cfgs;
@@ -635,10 +643,6 @@ package tb_ep_core_pkg;
       expected_arg.expected = match ? misr : misr ^ (32'd1 << $urandom_range(31));
       push(CMD_SIGN, CMD_ARG_W'(arg), delay);
       push(CMD_SEXPECT, CMD_ARG_W'(expected_arg), expect_delay);
-
-      // The next shift cycle is queued before the SIGN completes unless an entry comes late, so
-      // the pulse slots that the SIGN takes count no stall
-      after_sign = (delay == 0) && (expect_delay == 0);
 
       if (void_flag) code = SIGN_VOID;
       else if (!check_flag) code = SIGN_UNCHECKED;
@@ -756,7 +760,12 @@ package tb_ep_core_pkg;
       arg.wir_select = wir_select;
       arg.bits = 16'(bits);
       arg.divider = 8'(divider);
-      item = '{cmd: '{cmd: CMD_WRAP, arg: CMD_ARG_W'(arg)}, delay: delay, serial: 0, timed: 0};
+      item = '{
+          cmd: '{commit: 1'b0, cmd: CMD_WRAP, arg: CMD_ARG_W'(arg)},
+          delay: delay,
+          serial: 0,
+          timed: 0
+      };
       wrap_items.push_back(item);
 
       words_needed = 0;
@@ -768,7 +777,7 @@ package tb_ep_core_pkg;
         wdata = '0;
         wdata.data = data[w];
         item = '{
-            cmd: '{cmd: CMD_WDATA, arg: CMD_ARG_W'(wdata)},
+            cmd: '{commit: 1'b0, cmd: CMD_WDATA, arg: CMD_ARG_W'(wdata)},
             delay: (w == 1) ? data_delay : 0,
             serial: 0,
             timed: 0
@@ -840,8 +849,12 @@ package tb_ep_core_pkg;
         cmd_wrap_t arg;
         arg = '0;
         arg.op = WRAP_NO_OP;
-        wrap_items.push_back('{cmd: '{cmd: CMD_WRAP, arg: CMD_ARG_W'(arg)}, delay: 0, serial: 0,
-                               timed: 0});
+        wrap_items.push_back('{
+                             cmd: '{commit: 1'b0, cmd: CMD_WRAP, arg: CMD_ARG_W'(arg)},
+                             delay: 0,
+                             serial: 0,
+                             timed: 0
+                             });
       end
 
       // Mark the last command final
@@ -875,7 +888,6 @@ package tb_ep_core_pkg;
         if (final_chunk) break;
       end
       wrap_words.delete();
-      after_wrap = 1;
     endfunction
 
     // A short packet of random operations

@@ -104,6 +104,7 @@ module ctm_ep_compare #(
 
   // Stage C: pending and committed results
   result_t                   pending_q;
+  result_t                   pending_base;
   result_t                   committed_q;
   logic    [           15:0] pattern_q;
   logic    [           15:0] cycle_q;
@@ -187,6 +188,10 @@ module ctm_ep_compare #(
     b_chan_q    <= a_chan;
   end
 
+  // A commit that comes with a sample takes the results from before it, and the sample starts the
+  // next pending results
+  assign pending_base = b_commit_q ? '0 : pending_q;
+
   // Accumulate pending results and commit them
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -201,14 +206,15 @@ module ctm_ep_compare #(
         pending_q <= '0;
         pattern_q <= b_pattern_q;
         cycle_q   <= '0;
-      end else if (b_commit_q) begin
-        pending_q <= '0;
-      end else if (b_sample_q) begin
-        cycle_q <= cycle_q + 16'd1;
-        if (b_fail_q) begin
+      end else if (b_commit_q || b_sample_q) begin
+        pending_q <= pending_base;
+        if (b_sample_q) begin
+          cycle_q <= cycle_q + 16'd1;
+        end
+        if (b_sample_q && b_fail_q) begin
           pending_q.fail  <= 1'b1;
-          pending_q.count <= add_saturate(pending_q.count, 16'(b_count_q));
-          if (!pending_q.fail) begin
+          pending_q.count <= add_saturate(pending_base.count, 16'(b_count_q));
+          if (!pending_base.fail) begin
             pending_q.first_pattern <= pattern_q;
             pending_q.first_cycle   <= cycle_q;
             pending_q.first_chan    <= b_chan_q;
@@ -290,8 +296,8 @@ module ctm_ep_compare #(
 
   // Checks
   `CTM_ASSERT_INIT(chans_fit_channel_field, (CHANS >= 1) && (CHANS <= (1 << CHAN_W)))
-  `CTM_ASSERT(one_event_per_cycle, clk_i, rst_ni, $onehot0({start_i, commit_i, discard_i, sample_i
-                                                             }))
+  `CTM_ASSERT(one_event_per_cycle, clk_i, rst_ni, $onehot0({start_i, commit_i, discard_i, sample_i})
+              || (commit_i && sample_i && !start_i && !discard_i))
   `CTM_ASSERT(clear_after_drain, clk_i, rst_ni, clear_i |-> !busy_o)
   `CTM_ASSERT(pending_count_matches_fail, clk_i, rst_ni, pending_q.fail == (pending_q.count != 0))
   `CTM_ASSERT(committed_count_matches_fail, clk_i, rst_ni,

@@ -82,10 +82,13 @@ module ctm_ep_core
   logic                             blocked;
   logic                             pipe_busy;
   logic                             to_shift;
+  logic                             commit_first;
+  logic                             commit_take;
+  cmd_t                             commit_end;
+  cmd_t                             shift_cmd;
   logic                             shift_valid;
   logic                             shift_ready;
   logic                             shift_busy;
-  logic                             shift_head_valid;
   logic                             shift_pipe_busy;
   logic                             cfg_take;
   logic                             status_begin;
@@ -270,6 +273,9 @@ module ctm_ep_core
     if (consume) begin
       buffer_q[0] <= buffer_q[1];
     end
+    if (commit_take) begin
+      buffer_q[0].commit <= 1'b0;
+    end
     if (push) begin
       buffer_q[buffer_count_q-2'(consume)] <= cmd_i;
     end
@@ -289,27 +295,45 @@ module ctm_ep_core
     endcase
   end
 
-  assign shift_valid = head_valid && !blocked && to_shift;
-  assign cfg_take = head_valid && !blocked && !pipe_busy && (head.cmd == CMD_CFG);
-  assign status_begin = head_valid && !blocked && !pipe_busy && (head.cmd == CMD_STATUS);
-  assign drop         = head_valid && !blocked && !to_shift && (head.cmd != CMD_CFG) &&
-                        (head.cmd != CMD_STATUS) && (head.cmd != CMD_SIGN) && !wrap_head;
-  assign unload_take = shift_valid && shift_ready && (head.cmd == CMD_UNLOAD);
-  assign consume = (shift_valid && shift_ready) || cfg_take || drop || status_done ||
-                   (wrap_valid && wrap_ready) || sign_take;
+  // Offer the good END that a command other than shift data carries to the shift control in its
+  // place, and hold every other take until the END has gone. The entry stays at the head with its
+  // flag cleared.
+  assign commit_first = head_valid && head.commit && (head.cmd != CMD_SHIFT) &&
+                        (head.cmd != CMD_PACK);
+
+  always_comb begin
+    commit_end     = '0;
+    commit_end.cmd = CMD_END;
+    commit_end.arg = CMD_ARG_W'(1);
+  end
+
+  assign shift_cmd = commit_first ? commit_end : head;
+  assign commit_take = commit_first && shift_valid && shift_ready;
+
+  assign shift_valid = head_valid && !blocked && (to_shift || commit_first);
+  assign cfg_take = head_valid && !blocked && !pipe_busy && !commit_first && (head.cmd == CMD_CFG);
+  assign status_begin = head_valid && !blocked && !pipe_busy && !commit_first &&
+                        (head.cmd == CMD_STATUS);
+  assign drop         = head_valid && !blocked && !commit_first && !to_shift &&
+                        (head.cmd != CMD_CFG) && (head.cmd != CMD_STATUS) &&
+                        (head.cmd != CMD_SIGN) && !wrap_head;
+  assign unload_take = shift_valid && shift_ready && !commit_first && (head.cmd == CMD_UNLOAD);
+  assign consume = (shift_valid && shift_ready && !commit_first) || cfg_take || drop ||
+                   status_done || (wrap_valid && wrap_ready) || sign_take;
 
   // A SIGN takes its CMD_SEXPECT from the second buffer entry in the same cycle. The buffer is then
   // full, so no entry arrives while both leave.
-  assign sign_take = head_valid && !blocked && !pipe_busy && (head.cmd == CMD_SIGN) &&
-                     (buffer_count_q == 2'(BUFFER_DEPTH)) && (buffer_q[1].cmd == CMD_SEXPECT);
+  assign sign_take = head_valid && !blocked && !pipe_busy && !commit_first &&
+                     (head.cmd == CMD_SIGN) && (buffer_count_q == 2'(BUFFER_DEPTH)) &&
+                     (buffer_q[1].cmd == CMD_SEXPECT);
   assign consume_pair = sign_take;
 
   // The wrapper controller takes its own data words while an operation runs. Like CFG and STATUS,
   // a WRAP waits for the shift pipeline to drain, so its first WRCK pulse follows the last scan
   // pulse of the commands ahead of it.
   assign wrap_head = (head.cmd == CMD_WRAP) || (head.cmd == CMD_WDATA);
-  assign wrap_valid = head_valid && wrap_head && !flush && !shift_busy && !pipe_busy &&
-                      !status_active_q && !unload_active && !cfg_write_q && !sign_busy;
+  assign wrap_valid = head_valid && wrap_head && !commit_first && !flush && !shift_busy &&
+                      !pipe_busy && !status_active_q && !unload_active && !cfg_write_q && !sign_busy;
   assign cfg_arg = cmd_cfg_t'(head.arg);
 
   // Register the write one cycle ahead of the common registers
@@ -342,11 +366,6 @@ module ctm_ep_core
       .common_o    (common_o)
   );
 
-  // Count a running SIGN as a head entry, as a running wrapper operation is. Its take pops both
-  // of its entries from the full buffer, so the buffer is empty in the next cycle although the
-  // data behind it has arrived.
-  assign shift_head_valid = head_valid || wrap_busy || sign_busy;
-
   ctm_ep_shift #(
       .CHANS      (CHANS),
       .QUEUE_DEPTH(QUEUE_DEPTH)
@@ -356,9 +375,8 @@ module ctm_ep_core
       .test_mode_i    (test_mode_i),
       .flush_i        (flush),
       .cmd_valid_i    (shift_valid),
-      .cmd_i          (head),
+      .cmd_i          (shift_cmd),
       .cmd_ready_o    (shift_ready),
-      .head_valid_i   (shift_head_valid),
       .queue_level_i  (queue_level_q),
       .unload_room_i  (unload_room),
       .busy_o         (shift_busy),
@@ -637,7 +655,9 @@ module ctm_ep_core
               head_valid |-> head.cmd != CMD_SEXPECT)
   `CTM_ASSERT(sign_after_drain, core_clk_i, core_rst_ni,
               sign_take |-> !pipe_busy && !shift_pipe_busy && !misr_step)
-  `CTM_ASSERT(no_stall_during_sign, core_clk_i, core_rst_ni, sign_busy |-> !stall)
+  `CTM_ASSERT(commit_before_other_takes, core_clk_i, core_rst_ni,
+              commit_first |-> !consume && !cfg_take && !status_begin && !sign_take && !wrap_valid)
+  `CTM_ASSERT(commit_taken_once, core_clk_i, core_rst_ni, commit_take |=> !head.commit)
   `CTM_ASSERT(no_compaction_after_abort, core_clk_i, core_rst_ni, discard |=> !compact_q)
   `CTM_ASSERT(no_dispatch_after_sign_take, core_clk_i, core_rst_ni,
               sign_take |=> !dispatch ##1 !dispatch)

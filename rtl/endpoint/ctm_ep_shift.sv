@@ -18,7 +18,6 @@ module ctm_ep_shift
     input  logic               cmd_valid_i,
     input  cmd_t               cmd_i,
     output logic               cmd_ready_o,
-    input  logic               head_valid_i,
     input  logic [LEVEL_W-1:0] queue_level_i,
     input  logic               unload_room_i,
     output logic               busy_o,
@@ -149,6 +148,8 @@ module ctm_ep_shift
   logic                             accept;
   logic                             do_start;
   logic                             do_end;
+  logic                             end_commit;
+  logic                             entry_commit;
   logic                             do_abort;
   logic                             do_launch;
   logic                             do_unload;
@@ -266,8 +267,13 @@ module ctm_ep_shift
 
   assign unload_issue = unload_q && unload_slot && unload_room_i && !flush_i;
 
-  // Count a stall at an empty pulse slot after the first pulse
-  assign stall_o = pattern_live && !first_hold_q && pattern_slot && !head_valid_i && !unload_q &&
+  // Execute the good END that a data entry carries at its first issue, or as it is popped without
+  // a pulse, ahead of its own shift cycle
+  assign entry_commit = cmd_i.commit && data_head && (lane_q == '0) && (pattern_issue || accept);
+  assign end_commit = (do_end && cmd_i.arg[0]) || entry_commit;
+
+  // Count a stall at every empty pulse slot after the first pulse, whatever holds the data back
+  assign stall_o = pattern_live && !first_hold_q && pattern_slot && !pattern_issue && !unload_q &&
                    (launch_state_q == LAUNCH_IDLE) && !flush_i;
 
   // Abort on flush, a bad END, an ABORT or an unload that meets an open pattern. The unload runs
@@ -324,7 +330,7 @@ module ctm_ep_shift
         lane_q       <= entry_last ? '0 : lane_q + 1'b1;
       end
 
-      if (do_end && open_q) begin
+      if ((do_end || entry_commit) && open_q) begin
         complete_q <= (shifted_q == length_q);
       end
 
@@ -464,7 +470,7 @@ module ctm_ep_shift
     issue_d.check   = (start_arg.mode == MODE_COMPARE) && chain_valid_at_start;
     issue_d.compact = start_sign && chain_valid_at_start;
     issue_d.chains  = start_arg.chains;
-    issue_d.commit  = do_end && cmd_i.arg[0];
+    issue_d.commit  = end_commit;
     issue_d.discard = do_abort || (do_end && !cmd_i.arg[0]) || unload_abort;
     issue_d.sample  = pattern_issue;
     issue_d.unload  = unload_issue;
@@ -548,5 +554,14 @@ module ctm_ep_shift
   `CTM_ASSERT(empty_unload_keeps_pattern, clk_i, rst_ni,
               do_unload && (unload_arg.cycles == '0) && !flush_i |=> $stable(open_q) && !unload_q)
   `CTM_ASSERT(no_pattern_pulse_in_unload, clk_i, rst_ni, unload_q |-> !pattern_issue)
+  `CTM_ASSERT(commit_at_first_lane, clk_i, rst_ni,
+              cmd_valid_i && data_head && cmd_i.commit && (lane_q != '0) |-> !issue_d.commit)
+  `CTM_ASSERT(commit_with_own_sample, clk_i, rst_ni,
+              entry_commit && pattern_live |-> issue_d.commit && issue_d.sample)
+  `CTM_ASSERT(slots_on_divider_grid, clk_i, rst_ni,
+              pattern_live && !first_hold_q |-> (since_q == '0) || (since_q < pattern_divider_q))
+  `CTM_ASSERT(
+      every_live_slot_used, clk_i, rst_ni,
+      pattern_live && !first_hold_q && pattern_slot && !flush_i |-> pattern_issue || stall_o)
 
 endmodule

@@ -65,6 +65,7 @@ module ctm_ep_sign
   rsp_t                 sign_rsp;
   logic                 sign_rsp_sent;
   logic                 unused_fields;
+  logic                 unused_commit;
 
   assign sign_arg    = cmd_sign_t'(cmd_i.arg);
   assign sexpect_arg = cmd_sexpect_t'(expected_i.arg);
@@ -180,6 +181,7 @@ module ctm_ep_sign
   assign rsp_o           = sign_rsp;
 
   assign unused_fields   = ^{cmd_i.cmd, expected_i.cmd, sign_arg.reserved, sexpect_arg.reserved};
+  assign unused_commit   = ^{cmd_i.commit, expected_i.commit};
 
   // Checks
   `CTM_ASSERT(take_when_idle, clk_i, rst_ni, take_i |-> !busy_o)

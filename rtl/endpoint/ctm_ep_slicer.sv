@@ -110,7 +110,10 @@ module ctm_ep_slicer
   logic [CMD_ARG_W-1:0] p2_data_q;
   logic [CMD_ARG_W-1:0] p3_data_q;
   cmd_shift_t p3_split;
-  cmd_t p4_cmd_q;
+  cmd_e p4_cmd_q;
+  logic [CMD_ARG_W-1:0] p4_arg_q;
+  logic p4_good_end;
+  logic commit_pending_q;
   logic sign_pushed_q;
 
   // Second entry of a SIGN, issued in the cycle after its CMD_SIGN
@@ -178,7 +181,7 @@ module ctm_ep_slicer
   logic unused_fields;
 
   // Ignore reserved fields
-  assign unused_fields = ^{group_i.reserved, shape_i.reserved, shape_i.reserved_mode, desc.pattern_end,
+  assign unused_fields = ^{req_i.commit, group_i.reserved, shape_i.reserved, shape_i.reserved_mode, desc.pattern_end,
                            desc.reserved, desc_id.reserved, end_word.reserved, p4_sign.reserved,
                            p4_sign.sig_id,
                            fine_shifted[WINDOW_W-1:CMD_ARG_W], p1_data_q[WINDOW_W-1:CMD_ARG_W]};
@@ -602,8 +605,8 @@ module ctm_ep_slicer
     p3_chains_q <= p2_chains_q;
 
     p4_drop_q <= p3_drop_q;
-    p4_cmd_q.cmd <= p3_pack_q ? CMD_PACK : p3_cmd_q;
-    p4_cmd_q.arg <= p3_pack_q ? CMD_ARG_W'(pack_merged) : p3_data_q;
+    p4_cmd_q <= p3_pack_q ? CMD_PACK : p3_cmd_q;
+    p4_arg_q <= p3_pack_q ? CMD_ARG_W'(pack_merged) : p3_data_q;
   end
 
   // Place the cycle in its lane of the packed entry
@@ -634,25 +637,46 @@ module ctm_ep_slicer
   end
 
   // Push or count. A CMD_SEXPECT goes only right behind its pushed CMD_SIGN, so the queue never
-  // holds one alone even if its up flag changed between the two.
-  assign queue_valid_o = p4_valid_q && !p4_drop_q && queue_up_i &&
-      ((p4_cmd_q.cmd != CMD_SEXPECT) || sign_pushed_q);
-  assign queue_cmd_o = p4_cmd_q;
-  assign p4_sign = cmd_sign_t'(p4_cmd_q.arg);
+  // holds one alone even if its up flag changed between the two. A good END is not pushed, so it
+  // takes no pulse slot at the core side.
+  assign p4_good_end = (p4_cmd_q == CMD_END) && p4_arg_q[0];
+  assign queue_valid_o = p4_valid_q && !p4_drop_q && queue_up_i && !p4_good_end &&
+      ((p4_cmd_q != CMD_SEXPECT) || sign_pushed_q);
+  assign p4_sign = cmd_sign_t'(p4_arg_q);
+
+  always_comb begin
+    queue_cmd_o.commit = commit_pending_q;
+    queue_cmd_o.cmd    = p4_cmd_q;
+    queue_cmd_o.arg    = p4_arg_q;
+  end
+
+  // Mark the next pushed entry with the commit of a good END, and merge consecutive ones. A dropped
+  // entry loses the mark, and so does a queue or endpoint going down, whose core side flushes.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_pending_q <= 1'b0;
+    end else if (!ep_up_i || !queue_up_i || (p4_valid_q && p4_drop_q)) begin
+      commit_pending_q <= 1'b0;
+    end else if (p4_valid_q && p4_good_end) begin
+      commit_pending_q <= 1'b1;
+    end else if (queue_valid_o) begin
+      commit_pending_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sign_pushed_q <= 1'b0;
     end else begin
-      sign_pushed_q <= queue_valid_o && (p4_cmd_q.cmd == CMD_SIGN);
+      sign_pushed_q <= queue_valid_o && (p4_cmd_q == CMD_SIGN);
     end
   end
 
   // Count dropped commands, and the group's words while the domain is down. A status query and a
   // SIGN with CHECK or REPORT set are answered by the network side, so they are not counted, and a
   // SIGN counts once.
-  assign count_drop = (p4_cmd_q.cmd != CMD_STATUS) && (p4_cmd_q.cmd != CMD_SEXPECT) &&
-      !((p4_cmd_q.cmd == CMD_SIGN) && (p4_sign.check || p4_sign.report));
+  assign count_drop = (p4_cmd_q != CMD_STATUS) && (p4_cmd_q != CMD_SEXPECT) &&
+      !((p4_cmd_q == CMD_SIGN) && (p4_sign.check || p4_sign.report));
   assign dropped_o = 2'(p4_valid_q && (p4_drop_q || !queue_up_i) && count_drop) +
       2'(word_fire && is_payload && own_slot && !ep_up_i);
   assign idle_o = !p1_valid_q && !p2_valid_q && !p3_valid_q && !p4_valid_q && !pack_open && !pair_q;
@@ -671,7 +695,7 @@ module ctm_ep_slicer
               queue_valid_o && (queue_cmd_o.cmd == CMD_SIGN) |-> queue_free_i >= FREE_W'(2))
   `CTM_ASSERT(
       sexpect_after_sign, clk_i, rst_ni,
-      p4_valid_q && (p4_cmd_q.cmd == CMD_SIGN) |=> p4_valid_q && (p4_cmd_q.cmd == CMD_SEXPECT) && (p4_drop_q == $past
+      p4_valid_q && (p4_cmd_q == CMD_SIGN) |=> p4_valid_q && (p4_cmd_q == CMD_SEXPECT) && (p4_drop_q == $past
       (p4_drop_q)))
   `CTM_ASSERT(
       sexpect_pushed_after_sign, clk_i, rst_ni,
@@ -692,6 +716,15 @@ module ctm_ep_slicer
   `CTM_ASSERT(start_dropped_at_end, clk_i, rst_ni, word_fire && is_end |=> !start_held_q)
   `CTM_ASSERT(start_dropped_at_header, clk_i, rst_ni, shift_hdr_i |=> !start_held_q)
   `CTM_ASSERT(start_dropped_at_abort, clk_i, rst_ni, req_grant && req_abort |=> !start_held_q)
+  `CTM_ASSERT(no_good_end_pushed, clk_i, rst_ni,
+              queue_valid_o |-> !((queue_cmd_o.cmd == CMD_END) && queue_cmd_o.arg[0]))
+  `CTM_ASSERT(no_commit_on_expected, clk_i, rst_ni,
+              queue_valid_o && (queue_cmd_o.cmd == CMD_SEXPECT) |-> !queue_cmd_o.commit)
+  `CTM_ASSERT(no_commit_on_wrap_data, clk_i, rst_ni,
+              queue_valid_o && (queue_cmd_o.cmd == CMD_WDATA) |-> !queue_cmd_o.commit)
+  `CTM_ASSERT(good_end_marks_next, clk_i, rst_ni,
+              p4_valid_q && p4_good_end && !p4_drop_q && queue_up_i && ep_up_i |=> commit_pending_q)
+  `CTM_ASSERT(commit_lost_when_down, clk_i, rst_ni, !ep_up_i || !queue_up_i |=> !commit_pending_q)
   `CTM_ASSERT_INIT(chans_in_range, (MAX_CHAINS >= 1) && (MAX_CHAINS <= LANE_CHANS))
 
 endmodule

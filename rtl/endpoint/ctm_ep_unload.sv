@@ -337,7 +337,7 @@ module ctm_ep_unload
   assign rsp_valid_o = chunk_valid;
   assign rsp_o = chunk_rsp;
 
-  assign unused_fields = ^{cmd_i.cmd, unload_arg.reserved, unload_arg.divider,
+  assign unused_fields = ^{cmd_i.commit, cmd_i.cmd, unload_arg.reserved, unload_arg.divider,
                            unload_arg.reserved_mode, final_bits[4:0]};
 
   // Checks

@@ -125,7 +125,7 @@ module ctm_ep_wrap
   assign op_code = wrap_op_e'(wrap_arg.op);
   assign is_wrap = cmd_valid_i && (cmd_i.cmd == CMD_WRAP);
   assign is_wdata = cmd_valid_i && (cmd_i.cmd == CMD_WDATA);
-  assign unused_fields = ^{cmd_i.arg[CMD_ARG_W-1:CMD_WDATA_W]};
+  assign unused_fields = ^{cmd_i.commit, cmd_i.arg[CMD_ARG_W-1:CMD_WDATA_W]};
 
   // Decode a new operation
   always_comb begin
