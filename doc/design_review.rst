@@ -19,7 +19,10 @@ proof. Row 69 comes from a top-level test that failed on the run-length branch. 
 from an independent checker of the run-length rules, written from the interface specification
 alone during the sign-off of run-length decompression, and row 74 from a reading of the decoder
 RTL against the specification in the same sign-off. Row 75 comes from a change to the hunt's
-tiles in the same work, and rows 76 to 78 from hunt seeds that failed after it.
+tiles in the same work, and rows 76 to 78 from hunt seeds that failed after it. Rows 79 to 82
+come from checks of release 1.2 at the ports of ``ctm_top_pin`` at full size and from a reading of
+its lint waivers. Row 79 changes the architecture's command queue, which no longer holds the END
+marker of a SHIFT packet as an entry of its own.
 The last column names the test or run that was written to cover the case.
 
 .. list-table::
@@ -781,3 +784,43 @@ The last column names the test or run that was written to cover the case.
        network reset row). The model leaves those two counts unknown after such a reset.
      - ``tb_top_hunt_weighted`` seed 167, ``tb_top_resets`` (the model's cover point for a network
        reset behind a pattern start of the cut packet)
+   * - 79
+     - One group of one endpoint, 16 chains, divider 1, each pattern sent as two SHIFT packets with
+       300 to 900 network cycles between them. The END of the first packet was a queue entry of its
+       own and took a pulse slot, which the stall count missed because it counted only while the
+       queue was empty (g - 2 stalls counted for g - 1 empty slots). With the second packet queued
+       in time, the END still cost one slot per pattern, and on the stall-target mix 284 of
+       206,968 slots passed without a pulse while every stall count read 0. At divider 1 the core
+       side reads one entry per core cycle, so no buffer depth gives the END a cycle of its own.
+     - serious
+     - A good END is no longer queued. It sets a commit flag on the next entry that the endpoint
+       queues, and the core side commits before that entry, in the same cycle as its first shift
+       cycle when it is shift data. Every empty pulse slot from the first pulse of a pattern to its
+       last shift cycle is counted as a stall (interface specification, Scan shifting).
+     - ``tb_top_end_stall``, ``tb_top_end_stall_rl``, ``tb_mem_end_stall``,
+       ``tb_mem_end_stall_rl``, ``tb_ep_core``, ``tb_endpoint``, ``tb_ep_sign_stall``,
+       ``make targets-full``
+   * - 80
+     - The stall target was judged from each endpoint's own stall field and a census of the signal
+       that drives it, so the slots of row 79 passed unseen and the target run reported 0 stalls.
+     - serious
+     - A scan-port monitor counts the empty pulse slots of every pattern from ``scan_clk_o`` and
+       the core clock, and the target runs require its count to be zero and equal to the reported
+       stall count of every endpoint.
+     - ``tb_top_targets``, ``tb_top_rl_targets``, ``make targets-full``
+   * - 81
+     - STATUS with ALL set, and ``tp_rst_ni`` falls 200 ps after the tester edge that presents the
+       last word of a response. The egress had counted the response delivered at the presenting
+       edge, so the flush charged one response too few as lost.
+     - serious
+     - A response counts as delivered at the edge at which the tester takes its last word, and the
+       span between last words pushed and delivered is the queue depth plus three.
+     - ``tb_tp_port``, ``tb_top_rsp_reset``
+   * - 82
+     - The lint waiver of SYNCASYNCNET covered every file, so a new synchronous use of an
+       asynchronously asserted reset anywhere would have passed ``make lint``.
+     - minor
+     - The rule is waived only on the reset-domain crossings of the Microarchitecture document
+       (Clock crossings), by file and signal, and holds everywhere else in both builds and the
+       wrapper.
+     - ``make lint``
