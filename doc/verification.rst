@@ -4222,3 +4222,20 @@ With both fixes, the other tests that use the reference model were run on seed 1
 ``230 passed, 0 failed`` and ``tb_mem_sign`` with ``773 passed, 0 failed``. None of them sends an
 UNLOAD inside an open pattern, so the model change does not reach them. Neither ``make test``
 nor ``.ci/run`` nor a hunt was run with these changes, and no test was run with coverage on.
+
+The egress now counts a response delivered at the edge that takes its last word. ``tb_tp_port``
+was run alone with ``scripts/run_test.sh`` and ``CTM_COVERAGE=0``. With the egress of commit
+516a961 and the new testbench it closed with ``71 passed, 5 failed`` on seed 1. The new phase
+failed at the last word of a response of 8 words and of 7 words, both 200 ps after the presenting
+edge and 100 ps before the taking edge, each time with the lost count one response short, and the
+tester reset phase failed in the same way (lost count 20 against 21). With the egress of commit
+4356b11 it closed with ``76 passed, 0 failed`` on seeds 1, 2 and 3. The testbench of 516a961,
+whose receiver took each word in the middle of the tester cycle, closed with ``54 passed,
+1 failed`` on that egress on each of the three seeds, because it took words that its tester reset
+withdrew before the taking edge. ``tb_top_resets`` closed with ``469 passed, 0 failed`` and
+``tb_top_egress_reset`` with ``377 passed, 0 failed``, both on seed 1 with ``CTM_COVERAGE=0``.
+``scripts/prove_mutants.sh M014`` failed in the induction step until the miter named
+``tp_out_last_q``, and then proved the row in 3 s. ``scripts/run_mutants.sh
+rtl/egress/ctm_tp_egress.sv`` closed with ``4 passed, 0 failed`` (M017, M053 and M061 killed by
+``tb_tp_port``, M014 proved). A copy of the egress that steps the count at the presenting edge
+again fired ``delivered_only_when_taken`` in the full rate phase of ``tb_tp_port``.
