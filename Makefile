@@ -41,16 +41,24 @@ all: lint test elab
 SLANG_WAIVERS := -Wno-unused -Wno-sign-compare -Wno-sign-conversion -Wno-arith-op-mismatch \
   -Wno-bitwise-op-mismatch -Wno-comparison-mismatch -Wno-case-default
 
+# Synchronous use of an asynchronously asserted reset (SYNCASYNCNET), checked alone on the logic
+# with SYNTHESIS defined. Verilator takes the disable condition of every assertion as a synchronous
+# use of its reset, so the -Wall passes waive the rule and these passes check it.
+RESET_LINT := verilator --lint-only -DSYNTHESIS -Wno-lint -Wno-style -Wwarn-SYNCASYNCNET \
+  $(LINT_WAIVERS)
+
 # The parts are independent, so make -j runs them side by side. The full-size testbench lint is
 # the longest, so it goes first and the other testbenches go after the two builds.
 lint: lint-tb-targets lint-pin lint-mem lint-tb-small lint-wrapper lint-tb lint-format
 
 lint-pin:
 	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(PIN_F) --top-module ctm_top_pin
+	$(RESET_LINT) -f $(PIN_F) --top-module ctm_top_pin
 	slang -f $(PIN_F) --top ctm_top_pin -Weverything $(SLANG_WAIVERS)
 
 lint-mem:
 	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(MEM_F) --top-module ctm_top_mem
+	$(RESET_LINT) -f $(MEM_F) --top-module ctm_top_mem
 	slang -f $(MEM_F) --top ctm_top_mem -Weverything $(SLANG_WAIVERS)
 
 lint-wrapper:
@@ -58,6 +66,8 @@ lint-wrapper:
 	slang -f $(WRAPPER_F) --top ctm_wrapper -Weverything $(SLANG_WAIVERS)
 	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(WRAPPER_F) --top-module ctm_wrapper -GCLOCK_CELL2=1
 	slang -f $(WRAPPER_F) --top ctm_wrapper -Weverything $(SLANG_WAIVERS) -G CLOCK_CELL2=1
+	$(RESET_LINT) -f $(WRAPPER_F) --top-module ctm_wrapper
+	$(RESET_LINT) -f $(WRAPPER_F) --top-module ctm_wrapper -GCLOCK_CELL2=1
 
 lint-tb: lint-tb-targets lint-tb-small
 

@@ -333,7 +333,17 @@ Weaknesses
        only the shared harness with other parameters are not linted one by one, and most waivers
        of the environment and the unit testbenches cover a whole rule per file. ``gate_smoke`` is
        linted against a stand-in for the netlist, so the netlist and the cell models are not
-       linted.
+       linted. The testbenches are linted with the assertions compiled in, so SYNCASYNCNET is
+       waived for all of their code.
+   * - reset use in lint
+     - SYNCASYNCNET is checked only in the passes with ``SYNTHESIS`` defined, because the
+       assertions' disable conditions trigger it on every reset. Its waivers name the side resets
+       of ``ctm_async_fifo`` and ``trst_hold_n`` of ``ctm_tap``, so a new register that takes the
+       up flag, ready, valid, free or fill of a FIFO, or the stretched TRST, as data passes
+       unreported and must be added to Microarchitecture (Clock crossings) by hand. Verilator
+       reports a reset only when a flop without it in its sensitivity list reads it. A flop that
+       reads its own asynchronous reset as data passes, as a copy of ``ctm_wby`` that gated its
+       shifted bit with ``wrstn_i`` showed.
    * - known values
      - Verilator simulates two states, so no assertion checks that an address, an enable or read
        data of ``ctm_ram_1r1w`` is known. Its read data is checked against a model of the written

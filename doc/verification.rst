@@ -2332,6 +2332,37 @@ on the design.
 The faults in reset values fire during the power-on reset, between the point at which the harness
 turns the assertions on (Power-on) and the release of the resets inside the block.
 
+RTL lint
+--------
+
+``make lint`` runs Verilator ``-Wall`` and slang on ``ctm_top_pin`` (``make lint-pin``), on
+``ctm_top_mem`` (``make lint-mem``) and on ``ctm_wrapper`` with ``CLOCK_CELL2`` at 0 and at 1
+(``make lint-wrapper``), with the assertions compiled in. The Verilator waivers and their reasons
+are in ``rtl/lint_waivers.vlt`` and the slang waivers in the Makefile.
+
+Verilator reports a reset that one flop takes as an asynchronous reset and another flop samples as
+data (rule SYNCASYNCNET). Every assertion is disabled by its reset, which Verilator also counts as
+such a use, so the ``-Wall`` passes waive the rule. Each part therefore runs Verilator once more
+with ``SYNTHESIS`` defined, which compiles the assertions out, and with this rule alone enabled.
+Those passes waive it only on the reset-domain crossings that Microarchitecture (Clock crossings)
+lists, by file and by signal name:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - file
+     - synchronous use
+   * - ``wr_side_rst_n``, ``rd_side_rst_n``
+     - ``ctm_async_fifo.sv``
+     - the side resets of every FIFO are its up flags and gate its ready, valid, free and fill
+       outputs, which the consumer registers of the crossing table take as data
+   * - ``trst_hold_n``
+     - ``ctm_tap.sv``
+     - the stretched TRST enters the TAM_CTRL synchronizer as data
+
+Any other reset used in this way fails the part.
+
 Testbench lint
 --------------
 
@@ -2351,7 +2382,8 @@ is a part of its own (``make lint-tb-targets``) that ``make -j`` runs beside the
 netlist. That lints the gate-level top, the ``ctm_top_pin`` shim around the netlist and the
 environment at its size, but not the netlist or the cell models.
 
-The RTL waivers apply to these runs too, and the testbench waivers are kept apart in
+The RTL waivers apply to these runs too, so SYNCASYNCNET is waived in them as in the ``-Wall``
+passes of the builds, and the testbench waivers are kept apart in
 ``dv/lint_waivers.vlt``, each rule with its reason and limited to the files that need it. The lint of
 the shipped builds does not read the testbench waivers.
 
@@ -4239,3 +4271,18 @@ withdrew before the taking edge. ``tb_top_resets`` closed with ``469 passed, 0 f
 rtl/egress/ctm_tp_egress.sv`` closed with ``4 passed, 0 failed`` (M017, M053 and M061 killed by
 ``tb_tp_port``, M014 proved). A copy of the egress that steps the count at the presenting edge
 again fired ``delivered_only_when_taken`` in the full rate phase of ``tb_tp_port``.
+
+With the reset-use passes added, ``make -k lint`` passed ``make lint-wrapper`` and
+``make lint-format``. ``make lint-pin``, ``make lint-mem``, ``make lint-tb-targets`` and
+``make lint-tb-small`` failed, each on the 7 Verilator warnings on bit 52 of ``cmd_t`` in the
+endpoint (the commit flag that commit 516a961 added to the package and that no unit drives or
+reads yet), and ``tb_ep_core`` also on three assignment patterns that leave that flag out. Those
+warnings were there before this change, so the Verilator ``-Wall`` pass of each build stops
+before its other commands. The reset-use pass and slang of ``ctm_top_pin`` and ``ctm_top_mem``
+were therefore run by hand as the Makefile gives them, and passed. A copy of the RTL with three
+one-line faults then showed that the rule fails where it should: ``ctm_wby`` resetting its bypass
+flop synchronously failed ``make lint-wrapper`` on ``wrstn_i``, the delivered count of
+``ctm_tp_egress`` gated by ``tp_rst_ni`` failed the reset-use pass of ``ctm_top_pin`` on
+``tp_rst_n``, and the read data register of ``ctm_axi_reader`` loaded only while ``axi_rst_ni``
+is high failed that of ``ctm_top_mem`` on ``axi_rst_n``. ``make test``, coverage, ``make formal``
+and the other mutant rows were not run with these changes.
