@@ -1994,11 +1994,22 @@ class ctm_env;
       end
     end
 
-    // List the first gaps with stalls
-    foreach (scan_gaps[i]) begin
-      say($sformatf("%s: endpoint %0d, pattern %0d, pulse %0d: %0d core cycles at divider %0d", run,
-                    scan_gaps[i].endpoint, scan_gaps[i].pattern, scan_gaps[i].pulse,
-                    scan_gaps[i].gap, scan_gaps[i].divider));
+    // List the gaps with stalls, those alike in pattern, pulse, length and divider on one line
+    begin
+      int alike[string];
+      int first[string];
+      foreach (scan_gaps[i]) begin
+        string key;
+        key = $sformatf("pattern %0d, pulse %0d: %0d core cycles at divider %0d",
+                        scan_gaps[i].pattern, scan_gaps[i].pulse, scan_gaps[i].gap,
+                        scan_gaps[i].divider);
+        if (!alike.exists(key)) first[key] = scan_gaps[i].endpoint;
+        alike[key]++;
+      end
+      foreach (alike[key]) begin
+        say($sformatf("%s: %s, at %0d endpoints from endpoint %0d", run, key, alike[key],
+                      first[key]));
+      end
     end
     say($sformatf(
         "%s: %0d stalls at the scan ports, %0d at most per endpoint, over %0d patterns, %0d reported",

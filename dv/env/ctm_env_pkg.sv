@@ -83,7 +83,7 @@ package ctm_env_pkg;
     int divider;
   } scan_gap_t;
 
-  localparam int unsigned ScanGapsKept = 64;
+  localparam int unsigned ScanGapsKept = 4096;
 
   scan_run_t scan_runs[MaxEp][$];
 
