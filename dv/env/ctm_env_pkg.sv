@@ -107,6 +107,10 @@ package ctm_env_pkg;
     scan_gaps.delete();
   endfunction
 
+  function automatic void scan_gap_note(scan_gap_t gap);
+    if (scan_gaps.size() < ScanGapsKept) scan_gaps.push_back(gap);
+  endfunction
+
   `include "ctm_patterns.svh"
   `include "ctm_wrap_model.svh"
   `include "ctm_ref_model.svh"

@@ -54,10 +54,7 @@ module ctm_scan_stall_monitor #(
     end
     if (slots > 1) begin
       ctm_env_pkg::scan_stalls[ENDPOINT] += slots - 1;
-      if (ctm_env_pkg::scan_gaps.size() < ctm_env_pkg::ScanGapsKept) begin
-        ctm_env_pkg::scan_gaps.push_back('{ENDPOINT, current.pattern, pulses, gap,
-                                           current.divider});
-      end
+      ctm_env_pkg::scan_gap_note('{ENDPOINT, current.pattern, pulses, gap, current.divider});
     end
   endfunction
 
