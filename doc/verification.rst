@@ -4,8 +4,8 @@ Verification
 The block is tested at two levels. The hardest units have testbenches of their own. The top-level
 testbenches drive ``ctm_top_pin`` or ``ctm_top_mem`` through their ports and check every response
 against one transaction-level reference model, which is written from the interface specification
-alone. A few measurements read internal signals, namely the stall census of ``tb_top_targets``, the
-framer input count of the memory-fed rate tests and the ring input monitor of ``tb_mem_host``.
+alone. A few measurements read internal signals, namely the framer input count of the memory-fed
+rate tests and the ring input monitor of ``tb_mem_host``.
 Expected values never come from the design. Packet CRCs come from zlib through DPI-C, and scan
 responses come from kyupy simulating the same gate-level netlist that the tile models instantiate.
 
@@ -16,12 +16,13 @@ The top-level environment lives in ``dv/env``. The pin-fed top-level testbenches
 ``tb_top_targets`` and ``tb_top_wrap_behind`` are instances of ``ctm_tb_top``, whose parameters set
 the size, the chain lengths, the wrapped cores and the default program. It holds the harness
 ``ctm_tb_harness`` with the design and the tester clock. The other two place ``ctm_tb_harness``
-themselves, ``tb_top_targets`` for its stall census and ``tb_top_wrap_behind`` for 16 chains at
-each endpoint and a clock period of its own for each wrapped core. The harness holds
-``ctm_tb_endpoints``, which generates the network clock and TCK and places one core clock, one tile
-model and one clock controller model per endpoint, with the wrapper pin checks. The test classes
-reach the ports through the interface ``ctm_tb_if``. The classes are plain SystemVerilog in the
-package ``ctm_env_pkg``.
+themselves, ``tb_top_targets`` for its full-size layout and its own run of the targets and
+``tb_top_wrap_behind`` for 16 chains at each endpoint and a clock period of its own for each wrapped
+core. The harness holds ``ctm_tb_endpoints``, which generates the network clock and TCK and places
+one core clock, one tile model, one clock controller model and one scan-port stall monitor per
+endpoint, with the wrapper pin checks. The memory-fed harness holds the same
+``ctm_tb_endpoints``. The test classes reach the ports through the interface ``ctm_tb_if``. The
+classes are plain SystemVerilog in the package ``ctm_env_pkg``.
 
 The ATE compiler (``ctm_ate``) turns pattern programs into packets. It packs stimulus, expected and
 mask bits cycle by cycle, sets W and N of each group in each SHIFT packet by the rules of the
@@ -1685,7 +1686,7 @@ mode and the four cores in compare mode, ``targets_sig_ci.tam`` by default and
 ``targets_sig_full.tam`` with ``+full``. ``+sign_program=FILE`` replaces it and ``+no_signature``
 leaves it out. Each program starts with a CLEAR, so that its stall counts start from zero, and
 sends a SIGN after every tile LAUNCH, the first with CHECK clear and the rest with CHECK set, the
-last also with REPORT. The testbench restarts the window and the stall census for it, and reports
+last also with REPORT. The testbench restarts the window and the stall counts for it, and reports
 its payload efficiency, its tester words against those of the compare-mode window and its largest
 stall count, which must be zero. The efficiency has no target. The three targets of the interface
 specification stay measured on the compare-mode set alone. In the CI run the core loads are cut to
@@ -1693,7 +1694,7 @@ specification stay measured on the compare-mode set alone. In the CI run the cor
 figures show the lane at both rates but not over whole core patterns.
 
 With ``+full`` the testbench then runs ``targets_rl_full.tam`` with run-length coding on, again
-with the window and the stall census started afresh, and reports its largest stall count, which
+with the window and the stall counts started afresh, and reports its largest stall count, which
 must be zero, and its tester words. ``+rl_program=FILE`` runs this pass on another program, also
 without ``+full``. The default run leaves it out, because ``tb_top_rl_targets`` measures the same
 mix at CI size. Patterns 8 to 15 of the testbench's generated inputs have 5 % care bits for this
@@ -1830,8 +1831,52 @@ has no target.
 Payload efficiency counts all words that the driver presents in the measured window, SYNC and idle
 words included, against the stimulus, expected and mask bits it carries. In the signature run the
 32 bits of each expected signature count as expected bits, and the rest of a SIGN packet counts as
-overhead. Stalls are read from the
-final status of each endpoint and must all be zero.
+overhead.
+
+Stalls are counted at the scan ports rather than read from the endpoint's own counter. A stall
+monitor (``ctm_scan_stall_monitor``) is placed on every endpoint of both harnesses and sees only the
+core clock, ``scan_en_o`` and ``scan_clk_o``. It judges each core cycle at the falling edge of the
+core clock, so a pulse is taken with the rising edge that carries it. When the environment compiles
+a ``shift`` line, it announces the pattern to the monitor of every endpoint of the group, with the
+length and divider of the group layout. An ``unload`` line announces its cycle count and the
+endpoint's divider. A monitor takes the next announced run at the first pulse after its last run
+ended, and a run ends at its last pulse or when ``scan_en_o`` falls. Two consecutive pulses of a
+pattern that are g core cycles apart count g / divider - 1 stalls, as in the interface
+specification (Scan shifting), and a gap that is not a multiple of the divider counts as off its
+slots. An unload is followed but not measured.
+
+.. list-table:: Totals of the stall monitors in ``ctm_env_pkg``, per endpoint
+   :header-rows: 1
+
+   * - name
+     - content
+   * - ``scan_stalls``
+     - stalls counted in announced patterns
+   * - ``scan_patterns``
+     - announced patterns that reached their last pulse
+   * - ``scan_gap_errors``
+     - gaps that are not a multiple of the divider
+   * - ``scan_unplanned``
+     - runs that no program line announced
+   * - ``scan_gaps``
+     - one entry per gap with stalls (endpoint, pattern, pulse, gap and divider), up to 4096, for
+       every endpoint together
+
+``scan_counts_clear`` clears the totals. A monitor tells runs apart only by their pulse counts and
+``scan_en_o``, so after an abort that leaves ``scan_en_o`` high its announced runs can fall out of
+step with the ports. Check the totals only in a test with no abort, reset or unload inside a
+pattern. Such a test sets ``scan_gap_check``, which makes every gap off the slots an error, and
+calls ``clear_port_stalls`` and ``check_port_stalls`` of the environment around each run, as
+``tb_top_targets`` and ``tb_top_rl_targets`` do for every run.
+
+``check_port_stalls`` prints the stall total of the run, the most at one endpoint, the patterns
+that completed and the gaps with stalls, one line for each pattern, pulse, gap and divider with
+the number of endpoints that showed it. It requires that every announced pattern was seen and
+every run was announced, that no gap was off its slots, that no endpoint stalled, and that the last
+STATUS_RSP of each endpoint reports exactly the stalls counted at its ports, saturated at 16 bits.
+``clear_port_stalls`` forgets the status answers of the last run, so an endpoint that does not
+answer fails the last check. The reference model also expects a stall field of zero in every
+status answer of these runs.
 
 Run-length figures
 ~~~~~~~~~~~~~~~~~~
@@ -1857,8 +1902,8 @@ compiles others. ``make targets-full`` runs it with ``+full`` ahead of ``tb_top_
 branches and two hops. Its four tiles sit in one broadcast group, so the lane carries the same
 words at the same rate as with 128 tiles, and its four cores take the place of endpoints 128 to
 131. It runs ``rl_targets.tam`` (the CI mix) and then ``rl_targets_full.tam`` (the full-length
-mix), each from a CLEAR, and requires zero stalls at every endpoint after each. The stall figure
-of the full-size fabric comes from ``make targets-full``.
+mix), each from a CLEAR, and checks the stalls of each at the scan ports as ``tb_top_targets`` does
+(see `Figures`_). The stall figure of the full-size fabric comes from ``make targets-full``.
 
 MISR cancelling distance
 ------------------------

@@ -52,17 +52,20 @@ module tb_top_rl_targets;
     split(text, ",", programs);
     env.model.stalls_zero = 1;
     env.ate.run_length = RlShorter;
+    scan_gap_check = 1;
     foreach (programs[i]) begin
+      int most;
       env.window_words = 0;
       env.window_bits = 0;
+      env.clear_port_stalls();
       env.run_file(programs[i]);
+      most = env.check_port_stalls(programs[i]);
       lines.push_back($sformatf(
-                      "%s: shift stalls %0d at most per endpoint, target 0, %0d tester words",
+                      "%s: shift stalls %0d at most per endpoint at the scan ports, target 0, %0d tester words",
                       programs[i],
-                      env.max_stalls(),
+                      most,
                       env.window_words
                       ));
-      env.check(env.max_stalls() == 0, {"no shift stalls with run-length coding in ", programs[i]});
     end
     packets = hits(env, "RLSHIFT packet");
     foreach (lines[i]) env.say(lines[i]);

@@ -31,99 +31,6 @@ module tb_top_targets;
       .tbif(tbif)
   );
 
-  // Stall census by position in the pattern: the first pulses, shortly after a tile or a core
-  // launch, or mid-pattern
-  localparam int unsigned FirstPulses = 64;
-  localparam realtime AfterLaunch = 1us;
-  localparam int unsigned Positions = 4;
-  localparam string PositionNames[Positions] = '{
-      "first pulses", "after a tile launch", "after a core launch", "mid-pattern"
-  };
-
-  realtime tile_launch_time = -1.0s;
-  realtime core_launch_time = -1.0s;
-  int unsigned stall_count[NumEp][Positions];
-
-  bit stall_trace = $test$plusargs("stall_trace");
-  int unsigned tile_launches = 0;
-
-  // With +stall_trace, print the queue levels of tile 0 and the cores at each launch of tile 0
-  function automatic void trace_launch();
-    int unsigned tile_stalls;
-    int unsigned core_stalls;
-    tile_stalls = 0;
-    core_stalls = 0;
-    for (int e = 0; e < NumEp; e++) begin
-      for (int p = 0; p < Positions; p++) begin
-        if (e < NumTiles) tile_stalls += stall_count[e][p];
-        else core_stalls += stall_count[e][p];
-      end
-    end
-    $display("[%0t ns] tile launch %0d: queue levels tile 0 %0d, cores %0d %0d %0d %0d, stalls %0d %0d",
-             $time / 1000, tile_launches,
-             u_harness.u_dut.u_core.g_ep[0].u_endpoint.u_core.queue_level_q,
-             u_harness.u_dut.u_core.g_ep[128].u_endpoint.u_core.queue_level_q,
-             u_harness.u_dut.u_core.g_ep[129].u_endpoint.u_core.queue_level_q,
-             u_harness.u_dut.u_core.g_ep[130].u_endpoint.u_core.queue_level_q,
-             u_harness.u_dut.u_core.g_ep[131].u_endpoint.u_core.queue_level_q,
-             tile_stalls, core_stalls);
-    tile_launches++;
-  endfunction
-
-  for (genvar e = 0; e < NumEp; e++) begin : g_probe
-    always @(posedge tbif.core_clk[e]) begin
-      if (u_harness.u_dut.u_core.g_ep[e].u_endpoint.u_core.u_shift.do_launch) begin
-        if (e < NumTiles) tile_launch_time = $realtime;
-        else core_launch_time = $realtime;
-        if ((e == 0) && stall_trace) trace_launch();
-      end
-      if (u_harness.u_dut.u_core.g_ep[e].u_endpoint.u_core.u_shift.stall_o) begin
-        if (u_harness.u_dut.u_core.g_ep[e].u_endpoint.u_core.u_shift.shifted_q < FirstPulses) begin
-          stall_count[e][0]++;
-        end else if ($realtime - tile_launch_time < AfterLaunch) begin
-          stall_count[e][1]++;
-        end else if ($realtime - core_launch_time < AfterLaunch) begin
-          stall_count[e][2]++;
-        end else begin
-          stall_count[e][3]++;
-        end
-      end
-    end
-  end
-
-  // Print the census for the tiles as a group and for each other endpoint that stalled
-  function automatic void report_stalls(ctm_env env);
-    int unsigned tile_sum[Positions];
-    int unsigned tile_most[Positions];
-    string text;
-    foreach (tile_sum[p]) begin
-      tile_sum[p]  = 0;
-      tile_most[p] = 0;
-    end
-    for (int e = 0; e < NumTiles; e++) begin
-      for (int p = 0; p < Positions; p++) begin
-        tile_sum[p] += stall_count[e][p];
-        if (stall_count[e][p] > tile_most[p]) tile_most[p] = stall_count[e][p];
-      end
-    end
-    text = "stalls of the tiles (total/most per tile):";
-    for (int p = 0; p < Positions; p++) begin
-      text = {text, $sformatf(" %s %0d/%0d", PositionNames[p], tile_sum[p], tile_most[p])};
-    end
-    env.say(text);
-    for (int e = NumTiles; e < NumEp; e++) begin
-      int unsigned total;
-      total = 0;
-      for (int p = 0; p < Positions; p++) total += stall_count[e][p];
-      if (total == 0) continue;
-      text = $sformatf("stalls of endpoint %0d:", e);
-      for (int p = 0; p < Positions; p++) begin
-        text = {text, $sformatf(" %s %0d", PositionNames[p], stall_count[e][p])};
-      end
-      env.say(text);
-    end
-  endfunction
-
   // Count the SIGN lines with CHECK set inside the measured window of a program. The ATE counts no
   // payload bits in a SIGN packet, so the testbench adds 32 expected bits for each such line, which
   // names one group and so compiles into one packet.
@@ -209,14 +116,15 @@ module tb_top_targets;
     text = full ? "targets_full.tam" : "targets_ci.tam";
     void'($value$plusargs("program=%s", text));
     env.model.stalls_zero = 1;
+    scan_gap_check = 1;
+    env.clear_port_stalls();
     env.run_file(text);
     efficiency = env.efficiency();
-    stalls = env.max_stalls();
     words = env.window_words;
     bits = env.window_bits;
-    report_stalls(env);
+    stalls = env.check_port_stalls("compare mode");
 
-    // Run the same set with the tiles in signature mode, its window and census started afresh
+    // Run the same set with the tiles in signature mode, its window and stall counts started afresh
     sign_efficiency = 0.0;
     sign_stalls = 0;
     sign_words = 0;
@@ -225,14 +133,13 @@ module tb_top_targets;
       void'($value$plusargs("sign_program=%s", text));
       env.window_words = 0;
       env.window_bits = 0;
-      foreach (stall_count[e, p]) stall_count[e][p] = 0;
+      env.clear_port_stalls();
       env.run_file(text);
       sign_words = env.window_words;
       if (sign_words != 0) begin
         sign_efficiency = (env.window_bits + 32.0 * checked_signs(text)) / (32.0 * sign_words);
       end
-      sign_stalls = env.max_stalls();
-      report_stalls(env);
+      sign_stalls = env.check_port_stalls("signature mode");
     end
 
     // Run the mixed set once more with run-length coding, in the full run only because the
@@ -244,13 +151,12 @@ module tb_top_targets;
       void'($value$plusargs("rl_program=%s", text));
       env.window_words = 0;
       env.window_bits = 0;
-      foreach (stall_count[e, p]) stall_count[e][p] = 0;
+      env.clear_port_stalls();
       env.ate.run_length = RlShorter;
       env.run_file(text);
       env.ate.run_length = RlOff;
       rl_words = env.window_words;
-      rl_stalls = env.max_stalls();
-      report_stalls(env);
+      rl_stalls = env.check_port_stalls("run-length coding");
     end
 
     env.say($sformatf(
@@ -259,7 +165,7 @@ module tb_top_targets;
             bits / 32,
             words
             ));
-    env.say($sformatf("shift stalls: %0d at most per endpoint, target 0", stalls));
+    env.say($sformatf("shift stalls: %0d at most per endpoint at the scan ports, target 0", stalls));
     env.say($sformatf(
             "broadcast write to %0d domains: %0.1f network cycles at most (%0.1f at the ports), target %0.1f",
             NumEp,
@@ -289,13 +195,15 @@ module tb_top_targets;
               words == 0 ? 0.0 : 100.0 * sign_words / words
               ));
       env.say($sformatf(
-              "signature mode: shift stalls %0d at most per endpoint, target 0", sign_stalls));
+              "signature mode: shift stalls %0d at most per endpoint at the scan ports, target 0",
+              sign_stalls
+              ));
     end else begin
       env.say("signature mode: not run, deselected by +no_signature");
     end
     if (run_length) begin
       env.say($sformatf(
-              "run-length coding: shift stalls %0d at most per endpoint, target 0, %0d tester words",
+              "run-length coding: shift stalls %0d at most per endpoint at the scan ports, target 0, %0d tester words",
               rl_stalls,
               rl_words
               ));
@@ -304,9 +212,6 @@ module tb_top_targets;
     end
     env.check(efficiency >= 0.94, "payload efficiency of at least 94 %");
     env.check(broadcast <= target, "broadcast write latency");
-    env.check(stalls == 0, "no shift stalls");
-    if (signature) env.check(sign_stalls == 0, "no shift stalls in signature mode");
-    if (run_length) env.check(rl_stalls == 0, "no shift stalls with run-length coding");
     env.end_test();
   end
 endmodule
