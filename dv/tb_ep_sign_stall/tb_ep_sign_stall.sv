@@ -1,4 +1,4 @@
-// Stalls around a SIGN in mid-pattern
+// Stalls around a SIGN or STATUS in mid-pattern
 
 module tb_ep_sign_stall;
 
@@ -50,6 +50,7 @@ module tb_ep_sign_stall;
   rsp_t                                       answers          [$];
   int                                         stall_events = 0;
   int                                         pulses = 0;
+  int                                         pulse_edges      [$];
   int                                         tests_passed = 0;
   int                                         tests_failed = 0;
   int                                         pattern_id = 1;
@@ -116,11 +117,15 @@ module tb_ep_sign_stall;
     if (rst_n && dut.stall) stall_events++;
   end
 
-  always @(posedge scan_clk) pulses++;
+  always @(posedge scan_clk) begin
+    pulses++;
+    pulse_edges.push_back(now());
+  end
 
   // Build commands
-  function automatic cmd_t make_cmd(cmd_e kind, logic [CMD_ARG_W-1:0] arg);
+  function automatic cmd_t make_cmd(cmd_e kind, logic [CMD_ARG_W-1:0] arg, bit commit = 0);
     cmd_t entry;
+    entry.commit = commit;
     entry.cmd = kind;
     entry.arg = arg;
     return entry;
@@ -177,12 +182,30 @@ module tb_ep_sign_stall;
     return stalls;
   endfunction
 
-  // Queue a whole pattern with one command in its middle and count the stalls it gets
+  // Count the empty slots between the pulses of the pattern on the pins, which must stay on the
+  // divider grid
+  function automatic int slots_between(int first, int divider, output bit off_grid);
+    int empty;
+    empty = 0;
+    off_grid = 0;
+    for (int i = first + 1; i < pulse_edges.size(); i++) begin
+      int gap;
+      gap = pulse_edges[i] - pulse_edges[i-1];
+      if (gap % divider != 0) off_grid = 1;
+      empty += gap / divider - 1;
+    end
+    return empty;
+  endfunction
+
+  // Queue a whole pattern with one command in its middle and check that every slot that the
+  // command holds the data back counts a stall
   task automatic run_case(int divider, middle_e middle);
     int stalls_before;
     int stalls_after;
     int events_before;
     int pulses_before;
+    int empty;
+    bit off_grid;
     int waited;
     string name;
     name = $sformatf("div%0d_%s", divider, MIDDLE_NAMES[middle]);
@@ -204,8 +227,8 @@ module tb_ep_sign_stall;
       end
       push_shift();
     end
-    queue.push_back(make_cmd(CMD_END, CMD_ARG_W'(1)));
-    queue.push_back(make_cmd(CMD_LAUNCH, CMD_ARG_W'(1)));
+    // The good END of the packet rides on the LAUNCH
+    queue.push_back(make_cmd(CMD_LAUNCH, CMD_ARG_W'(1), 1));
     push_status();
 
     waited = 0;
@@ -216,15 +239,17 @@ module tb_ep_sign_stall;
     end
     repeat (20) @(posedge clk);
     stalls_after = last_status_stalls();
+    empty = slots_between(pulses_before, divider, off_grid);
 
-    $display("[%0t] %s: %0d pulses, status stalls %0d before and %0d after, %0d stall events",
-             now(), name, pulses - pulses_before, stalls_before, stalls_after,
-             stall_events - events_before);
+    $display({"[%0t] %s: %0d pulses, %0d empty slots, status stalls %0d before and %0d after, ",
+              "%0d stall events"}, now(), name, pulses - pulses_before, empty, stalls_before,
+             stalls_after, stall_events - events_before);
     if ((waited > DRAIN_LIMIT) || (pulses - pulses_before != LENGTH) || (stalls_before < 0) ||
-        (stalls_after != stalls_before)) begin
+        off_grid || (stalls_after - stalls_before != empty) ||
+        ((middle == MIDDLE_NONE) != (empty == 0))) begin
       tests_failed++;
-      $display("[%0t] %s: FAIL, every shift entry was queued, so no slot may count a stall", now(),
-               name);
+      $display("[%0t] %s: FAIL, the stall count must equal the empty slots between the pulses",
+               now(), name);
     end else begin
       tests_passed++;
       $display("[%0t] %s: pass", now(), name);
