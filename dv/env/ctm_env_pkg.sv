@@ -83,7 +83,7 @@ package ctm_env_pkg;
     int divider;
   } scan_gap_t;
 
-  localparam int unsigned ScanGapsKept = 64;
+  localparam int unsigned ScanGapsKept = 4096;
 
   scan_run_t scan_runs[MaxEp][$];
 
@@ -105,6 +105,10 @@ package ctm_env_pkg;
       scan_unplanned[e] = 0;
     end
     scan_gaps.delete();
+  endfunction
+
+  function automatic void scan_gap_note(scan_gap_t gap);
+    if (scan_gaps.size() < ScanGapsKept) scan_gaps.push_back(gap);
   endfunction
 
   `include "ctm_patterns.svh"
