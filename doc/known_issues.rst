@@ -311,7 +311,7 @@ Weaknesses
      - both top-level harnesses still map the same endpoint ports into ``ctm_tb_endpoints``, and
        ``ctm_tb_top`` and ``ctm_tb_top_mem`` repeat their parameter headers, because sharing them
        would need a macro or parameters in the module body. ``tb_top_targets`` keeps its own module
-       for its stall census, ``tb_top_wrap_behind`` for its layout of 16 chains and per-core clock
+       for its sequence of runs, ``tb_top_wrap_behind`` for its layout of 16 chains and per-core clock
        periods, and ``tb_top_hunt`` for its clock draw, so the three repeat the instance of
        ``ctm_tb_harness``. Their chain layouts come from ``banded_chains``, ``banded_lengths`` and
        ``set_layout`` of the environment package, and ``tb_top_hunt`` and ``tb_fabric_ep`` draw from
@@ -359,8 +359,16 @@ Weaknesses
      - the order check stops for an endpoint after a reset, a domain loss or a WRAP sent while the
        domain may be coming back up, and restarts at the next ``wait idle``. The order in those
        windows is checked only by the design's assertions.
+   * - scan-port stall monitor
+     - the monitor of each endpoint tells patterns apart only by their pulse count and by
+       ``scan_en_o`` falling. After an abort that leaves scan enable high, or an unload inside an
+       open pattern, its list of announced patterns can fall out of step with the ports, so only
+       tests without such events (the target runs and the END marker tests) check its totals and
+       its slot grid. Unloads are followed but not measured, and patterns that the memory-fed
+       directed tests send through the ATE model directly are not announced and not measured.
    * - fields left open by the model
-     - the scoreboard ignores the stall count outside the target run, the dropped count of a domain
+     - the scoreboard ignores the stall count outside the target runs and the END marker tests,
+       the dropped count of a domain
        that has been down, and, after a cut or a network reset, the root's count of words accepted
        by the framer.
    * - missed checks of SIGNs dropped at a down domain
