@@ -1013,8 +1013,9 @@ endpoint samples ``scan_out_i`` on the core clock edge that carries the pulse, s
 scan-in enters flop 0 and whose scan-out is the last flop, the first sample of a load is the last
 flop's captured value. After the first pulse of a pattern its pulse slots follow every ``divider``
 core cycles. The endpoint fires a pulse only for a shift cycle whose data it has received. From the
-first pulse of a pattern until its last shift cycle has been pulsed or the pattern is aborted, every
-pulse slot at which no pulse fires is a stall and is counted, whether the data has not arrived or a command ahead of it in the queue (a CFG, STATUS,
+first pulse of a pattern until its last shift cycle has been pulsed, or until the launch or abort
+that closes a pattern not fully shifted, every pulse slot at which no pulse fires is a stall and is
+counted (the slot in which the closing command executes included), whether the data has not arrived or a command ahead of it in the queue (a CFG, STATUS,
 SIGN or WRAP) holds it back. Two consecutive pulses of one pattern that are g core cycles apart
 therefore have ``g / divider - 1`` stalls between them. The END of a SHIFT packet takes no pulse
 slot, so a pattern that continues in the next packet shifts on without a gap when that packet's
@@ -1279,8 +1280,8 @@ The operations of a WRAP packet enter the endpoint's command queue in the packet
 its other commands, so they execute in order with shift data, launches, CFG writes, status queries
 and unloads sent to that endpoint. The first WRCK pulse of a WRAP packet comes on a later core
 clock edge than the last scan pulse of every shift cycle and unload ahead of it in the queue. From
-the first operation of a WRAP packet until its final chunk has been sent, scan pulses pause and no
-stall is counted.
+the first operation of a WRAP packet until its final chunk has been sent, scan pulses pause. The
+pulse slots that pass meanwhile inside an open pattern are stalls (see `Scan shifting`_).
 
 ``wrck_o`` is the core clock gated to single pulses. Consecutive WRCK pulses are at least
 ``max(divider, 2)`` core cycles apart, with the divider of EP_SHAPE. ``select_wir_o``,
