@@ -384,9 +384,10 @@ The forward lane carries ``fwd_t`` beats: a 32-bit word, ``sop`` on the first wo
      - signature id word (bits 15:0), expected signature word
 
 An END word with ``good`` clear, and every ``MSG_ABORT``, aborts the open pattern of every endpoint
-and clears its chain-valid flag. The slicer pushes a ``CMD_END`` for every SHIFT packet at every
-endpoint whose domain is up, whether or not its group was in the packet, so the END of a packet whose
-CRC fails reaches every core side with verdict 0 and sets its void flag. ``MSG_ABORT`` becomes a
+and clears its chain-valid flag. The slicer takes the END of every SHIFT packet at every endpoint
+whose domain is up, whether or not its group was in the packet. It pushes a ``CMD_END`` with
+verdict 0 for a packet whose CRC fails, so that END reaches every core side and sets its void flag.
+A good END is carried as a commit flag instead (see `Command queue`_). ``MSG_ABORT`` becomes a
 ``CMD_ABORT`` at every endpoint, and a write to EP_GROUP, EP_SHAPE or EP_LENGTH pushes one while the
 domain is up. No abort event needs a command of its own. The sequencer sends ``MSG_ABORT`` after every packet that it
 discards and after every framing error.
@@ -416,7 +417,8 @@ issued tag with ``done`` set, sums the missed counts and takes the lowest first 
 Command queue
 -------------
 
-The network side of an endpoint pushes ``cmd_t`` entries into a 32-entry ``ctm_async_fifo``.
+The network side of an endpoint pushes ``cmd_t`` entries into a 32-entry ``ctm_async_fifo``. An
+entry holds the command, its argument and a commit flag.
 
 .. list-table::
    :header-rows: 1
@@ -432,7 +434,7 @@ The network side of an endpoint pushes ``cmd_t`` entries into a 32-entry ``ctm_a
      - ``cmd_start_t``: pattern length in shift cycles, pattern id, divider, response mode and chain
        count
    * - ``CMD_END``
-     - bit 0 is the verdict of the packet (1 is good)
+     - bit 0 is the verdict of the packet. Only an END with verdict 0 is queued
    * - ``CMD_LAUNCH``
      - bits 1:0 are the capture pulse count
    * - ``CMD_CFG``
@@ -451,6 +453,16 @@ The network side of an endpoint pushes ``cmd_t`` entries into a 32-entry ``ctm_a
      - ``cmd_sign_t``: CHECK, REPORT and signature id
    * - ``CMD_SEXPECT``
      - ``cmd_sexpect_t``: expected signature, always the entry right behind its ``CMD_SIGN``
+
+A good END of a SHIFT packet is not queued. At a divider of 1 it would take a pulse slot, and
+because the core side reads at most one entry per core cycle, it would also take a cycle of the read
+bandwidth that a group of one shift cycle per entry needs in full. When the good END leaves the
+slicer's pipeline, it sets a pending commit instead, and the next entry that the slicer pushes
+carries the commit flag and clears it. Consecutive good ENDs merge into one commit. A bad END is
+pushed and carries any pending commit, so the core side first commits the results of the packets
+before it and then aborts. The pending commit is lost when the entry that would carry it is dropped,
+and whenever the queue or the endpoint is down, because the core side flushes then. A
+``CMD_SEXPECT`` never carries the flag, which its ``CMD_SIGN`` takes.
 
 The two entries of a SIGN are pushed in consecutive cycles and only when the queue has room for
 both, so the core side never holds a ``CMD_SIGN`` at the head without its ``CMD_SEXPECT`` close
@@ -477,9 +489,9 @@ bits (five to eight chains), and lane l holds shift cycle l of the entry, chain 
 starts a ``CMD_PACK`` entry only once all of its cycles are in its accumulator, so an entry never
 waits for a later word. It sends a cycle alone as ``CMD_SHIFT`` in the last cycles of a pattern,
 when fewer than one entry's cycles remain, and ahead of an END or any other command, so that the
-cycles of a packet always enter the queue ahead of its END. The shift control takes one lane per
-pulse and pops the entry after its last lane, so it still fires one pulse per core cycle at a
-divider of 1.
+cycles of a packet always enter the queue ahead of the commit of its END. The shift control takes
+one lane per pulse and pops the entry after its last lane, so it still fires one pulse per core
+cycle at a divider of 1.
 
 .. list-table:: Shift cycles held by the 32-entry command queue
    :header-rows: 1
@@ -561,6 +573,26 @@ The core side is ``ctm_ep_core``. It holds a two-entry command buffer in front o
 side, answers status queries from the committed results, and dispatches the head entry in queue
 order to the unit that executes it.
 
+A head entry with the commit flag executes the good END before its own command. For a command other
+than shift data, the dispatcher offers the shift control a ``CMD_END`` with verdict 1 in place of
+the head and holds every other take. When the shift control takes it, the flag of the head is
+cleared and the entry stays, so it is dispatched as usual in a later cycle. A flagged shift or
+packed entry goes to the shift control with its flag. At the entry's first issue (lane 0 of a
+packed entry), or as it is popped without a pulse when no pattern is live, the shift control
+executes the END in the same cycle, ahead of the entry's own shift cycle. The compare unit then
+sees the commit and the sample in one event. The commit takes the pending results from before the
+sample, and the sample starts the next pending results, first failure included. The other users of
+the ordered events (the MISR, the unload packer and the compaction flag of ``ctm_ep_core``) take
+no action on a commit, so they see the pair as a plain sample.
+
+The shift control counts a stall at every pulse slot of a live pattern after its first pulse at
+which it issues no pulse, with no launch, unload or flush under way. It does not look at the
+buffer, so a slot counts whether the data has not arrived or a command at the head holds it back,
+such as a CFG, STATUS, SIGN or WRAP. Every such slot restarts the slot timer as a pulse does, so the
+pulses of a pattern stay on the grid of its divider. A slot in which a command closes a pattern
+that is not completely loaded (a bad END, an ABORT, an UNLOAD, a LAUNCH or a new start) still
+counts, because the pattern is live in that cycle. A flush counts none.
+
 .. list-table::
    :header-rows: 1
 
@@ -637,11 +669,8 @@ the completion has been written. The assertions ``no_dispatch_after_sign_take`` 
 
 Because no command is dispatched during these steps, a commit of compare results never meets a
 merge, and a STATUS or CLEAR behind the SIGN sees its outcome. A SIGN in the middle of a pattern
-therefore delays the next pulse by the pipeline drain and the SIGN steps, without counting a stall.
-The take leaves the buffer empty in the next cycle, because both entries leave a full buffer at
-once, so the dispatcher passes a running SIGN to the shift control as a head entry, as it does a
-running wrapper operation. Otherwise the first pulse slot after the take would count a stall
-although the next shift entry has arrived.
+therefore delays the next pulse by the pipeline drain and the SIGN steps, and each pulse slot in
+that time counts a stall.
 A flush after the take drops the completion, but the check still counts in the committed results.
 Nothing waits for the dropped completion, because a network reset clears the network side's list of
 SIGNs with the rest of its state, and a loss of domain has already unbound them there, so they are

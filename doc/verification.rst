@@ -719,13 +719,21 @@ Testbenches
        queue and then with one entry free. The phase fails unless the three SIGNs with REPORT are
        answered once each with the code of the unit model (void, pass and not checked), no missed
        check is counted and the next STATUS reports the failed check. Each SIGN phase starts with a
-       CLEAR, and its status answers must report no stall, because its patterns are queued ahead
-       of their pulses. A final phase sends a SIGN between the two packets of a 20-cycle pattern
-       of 16 chains in signature mode at dividers 1, 2, 4, 6 and 8, where no stall may be counted
-       and both checks must pass. Then an UNLOAD of 5 cycles between the two packets must abort
-       the pattern (one abort, no pattern open and chain-valid clear in the next status answer),
-       the check of that pattern and of the next load must be void and the check after them
-       must pass
+       CLEAR, and its status answers must report exactly the stalls that the testbench counts on
+       the pins since then, the empty pulse slots between the pulses of each pattern, with every
+       pulse on the grid of the divider. A SIGN phase sends a SIGN between the two packets of a
+       20-cycle pattern of 16 chains in signature mode at dividers 1, 2, 4, 6 and 8, where both
+       checks must pass and the slots that the SIGN holds the data back count as stalls. Then an
+       UNLOAD of 5 cycles between the two packets must abort the pattern (one abort, no pattern
+       open and chain-valid clear in the next status answer), the check of that pattern and of
+       the next load must be void, the check after them must pass and no further stall may be
+       counted. With the core clock at a third of the network clock, patterns of 16, 8 and 4 chains
+       in compare mode, sent in three and five packets at dividers 1, 2 and 3, must leave no empty
+       slot on the pins, and two patterns of 150 cycles whose second packet comes 600 network
+       cycles after the first must count exactly their empty slots. The last phases keep the
+       commit of a good END pending, check that the next entry carries it, and drop it with a
+       core reset and with a clock stop, so that the first entry after the return carries none.
+       The command monitor compares every queue entry with its commit flag
    * - ``tb_ep_core``
      - unit
      - chains of length 1 to 3, dividers 1, 2 and 5, stalls, the first-pulse hold (also across a
@@ -744,16 +752,25 @@ Testbenches
        starts with chain-valid clear, a flush that meets an executing SIGN or one still queued and
        a core reset, SIGN against CLEAR, the 8-bit counts saturating after 260 failing and 260 void
        checks, and six rounds of random loads in every mode with SIGNs between and inside patterns.
-       The stall count of each status answer is checked against the stalls of the unit model. A
-       gap on the divider grid counts exactly its empty slots, and a SIGN in mid-pattern whose two
-       entries and the next shift entry arrive without delay adds none. Other gaps give a range
+       The stream carries a good END as the commit flag of the next entry. Scenarios: a good END
+       after every one, three or seven entries of patterns of 16, 8 and 4 chains at dividers 1, 2
+       and 3, which must leave no empty slot, a STATUS or CFG in the middle of a queued pattern at
+       dividers 1 and 2, with and without a commit on it, whose held slots must count, a good END
+       ahead of a LAUNCH, STATUS, CLEAR, SIGN, WRAP, START and a second good END, each checked by
+       the committed results and the chain-valid flag that follow, and a bad END right behind a
+       pending commit, which keeps the results of the packet before it and counts one abort. The
+       stall count of each status answer is checked against the pulses on the pins: every gap
+       between two pulses of a pattern must be on the divider grid and counts exactly its empty
+       slots. A pattern closed before its last cycle may count up to ``4 / divider`` more slots up
+       to the command that closes it, and a status answer built inside a gap may count the slots
+       of that gap so far
    * - ``tb_ep_sign_stall``
      - unit
      - ``ctm_ep_core`` with a pattern of 20 shift cycles of 16 chains, every entry queued before its
        first pulse, at dividers 1, 2, 4, 6 and 8, alone, with a STATUS after its tenth cycle and
-       with a SIGN there. Each case fails unless its 20 pulses fire and the stall count of the
-       STATUS answers stays as it was. The SIGN cases at dividers 1, 2, 4 and 6 fail, and the one at 8
-       passes (Known issues)
+       with a SIGN there. Each case fails unless its 20 pulses fire on the divider grid and the
+       stall count of the STATUS answers grows by exactly the empty slots between them, which
+       must be none for the pattern alone and at least one with a command in its middle
    * - ``tb_ep_sign_reset``
      - unit
      - ``ctm_endpoint`` with a SIGN that has CHECK set, REPORT clear and a wrong expected signature,
