@@ -601,7 +601,9 @@ The last column names the test or run that was written to cover the case.
      - minor
      - None in release 1.1, whose RTL was frozen. Release 1.1.1 fixes it: the shift control
        counts a running SIGN as a head entry, as it counts a running wrapper operation, so the slot
-       after the take counts no stall.
+       after the take counts no stall. Row 79 replaced that rule: every pulse slot of a pattern
+       without a pulse is now a stall, as the scan ports show it, so the slots of a SIGN or WRAP in
+       mid-pattern are counted.
      - ``tb_ep_sign_stall`` (failed at dividers 1, 2, 4 and 6 in release 1.1, passes at 1, 2, 4,
        6 and 8), ``tb_ep_core`` (the exact stall count around a SIGN in mid-pattern),
        ``tb_endpoint`` (a SIGN between two packets of a queued pattern at dividers 1, 2, 4, 6 and
