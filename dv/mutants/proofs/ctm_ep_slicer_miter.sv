@@ -124,6 +124,7 @@ module ctm_ep_slicer_miter
       `SAME_START(p3_chains_q)
       `SAME_START(p4_drop_q)
       `SAME_START(p4_cmd_q)
+      `SAME_START(p4_arg_q)
       `SAME_START(pair_drop_q)
       `SAME_START(pair_expected_q)
     end
@@ -208,6 +209,7 @@ module ctm_ep_slicer_miter
       `SAME(pair_drop_q)
       `SAME(pair_expected_q)
       `SAME(sign_pushed_q)
+      `SAME(commit_pending_q)
       `SAME(p2_data_q)
 
       // Keep the window inside the accumulator, where an unreachable read position would read
@@ -221,6 +223,7 @@ module ctm_ep_slicer_miter
       `SAME(p3_chains_q)
       `SAME(p3_data_q)
       `SAME(p4_cmd_q)
+      `SAME(p4_arg_q)
       if (u_original.bits_q != u_mutant.bits_q) begin
         assert (!u_original.active_q);
       end
@@ -244,7 +247,8 @@ module ctm_ep_slicer_miter
       if (u_original.p3_data_q != u_mutant.p3_data_q) begin
         assert (!u_original.p3_valid_q);
       end
-      if (u_original.p4_cmd_q != u_mutant.p4_cmd_q) begin
+      if ((u_original.p4_cmd_q != u_mutant.p4_cmd_q) ||
+          (u_original.p4_arg_q != u_mutant.p4_arg_q)) begin
         assert (!u_original.p4_valid_q);
       end
 `endif
