@@ -11,11 +11,18 @@ limit=${PROOF_TIME_LIMIT:-3600}
 passed=0
 failed=0
 
-# Build the mutant copy and run the miter of one row
+# Build the mutant copy and run the miter or the equivalence check of one row
 prove_one() {
-  local id=$1 row file line old new module dir status seconds
+  local id=$1 row file line old new module dir status seconds proof tool
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
-  if [ -z "$row" ] || [ ! -f "$proofs/$id.sby" ]; then
+  if [ -f "$proofs/$id.sby" ]; then
+    proof=$id.sby
+    tool=sby
+  elif [ -f "$proofs/$id.eqy" ]; then
+    proof=$id.eqy
+    tool=eqy
+  fi
+  if [ -z "$row" ] || [ -z "${proof:-}" ]; then
     echo "[$id] ERROR: no table row or no proof script"
     return 1
   fi
@@ -44,18 +51,21 @@ prove_one() {
     NR == ENVIRON["LINE"] { match($0, /^[ \t]*/); print substr($0, 1, RLENGTH) ENVIRON["NEW"]; next }
     $0 == "module " ENVIRON["MODULE"] { print $0 "_mutant"; next }
     { print }' "$root/$file" >"$dir/${module}_mutant.sv"
-  cp "$proofs/$id.sby" "$proofs/${module}_miter.sv" "$dir/"
+  cp "$proofs/$proof" "$dir/"
+  if [ "$tool" = sby ]; then
+    cp "$proofs/${module}_miter.sv" "$dir/"
+  fi
 
-  echo "[$id] proving $file:$line equivalent"
-  (cd "$dir" && timeout "$limit" sby -f "$id.sby") >"$dir/sby.log" 2>&1
+  echo "[$id] proving $file:$line equivalent with $tool"
+  (cd "$dir" && timeout "$limit" "$tool" -f "$proof") >"$dir/$tool.log" 2>&1
   status=$?
-  if [ "$status" -eq 0 ] && grep -q 'DONE (PASS' "$dir/sby.log"; then
-    seconds=$(sed -n 's/.*summary: Elapsed clock time.*(\([0-9]*\)).*/\1/p' "$dir/sby.log" | head -1)
+  if [ "$status" -eq 0 ] && grep -q 'DONE (PASS' "$dir/$tool.log"; then
+    seconds=$(sed -n 's/.*summary: Elapsed clock time.*(\([0-9]*\)).*/\1/p' "$dir/$tool.log" | head -1)
     echo "[$id] equivalent, proved in ${seconds:-?} s"
     return 0
   fi
-  tail -n 5 "$dir/sby.log"
-  echo "[$id] not proved, see $dir/sby.log"
+  tail -n 5 "$dir/$tool.log"
+  echo "[$id] not proved, see $dir/$tool.log"
   return 1
 }
 
