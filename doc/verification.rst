@@ -3192,6 +3192,24 @@ must void the signature, count an abort and discard the pending results, and the
 closes the pattern as aborted. One taken with no pattern open does none of these. A cover property
 reaches such an UNLOAD after the first pulse of a pattern.
 
+The harness queue holds the commit mark of each entry. When a marked entry that is not shift data
+reaches the head, the harness offers a good END in its place, as the core side does, and clears the
+mark once the END is taken. A free hold input keeps the head back at will, as a CFG, STATUS, SIGN
+or WRAP ahead of the data would. Every good END, whether queued, offered ahead of a marked command
+or carried by a data entry, must come out as exactly one commit event, in queue order. The one
+that a data entry carries must come at the first pulse of that entry, in the same event as its
+sample, or as the entry is taken when it fires no pulse. The harness follows each pattern's
+complete state from these commits, and the chain-valid flag after a LAUNCH must be set exactly
+when the pattern was fully shifted before its last good END. After the first pulse of a live
+pattern the harness times the pulse slots from the last pulse or stall. Every slot must have
+either a pulse or a stall (a flush cycle excepted, since it aborts the pattern), and no pulse or
+stall may fall between slots, so the pattern moves at exactly one pulse or stall every divider
+cycles. Further properties tie the reference pattern and lane to those of the shift control,
+which lets abc pdr close the proof. The commit of shift data taken outside a pattern, after a
+pattern that ended inside a packed entry, is not checked. The shift control finds the first use
+of an entry by its lane, which is not 0 there, so it does not commit. The slicer never sends such
+data, because it packs only whole entries and a pattern's data ends with its last cycle.
+
 The SIGN ownership proof places ``ctm_ep_rsp`` alone, with its queries, core answers, domain state
 and response backpressure as free inputs. The harness numbers each query by its slot in a ring of
 eight, which is also the query's tag and signature id, and follows the answers that the core side
@@ -3304,7 +3322,9 @@ level.
    * - every scan pulse follows shift data of a live pattern at the queue head or a running unload,
        carries the expected lane of that entry and comes with scan enable high, no data entry of a
        live pattern leaves before its last lane, the first pulse waits for the hold level or the
-       hold time-out
+       hold time-out, every good END commits once and in queue order (that of a data entry with
+       the sample of its first pulse), chain-valid after a LAUNCH only after the good END of a fully
+       shifted pattern, and exactly one pulse or stall at every slot after the first pulse
      - ``ctm_ep_shift``
      - CHANS 2 and QUEUE_DEPTH 4 with patterns of up to 6 cycles, CHANS 4 and QUEUE_DEPTH 8 with
        patterns of up to 10 cycles, unloads of up to 3 cycles and dividers up to 2
@@ -3363,6 +3383,19 @@ every form it passed again (``3 passed, 0 failed``), with the proof in 255 s and
 2 s on a loaded machine. On seed 1 the testbench took 6 and then 9 completion headers of SIGNs
 without REPORT in the cycle before a loss, in its rounds with losses and with torn words.
 
+After the commit mark and the stall rule were added to the shift control, ``make formal`` passed
+all 29 tasks and the ten testbenches (``39 passed, 0 failed``) in 219 s on a shared machine, with
+the shift control proofs at 14 s and 39 s. Its testbench marks entries as the slicer does, ends
+packets inside patterns and adds a round with the head held back. On seed 1 its wide instance fired
+23,632 pulses and counted 5,626 stalls over the four rounds, and 2,677 of its commits came with a
+sample. The proof was also run once on each of seven one-line faults of ``ctm_ep_shift``, and each
+failed: a marked data entry that commits at every lane or only as it leaves the queue
+(``commit_in_order``), a marked entry that never commits (``commit_in_order`` and
+``launch_after_commit``), a complete flag that only a queued END updates
+(``launch_after_commit``), a stall counted only where no command is offered, as in release 1.2
+(``slot_used``), a stall counted at a slot with a pulse (``stall_at_empty_slot``) and a slot timer
+that a stall does not restart (``pulse_at_slot``).
+
 The proofs rest on these assumptions about the inputs. Each harness starts in reset. The broadcast
 root sees one write at a time, at most 17 missed endpoints per branch, and a branch that has reported
 the write done keeps that value until the next write. The hop's sender spends a credit only when it
@@ -3370,7 +3403,8 @@ has one, and the next hop returns a credit only for a word that it holds. A bran
 returns a credit only for a word that it holds. Each endpoint answers the acknowledgment chain with
 a missed count of 0 or 1, and with its own id when it missed. The shift control gets only the
 commands that the dispatcher passes it (shift data, START, END, ABORT, LAUNCH and UNLOAD), in any
-order, with the pattern and unload sizes of the table, and the queue can be flushed in any cycle.
+order, each with or without the commit mark, with the pattern and unload sizes of the table. The
+queue can be flushed and its head held back in any cycle.
 The response assembly gets STATUS and SIGN queries only, every SIGN with CHECK or REPORT set, and
 core words as described above, with none while its domain is down. A lost domain stays down for at
 least two cycles. Other inputs are free.
@@ -3437,6 +3471,10 @@ Both copies get the same inputs and start in reset. You can run one proof alone,
      - ``ctm_sequencer``
      - k-induction of depth 3 with a written invariant
      - every output
+   * - M110
+     - ``ctm_ep_core`` flattened with its units, as an eqy equivalence check
+     - eqy with the ``sat`` strategy, depth 5
+     - every matched signal, the flops included
 
 The M014 miter lets the flops, storage rows and clock gate latches without a reset power up free and
 apart in the two copies. Its invariant states that every flop with a reset is equal in both, that
@@ -3749,6 +3787,64 @@ operator applies to the line that selects the length rule of type 14, and the ru
      - every control packet with a good length streams as a SHIFT, and a SHIFT is collected as a
        control packet
      - killed by the response checks of ``tb_top_rlshift`` (12 responses missing) and its watchdog
+
+When the good END became a commit mark on the next queue entry, the lines of ``ctm_ep_shift.sv``,
+``ctm_ep_core.sv``, ``ctm_ep_compare.sv``, ``ctm_ep_slicer.sv`` and ``ctm_ep_sign.sv`` moved. Every
+row on these files still found its text on the statement it was drawn on, and each row now names
+the line where that statement stands. Rows M109 to M112 were drawn on the lines that the change
+altered, one row per changed file, with the script's default seed:
+
+.. code-block:: sh
+
+   for pair in rtl/endpoint/ctm_ep_shift.sv=tb_ep_core rtl/endpoint/ctm_ep_core.sv=tb_ep_core \
+       rtl/endpoint/ctm_ep_compare.sv=tb_ep_core rtl/endpoint/ctm_ep_slicer.sv=tb_endpoint; do
+     scripts/draw_mutants.sh -r 516a961 -n 1 "$pair"
+   done
+
+All four rows are in control logic. The new stall condition spans two lines, which the script does
+not read as one statement, so it has no row. M110 survives its test and is proved equivalent with
+eqy (``M110.eqy``), because the valid that its take keeps already holds every condition under which
+the shift control accepts an UNLOAD. Its check keeps the dispatch signals of the shift control out
+of the matched points, so that the partition of the take reaches the flops that both the valid and
+the ready decode. On a copy that also drops ``!commit_first`` from the take, the same check fails
+on that partition. ``scripts/prove_mutants.sh`` runs an ``.eqy`` file in place of a miter when a row
+has one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - line
+     - fault
+     - result
+   * - M109
+     - ``ctm_ep_shift.sv`` 273
+     - a good END commits only when it is both a queued END and carried by a data entry, so it
+       never commits
+     - killed by assertion ``commit_with_own_sample`` of the shift control in ``tb_ep_core``
+   * - M110
+     - ``ctm_ep_core.sv`` 320
+     - the take of an UNLOAD leaves out the ready of the shift control
+     - survives, proved equivalent by ``M110.eqy``
+   * - M111
+     - ``ctm_ep_compare.sv`` 211
+     - the shift cycle count of the pending results moves at a commit without a sample and not at
+       a sample
+     - killed by the status words of ``tb_ep_core`` (60 of 89 tests fail)
+   * - M112
+     - ``ctm_ep_slicer.sv`` 659
+     - the slicer marks the next entry with a commit when the endpoint or the queue goes down or
+       an entry is dropped
+     - killed by assertion ``commit_lost_when_down`` of the slicer in ``tb_endpoint``
+
+``MUTANT_JOBS=2 BUILD_JOBS=2 scripts/run_mutants.sh`` on the seven endpoint files that the change
+touched (the five above, ``ctm_ep_unload.sv`` and ``ctm_ep_wrap.sv``) closed with
+``44 passed, 0 failed`` in 402 s on a shared machine, with the compiler cache already holding most
+objects: 39 rows killed, M027, M028, M074 and M110 proved equivalent (M110 in 96 s, the others in
+5 s or less) and M010 waived. Every miter of ``dv/mutants/proofs`` was also run alone with
+``scripts/prove_mutants.sh`` on the changed package and passed, the slicer miter with the split
+command register and the commit flag of the slicer among its equal flops. M045 took 129 s and
+M090 307 s.
 
 What was run
 ------------
