@@ -154,7 +154,7 @@ two cores), the failing tests and the other known weaknesses.
 | `make gate` | `tb_top_smoke` on the synthesized netlist in Verilator, and a reset check of the netlist from unknown state in Icarus |
 
 The test command is `make test`. `.ci/run` installs zlib, ccache, lcov and kyupy,
-checks that Verilator, slang, Yosys, SymbiYosys and Verible are on the path, and runs `make lint`, `make elab` with `make misr-distance`, `make formal`, `make mutants-ci` and `make test` side by side,
+checks that Verilator, slang, Yosys, SymbiYosys, eqy and Verible are on the path, and runs `make lint`, `make elab` with `make misr-distance`, `make formal`, `make mutants-ci` and `make test` side by side,
 then `make coverage` on the data of the tests, with a log of each in `build/ci/`. The build of
 `tb_top_targets`, the longest single job, starts first at normal priority, and lint, formal and the
 mutants run two nice steps below it, with two parts of lint at a time and four mutants at a time. It fails when any
