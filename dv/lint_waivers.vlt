@@ -27,6 +27,9 @@ lint_off -rule PROCASSINIT -file "*/dv/tb_*"
 // The wrapper monitor's edge times start at -1, no edge yet, before any process runs at time zero
 lint_off -rule PROCASSINIT -file "*/dv/env/ctm_wrap_monitor.sv" -match "*'*_edge_ps'*"
 
+// The AXI memory model starts with no reset seen, before any process runs at time zero
+lint_off -rule PROCASSINIT -file "*/dv/env/ctm_axi_mem.sv" -match "*'reset_seen'*"
+
 // Class, task and model code mixes int counters and indices with sized vectors. Every value fits
 // the narrower side, and the results are checked against the reference model.
 lint_off -rule WIDTHEXPAND -file "*/dv/env/*.svh"
