@@ -36,15 +36,13 @@ Targets not met
        each burst keeps its slot for its latency plus its 16 beats, so no reader with eight
        outstanding bursts can reach full rate at 500 cycles (design review row 27).
    * - ``.ci/run`` within half an hour, and within the CPU time of two cores with margin
-     - 1980 s from a clean clone with an empty HOME on this machine's 8 cores, beside other
-       sign-off runs at a load of about 30, every check passing, with 13,821 s of user and system
-       CPU time (Verification, What was run). An earlier run of the same tests at a lower load took
-       1917 s with 12,776 s of CPU time.
-     - missed. Release 1.2 added about 3,300 s of CPU time (the run-length tests, proof and mutants,
-       the longer hunt tiles and the restored reset sweep), so the CPU time is only 4 to 11 % under
-       the 14,400 s that two cores give in the CI limit of 7,200 s, which is not the margin that the
-       requirements ask for. On two cores the run would take at least 6,911 s, not half an hour.
-       ``tb_top_targets`` alone takes about 1,950 s of wall time with its build.
+     - 1182 s from a clean clone with an empty HOME on this machine's 8 cores, alone on the
+       machine, every check passing, with 8,141 s of user and system CPU time (Verification, What
+       was run). The run of release 1.2 took 1980 s with 13,821 s of CPU time beside other sign-off
+       runs at a load of about 30.
+     - missed on two cores. The CPU time is 43 % under the 14,400 s that two cores give in the CI
+       limit of 7,200 s, but on two cores the run would take at least 4,071 s, not half an hour.
+       ``tb_top_targets`` alone takes about 1,170 s of wall time with its build.
 
 The other three targets of the interface specification (Performance) are met by
 ``make targets-full`` on seeds 1, 2 and 3 (README, Results). The stall margin of the cores rests on
@@ -481,3 +479,32 @@ Weaknesses
        expected bits for each SIGN line with CHECK set inside the window of its program. A SIGN
        line that names groups with different expected signatures compiles into several packets and
        would be undercounted. The programs of the targets run name one group per SIGN.
+   * - commit of a packed entry after a pattern ends inside it
+     - the shift control executes the commit that a packed entry carries at lane 0. A pattern that
+       ended inside a packed entry would leave the lane index on a later lane, and a flagged packed
+       entry taken next without a live pattern would then not commit. The slicer never sends such
+       an entry, because it ends every pattern on whole entries, and the proof of
+       ``ctm_ep_shift`` leaves this one commit unchecked.
+   * - proofs of the commit flag
+     - the proofs of ``ctm_ep_shift`` model the core side's offer of a good END ahead of a flagged
+       command in their queue model, and no proof covers the compare unit taking a commit and a
+       sample in one event. ``tb_ep_core`` and mutant M111 cover both in simulation.
+   * - stall counts around a pattern closed early
+     - the slot in which a LAUNCH, ABORT or bad END closes a pattern that is not fully shifted
+       counts as a stall. ``tb_ep_core`` allows up to 4 / divider such slots after an early close,
+       and the scan-port monitor stops at a pattern's last pulse, so trailing slots of a pattern
+       that is fully shifted are checked only by the proof.
+   * - stall counts during an unload in the endpoint testbench
+     - ``tb_endpoint`` cannot tell unload pulses from pattern pulses on the pins, so it stops
+       counting empty slots while an unload meets an open pattern and only requires that the
+       status adds no stall there.
+   * - lost responses after a tester reset at the top level
+     - the environment leaves the lost response count open after a tester reset placed by a link
+       event. ``tb_top_rsp_reset`` checks it by placing each reset from the words that its
+       receiver has taken, and clears the count with a network reset before each round, so a count
+       built up over several tester resets is checked only in ``tb_tp_port``. Responses that
+       arrive whole after a tester reset are accepted, because the ports do not show which ones
+       were still in the output queue.
+   * - size of the slicer
+     - ``ctm_ep_slicer`` has 619 lines that are not comments, with its declarations and
+       assertions, close to the guide of about 600 lines of logic for one module.

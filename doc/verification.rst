@@ -2734,6 +2734,77 @@ Sign-off runs
 ``make gate`` (Gate-level checks). The README's Results table gives their summary, and the figures of
 each unit, clock and seed are given here.
 
+Release 1.2.1
+~~~~~~~~~~~~~
+
+The sign-off runs of release 1.2.1 were made side by side on this machine's 8 cores, after the two
+layouts, so their times are longer than on a quiet machine. The code of the release is that of
+commit 774207d. Commit c6dff3e has the ``rtl/``, ``dv/env/`` and ``syn/`` files and the build and test scripts of 774207d,
+and differs from it only in documents, unit testbenches, proofs and mutant rows. The two layouts
+ran on earlier commits whose ``rtl/`` files of the laid-out unit, and ``syn/``, are those of
+774207d.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+     - wall time and peak memory
+   * - ``make pnr-tp_egress``, commit 4356b11
+     - ``1 passed, 0 failed``. 2,681 cells, 969.1 um2 of core at 50.1 %, every net routed, no
+       router DRC. Setup +848.0 ps (network clock) and +2,051.2 ps (tester clock) at the slow
+       corner, +1,101.1 ps and +2,372.1 ps at the fast corner. Hold +18.7 ps and +60.2 ps at the
+       slow corner, +17.3 ps and +26.3 ps at the fast corner. 77 crossings, worst +1,332.4 ps at
+       the slow corner. The shortest clock-to-port delay of a network output is 20.2 ps against the
+       11 ps that the constraints assume. It ran alone among the layouts, beside small simulations.
+     - 8 min (7.3 min in the flow's steps), 1.8 GB
+   * - ``make pnr-endpoint PNR_CORES_endpoint=4``, commit c08b495
+     - ``1 passed, 0 failed``. 24,490 cells, 8,186.1 um2 of core at 47.9 %, every net routed, no
+       router DRC. Setup +42.3 ps (core clocks) and +320.0 ps (network clock) at the slow corner,
+       +278.0 ps and +922.7 ps at the fast corner. Hold +53.1 ps and +44.9 ps at the slow corner,
+       +27.1 ps and +23.2 ps at the fast corner. 363 crossings, worst +780.0 ps at the slow
+       corner. The shortest clock-to-port delay of a network output is 20.9 ps against the 11 ps
+       that the constraints assume. It ran alone among the layouts, beside unit simulations.
+     - 34 min (32.6 min in the flow's steps), 8.8 GB
+   * - ``make synth SYNTH_JOBS=2``, commit c6dff3e
+     - every clock meets setup at both corners, hold between flops +30.8 ps. Flat parts: endpoint
+       25,074 cells, fabric 192,152, root 28,150 (the run-length decoder 7,228 of them with the
+       hierarchy kept), 3,630,366 cells at full size. Worst setup slack +469.7 ps (network clock
+       in the root, slow corner), +432.4 ps for the core clocks (endpoint). Crossings with a
+       maximum delay: 357 in the endpoint (worst +951.1 ps) and 198 in the root (worst
+       +1,326.0 ps), 48,750 at full size
+     - 5 min, 1.3 GB
+   * - ``make timing``, commit c6dff3e
+     - 234,188 cells. Setup +415.7 ps (network clock), +252.1 ps (core clocks), +2,420.0 ps
+       (tester clock) and +5,910.9 ps (TCK) at the slow corner. Hold between flops +30.8 ps at the
+       fast corner. 3,054 crossing endpoints with a maximum delay, worst +892.6 ps. A first run in
+       the same work tree stopped when Yosys ended with signal 11 in its memory pass, while
+       ``make gate`` synthesized in the same flow folder. This run was made alone in a new work
+       tree of the same commit
+     - 9 min, 1.3 GB
+   * - ``make gate``, commit c6dff3e
+     - ``2 passed, 0 failed`` on a netlist of 182,440 cells (``gate_smoke`` ``238 passed, 0
+       failed``, the reset check ``19 passed, 0 failed``)
+     - 7 min, 2.4 GB
+   * - ``SEED=1 make targets-full``, and seeds 2 and 3 beside it on the simulators that seed 1
+       built, commit c6dff3e
+     - ``tb_rl_figures`` ``26 passed, 0 failed`` and ``tb_top_targets`` ``3249 passed, 0
+       failed`` on each seed. Payload efficiency 97.51 %, broadcast write at most 76.0 network
+       cycles, serial writes 8597.1, 8583.1 and 8571.1 network cycles on seeds 1, 2 and 3. The
+       scan-port monitors saw 0 empty pulse slots over the 3,852 patterns of each of the compare,
+       signature and run-length passes, and every endpoint reported 0 stalls. Signature mode
+       96.41 % with 22,092 tester words, and the mixed set with run-length coding in 20,574 tester
+       words. Tester words without and with run-length coding 28,152 and 20,574 in compare mode
+       (ratio 1.37), 22,092 and 12,366 in signature mode (1.79), 16,026 and 10,264 in signature
+       mode unmasked (1.56)
+     - 58 min each with the build of 482 s, 5.7 GB for the build
+   * - ``make hunt HUNT_JOBS=3``, commit c6dff3e
+     - ``600 passed, 0 failed``. Signature checks over the 200 runs of each configuration, as
+       passed, failed, void, missed and undecided: default 8,781, 122, 8,175, 1,637 and 855,
+       weighted 10,247, 153, 12,797, 2,628 and 2,775, signature 27,531, 294, 17,133, 4,453 and
+       1,562. Every verdict matched the model
+     - 2350 s
+
 Release 1.2
 ~~~~~~~~~~~
 
@@ -4030,18 +4101,21 @@ M090 307 s.
 What was run
 ------------
 
-``.ci/run`` passed from a clean clone with an empty HOME in 1980 s on commit 0da06a5, the code of
-release 1.2, beside ``make hunt`` and seeds 2 and 3 of ``make targets-full``, with a load of about
-30 on the 8 cores. Its processes used 12,983 s of user and 838 s of system CPU time, 13,821 s in
-all, against the 14,400 s of CPU time that two cores give in the CI limit of 7,200 s. Its
-``make test`` built and ran every testbench with seed 1 and random initial state, and every one
-passed but the two listed in Known issues (Failing tests), which do not fail the run.
-``make formal`` closed with ``39 passed, 0 failed``, ``make mutants-ci`` with ``104 passed, 0
-failed`` (96 killed, 6 proved equivalent, 2 waived), ``make misr-distance`` with ``242 passed, 0
-failed`` and ``make coverage`` with ``167 passed, 0 failed`` (99.4 % of 3,570 lines, 98.5 % of
-1,424 branches, 95 of 95 cover points and 4 of 4 cover properties of ``ctm_rl_decode``). The
-closing lines of the tests below are those of this run. ``tb_top_targets`` took 1950 s of it, with
+``.ci/run`` passed from a clean clone with an empty HOME in 1182 s on commit 774207d, the code of
+release 1.2.1, alone on the 8 cores of this machine. Its processes used 7,744 s of user and 397 s of
+system CPU time, 8,141 s in all, against the 14,400 s of CPU time that two cores give in the CI limit
+of 7,200 s. Its ``make test`` built and ran every testbench with seed 1 and random initial state,
+and every one passed but the two listed in Known issues (Failing tests), which do not fail the run.
+``make formal`` closed with ``39 passed, 0 failed``, ``make mutants-ci`` with ``108 passed, 0
+failed`` (99 killed, 7 proved equivalent, 2 waived), ``make misr-distance`` with ``242 passed, 0
+failed`` and ``make coverage`` with ``172 passed, 0 failed`` (99.4 % of 3,593 lines, 98.6 % of
+1,434 branches, 99 of 99 cover points and 4 of 4 cover properties of ``ctm_rl_decode``). The
+closing lines of the tests below are those of this run. ``tb_top_targets`` took 1174 s of it, with
 its build.
+
+Before it, ``.ci/run`` passed in 1980 s on commit 0da06a5, the code of release 1.2, beside
+``make hunt`` and seeds 2 and 3 of ``make targets-full`` at a load of about 30, with 13,821 s of
+CPU time. The contention of that run accounts for much of the difference in CPU time.
 
 An earlier ``.ci/run`` on commit 37d1077, before the two model fixes that the first ``make hunt``
 of the sign-off called for (design review rows 77 and 78), passed in 1917 s with 12,776 s of CPU
@@ -4083,9 +4157,9 @@ the test builds at ``-O1`` and built a separate simulator for ``tb_top_lifo``.
    * - ``tb_axi_rate_burst``
      - 1 passed, 0 failed
    * - ``tb_endpoint``
-     - 20339 passed, 0 failed
+     - 25854 passed, 0 failed
    * - ``tb_ep_core``
-     - 64 passed, 0 failed
+     - 89 passed, 0 failed
    * - ``tb_ep_sign_reset``
      - 494 passed, 0 failed
    * - ``tb_ep_sign_stall``
@@ -4098,12 +4172,16 @@ the test builds at ``-O1`` and built a separate simulator for ``tb_top_lifo``.
      - 18 passed, 0 failed
    * - ``tb_mem_bcast``
      - 789 passed, 0 failed
+   * - ``tb_mem_end_stall``
+     - 971 passed, 0 failed
+   * - ``tb_mem_end_stall_rl``
+     - 975 passed, 0 failed
    * - ``tb_mem_errors``
-     - 2535 passed, 0 failed
+     - 2539 passed, 0 failed
    * - ``tb_mem_host``
-     - 2999 passed, 0 failed
+     - 2977 passed, 0 failed
    * - ``tb_mem_host_macro``
-     - 437 passed, 0 failed
+     - 432 passed, 0 failed
    * - ``tb_mem_rate``
      - 2207 passed, 1 failed
    * - ``tb_mem_rate_burst``
@@ -4111,15 +4189,15 @@ the test builds at ``-O1`` and built a separate simulator for ``tb_top_lifo``.
    * - ``tb_mem_ring_rate``
      - 9850 passed, 0 failed
    * - ``tb_mem_rlshift``
-     - 1793 passed, 0 failed
+     - 1784 passed, 0 failed
    * - ``tb_mem_rlshift_errors``
-     - 3693 passed, 0 failed
+     - 3684 passed, 0 failed
    * - ``tb_mem_shift``
-     - 437 passed, 0 failed
+     - 432 passed, 0 failed
    * - ``tb_mem_sign``
-     - 778 passed, 0 failed
+     - 771 passed, 0 failed
    * - ``tb_mem_wrap``
-     - 1795 passed, 0 failed
+     - 1792 passed, 0 failed
    * - ``tb_misr``
      - 70 passed, 0 failed
    * - ``tb_regfile``
@@ -4138,6 +4216,10 @@ the test builds at ``-O1`` and built a separate simulator for ``tb_top_lifo``.
      - 305 passed, 0 failed
    * - ``tb_top_egress_reset``
      - 377 passed, 0 failed
+   * - ``tb_top_end_stall``
+     - 414 passed, 0 failed
+   * - ``tb_top_end_stall_rl``
+     - 414 passed, 0 failed
    * - ``tb_top_errors``
      - 727 passed, 0 failed
    * - ``tb_top_held_reset``
@@ -4161,7 +4243,7 @@ the test builds at ``-O1`` and built a separate simulator for ``tb_top_lifo``.
    * - ``tb_top_resets``
      - 469 passed, 0 failed
    * - ``tb_top_rl_targets``
-     - 182 passed, 0 failed
+     - 188 passed, 0 failed
    * - ``tb_top_rlshift``
      - 334 passed, 0 failed
    * - ``tb_top_rlshift_errors``
@@ -4172,6 +4254,8 @@ the test builds at ``-O1`` and built a separate simulator for ``tb_top_lifo``.
      - 444 passed, 0 failed
    * - ``tb_top_rlshift_stop``
      - 151 passed, 0 failed
+   * - ``tb_top_rsp_reset``
+     - 817 passed, 0 failed
    * - ``tb_top_shift``
      - 241 passed, 0 failed
    * - ``tb_top_sign_bcast``
@@ -4191,7 +4275,7 @@ the test builds at ``-O1`` and built a separate simulator for ``tb_top_lifo``.
    * - ``tb_top_smoke``
      - 238 passed, 0 failed
    * - ``tb_top_targets``
-     - 2112 passed, 0 failed
+     - 2118 passed, 0 failed
    * - ``tb_top_unload_pause``
      - 1738 passed, 0 failed
    * - ``tb_top_wrap``
@@ -4203,7 +4287,7 @@ the test builds at ``-O1`` and built a separate simulator for ``tb_top_lifo``.
    * - ``tb_top_wrap_trst``
      - 198 passed, 0 failed
    * - ``tb_tp_port``
-     - 55 passed, 0 failed
+     - 76 passed, 0 failed
    * - ``tb_wrapper``
      - 142 passed, 0 failed
 
@@ -4212,12 +4296,13 @@ the test builds at ``-O1`` and built a separate simulator for ``tb_top_lifo``.
 sets the rate. ``tb_mem_rate_burst`` measured 1.000 words per network cycle into the framer with
 each read burst returning its last beat 500 cycles after AR, beside the 0.990 of ``tb_mem_rate``
 with the first beat 500 cycles after AR. The default ``tb_top_targets`` run measured a payload
-efficiency of 97.27 % (5562 of 5718 words), no shift stall at any endpoint, and at most 76.0
+efficiency of 97.27 % (5562 of 5718 words), no empty pulse slot at the scan ports of any endpoint
+and no stall reported, and at most 76.0
 network cycles (88.0 at the ports) for the broadcast write to 136 domains, against 94 %, 0 and 76.1
 cycles. Its signature run, with the tiles in signature mode and the cores in compare mode,
 measured a payload efficiency of 95.61 % with the expected signatures counted as expected bits,
-4530 tester words against the 5718 of the compare-mode run (79.2 %) and no shift stall at any
-endpoint. ``tb_top_wrap_behind`` also passed with ``+seed=1`` to ``+seed=12``.
+4530 tester words against the 5718 of the compare-mode run (79.2 %) and no empty pulse slot at
+the scan ports of any endpoint. ``tb_top_wrap_behind`` also passed with ``+seed=1`` to ``+seed=12``.
 
 Before it joined ``.ci/run``, ``tb_top_unload_pause`` was built alone without coverage and closed
 with ``1737 passed, 0 failed`` with seeds 1 to 4, each given as ``SEED``, which draw the random
@@ -4512,17 +4597,12 @@ rtl/egress/ctm_tp_egress.sv`` closed with ``4 passed, 0 failed`` (M017, M053 and
 ``tb_tp_port``, M014 proved). A copy of the egress that steps the count at the presenting edge
 again fired ``delivered_only_when_taken`` in the full rate phase of ``tb_tp_port``.
 
-With the reset-use passes added, ``make -k lint`` passed ``make lint-wrapper`` and
-``make lint-format``. ``make lint-pin``, ``make lint-mem``, ``make lint-tb-targets`` and
-``make lint-tb-small`` failed, each on the 7 Verilator warnings on bit 52 of ``cmd_t`` in the
-endpoint (the commit flag that commit 516a961 added to the package and that no unit drives or
-reads yet), and ``tb_ep_core`` also on three assignment patterns that leave that flag out. Those
-warnings were there before this change, so the Verilator ``-Wall`` pass of each build stops
-before its other commands. The reset-use pass and slang of ``ctm_top_pin`` and ``ctm_top_mem``
-were therefore run by hand as the Makefile gives them, and passed. A copy of the RTL with three
+With the reset-use passes added, ``make lint`` passed whole in the ``.ci/run`` of release 1.2.1.
+It was first run before the endpoint drove the commit bit of ``cmd_t``, so its ``-Wall`` passes of
+the two builds stopped on that bit, and the reset-use passes and slang of ``ctm_top_pin`` and
+``ctm_top_mem`` were then run by hand as the Makefile gives them, and passed. A copy of the RTL with three
 one-line faults then showed that the rule fails where it should: ``ctm_wby`` resetting its bypass
 flop synchronously failed ``make lint-wrapper`` on ``wrstn_i``, the delivered count of
 ``ctm_tp_egress`` gated by ``tp_rst_ni`` failed the reset-use pass of ``ctm_top_pin`` on
 ``tp_rst_n``, and the read data register of ``ctm_axi_reader`` loaded only while ``axi_rst_ni``
-is high failed that of ``ctm_top_mem`` on ``axi_rst_n``. ``make test``, coverage, ``make formal``
-and the other mutant rows were not run with these changes.
+is high failed that of ``ctm_top_mem`` on ``axi_rst_n``. These copies were never committed.

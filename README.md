@@ -88,56 +88,61 @@ internal formats in [Microarchitecture](doc/microarchitecture.rst), and the test
 
 ## Release status
 
-This is release 1.2, whose code is that of commit 0da06a5. It adds run-length decompression to
-release 1.1.1 (commit f6e90d6). An RLSHIFT packet (type 14) carries the frame words of a SHIFT
-packet as LITERAL and REPEAT tokens over a 32-word history, and `ctm_rl_decode`, between the framer
-and the sequencer in both builds, expands it into that SHIFT at one word per network cycle while a
-REPEAT runs. A faulty encoding is discarded with ERROR code 6. The ATE compiler of the test
-environment encodes each SHIFT packet greedily and sends the RLSHIFT when it is shorter, and an
-independent checker written from the interface specification (`make rl-check`) checks the worked
-example, random packets and the compiler's own packets.
+This is release 1.2.1, whose code is that of commit 774207d. It mends two faults of release 1.2
+(commit 0da06a5), which added run-length decompression to release 1.1.1, and restores two checks.
 
-The release also states in the interface specification what a cut does to words that the framer
-has not taken (design review row 76), what WRSTN does to the phase of a clock pin (row 69), that
-response headers carry aux 0 (row 72), and the count and length limits of an RLSHIFT (row 71).
-The RTL of release 1.1.1 changed only in the decoder, its instance in `ctm_core`, the sequencer's
-type 14 and the package.
+- The END of a SHIFT packet no longer takes a pulse slot. A good END is not queued as an entry of
+  its own but sets a commit flag on the next entry that the endpoint queues, and the core side
+  commits before that entry, in the same cycle as its first shift cycle when it is shift data. At
+  divider 1 an END inside a pattern had cost one pulse slot that the stall count missed (design
+  review row 79). Every pulse slot from the first pulse of a pattern to its last shift cycle
+  without a pulse now counts as a stall, whatever held the data back, so the count equals what
+  the scan ports show.
+- The tester port egress counts a response delivered at the edge at which the tester takes its last
+  word, so a tester reset under that word counts the response as lost (row 81).
+- The stall target is measured at the scan ports by a monitor of the test environment, which must
+  see no empty pulse slot and agree with the stall count of every endpoint (row 80).
+- `make lint` checks the synchronous use of asynchronously asserted resets on the logic of both
+  builds and the wrapper, and waives it only on the reset-domain crossings that Microarchitecture
+  (Clock crossings) lists (row 82).
 
-The sign-off runs were made on 0da06a5, or on an earlier commit whose files that the run reads are
-those of 0da06a5, as Verification (Sign-off runs, Release 1.2) gives for each.
+The interface specification also states the root status words before the first CFG, the TCK edge
+at which TAM_CTRL takes its value, the fields of a domain-down answer, that unlisted status bits
+read 0 and how the dropped count counts while a domain is down. The RTL of release 1.2 changed in
+the endpoint (`ctm_ep_slicer`, `ctm_ep_core`, `ctm_ep_shift`, `ctm_ep_compare`, and the commit bit
+in the unused-signal sinks of three other endpoint files), in `ctm_tp_egress` and in the package's
+`cmd_t`.
+
+The sign-off runs were made on the commits below. Each reads the `rtl/` files of 774207d for its
+unit, and the runs on c6dff3e read the `rtl/` and `dv/env/` of 774207d, as Verification (Sign-off
+runs, Release 1.2.1) gives for each.
 
 | run | commit | result |
 |---|---|---|
-| `.ci/run` from a clean clone with an empty HOME: `make lint`, `make elab`, `make misr-distance`, `make formal`, `make mutants-ci`, `make test`, `make coverage` | 0da06a5 | every check passes, in 1980 s of wall time with 13,821 s of user and system CPU time, beside `make hunt` and `make targets-full`. The two tests listed as failing in the Known issues document do not fail `make test` |
-| `make pnr-endpoint` | b37f1f8 | `1 passed, 0 failed`, 23,961 cells, setup slack +130.6 ps (core clocks, slow corner), hold +11.6 ps (network clock, fast corner) |
-| `make pnr-rl_decode pnr-sequencer` | cbd45c0 | `2 passed, 0 failed`, the decoder at 7,069 cells with setup +204.3 ps and hold +23.5 ps, the sequencer at 9,295 cells with setup +450.0 ps and hold +11.6 ps |
-| `make synth`, all three parts | cbd45c0 | every clock meets setup at both corners at full size, and hold between flops |
-| `make timing` | cbd45c0 | every clock meets setup at both corners in the layout configuration, and hold between flops |
-| `make gate` | cbd45c0 | `2 passed, 0 failed` |
-| `make targets-full`, seeds 1, 2 and 3 | cbd45c0 | `3240 passed, 0 failed` on each seed, with the run-length pass at full size: 0 shift stalls, 20,574 tester words against 28,152 |
-| `make hunt` | 0da06a5 | `600 passed, 0 failed` (seeds 1 to 200 in the default, weighted and signature configurations) |
+| `.ci/run` from a clean clone with an empty HOME: `make lint`, `make elab`, `make misr-distance`, `make formal`, `make mutants-ci`, `make test`, `make coverage` | 774207d | every check passes, in 1182 s of wall time with 8,141 s of user and system CPU time, alone on the machine. The two tests listed as failing in the Known issues document do not fail `make test` |
+| `make pnr-endpoint` | c08b495 | `1 passed, 0 failed`, 24,490 cells, setup slack +42.3 ps (core clocks, slow corner), hold +23.2 ps (network clock, fast corner) |
+| `make pnr-tp_egress` | 4356b11 | `1 passed, 0 failed`, 2,681 cells, setup slack +848.0 ps (network clock, slow corner), hold +17.3 ps (network clock, fast corner) |
+| `make synth`, all three parts | c6dff3e | every clock meets setup at both corners at full size, and hold between flops |
+| `make timing` | c6dff3e | every clock meets setup at both corners in the layout configuration, and hold between flops |
+| `make gate` | c6dff3e | `2 passed, 0 failed` |
+| `make targets-full`, seeds 1, 2 and 3 | c6dff3e | `3249 passed, 0 failed` on each seed, with 0 empty pulse slots at the scan ports in the compare, signature and run-length passes, equal to the counts that the endpoints report |
+| `make hunt` | c6dff3e | `600 passed, 0 failed` (seeds 1 to 200 in the default, weighted and signature configurations) |
 
-The sign-off found four faults, none of them in the RTL, and each was fixed before this release.
-The top pin monitor demanded a full clock pin phase across WRSTN (design review row 69), the test
-environment placed a TRST while a WRAP still waited in the tester port (row 76), and the reference
-model froze the root's counts too early (row 77) and counted a pattern start that a network reset
-had dropped in the fabric (row 78). The last two were found by a first `make hunt` on commit 37d1077
-(`598 passed, 2 failed`), and `make hunt` and `.ci/run` were then run again on 0da06a5. The other
-runs did not depend on the changed model code, because their programs hold no cut, link event or
-reset after their first packet.
+The first `make timing` on c6dff3e stopped when Yosys ended with signal 11 in its memory pass while
+`make gate` synthesized in the same flow folder. It was run again alone in a new work tree of the
+same commit, and passed. No fault was found in the sign-off runs.
 
-The other ten units of `make pnr` were not laid out again. Their RTL differs from that of release 1.1,
-whose layouts passed, only in the whitespace that Verible rewrote and in names added to the package
-(type 14, code 6 and the token types) that none of them uses, so their figures are those of release
-1.1 (Verification, Sign-off runs). The Known issues document lists the missed targets (the
-memory-fed reader at 500 cycles of read latency, half an hour of CI and its margin of CPU time on
-two cores), the failing tests and the other known weaknesses.
+The other eleven units of `make pnr` were not laid out again. Their RTL is that of release 1.2, but
+for the package's new `cmd_t` field, which none of them uses, so their figures are those of
+releases 1.2 and 1.1 (Verification, Sign-off runs). The Known issues document lists the missed
+targets (the memory-fed reader at 500 cycles of read latency, and half an hour of CI on two
+cores), the failing tests and the other known weaknesses.
 
 ## Using the repository
 
 | command | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds and on the wrapper, with the waivers and reasons in `rtl/lint_waivers.vlt` and the Makefile, Verilator `-Wall` on the testbenches with the waivers in `dv/lint_waivers.vlt`, `tb_top_targets` at full size and `gate_smoke` against a stand-in for its netlist, and a check that every file of `rtl/` is as `verible-verilog-format` writes it with its default options |
+| `make lint` | Verilator `-Wall` and slang on both builds and on the wrapper, with the waivers and reasons in `rtl/lint_waivers.vlt` and the Makefile, a Verilator pass of each with `SYNTHESIS` defined that checks the synchronous use of asynchronously asserted resets (SYNCASYNCNET), waived only on the listed reset-domain crossings, Verilator `-Wall` on the testbenches with the waivers in `dv/lint_waivers.vlt`, `tb_top_targets` at full size and `gate_smoke` against a stand-in for its netlist, and a check that every file of `rtl/` is as `verible-verilog-format` writes it with its default options |
 | `make test` | every testbench in `dv/tb_*`, closing with `N passed, N failed`. A test listed under Failing tests in the Known issues document is reported and does not fail the run |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets (the memory-fed build with two hops per branch) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy, with the equivalence proofs of `dv/mutants/proofs` for the survivors marked proved |
@@ -208,35 +213,36 @@ rows of `make timing` are after synthesis, before placement, with ideal clocks a
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| worst setup slack, network clock, slow corner, layout configuration | 0 ps or more at 600 MHz | +452 ps | `make timing` |
-| worst setup slack, core clocks, slow corner, layout configuration | 0 ps or more at 600 MHz | +245 ps | `make timing` |
-| worst setup slack, tester clock, slow corner, layout configuration | 0 ps or more at 300 MHz | +2386 ps | `make timing` |
+| worst setup slack, network clock, slow corner, layout configuration | 0 ps or more at 600 MHz | +416 ps | `make timing` |
+| worst setup slack, core clocks, slow corner, layout configuration | 0 ps or more at 600 MHz | +252 ps | `make timing` |
+| worst setup slack, tester clock, slow corner, layout configuration | 0 ps or more at 300 MHz | +2420 ps | `make timing` |
 | worst setup slack, TCK, slow corner, layout configuration | 0 ps or more at 50 MHz | +5911 ps | `make timing` |
 | worst hold slack between flops, both corners, layout configuration | 0 ps or more | +31 ps | `make timing` |
-| clock crossings with a maximum delay, layout configuration | every crossing | 3038 endpoints, worst +876 ps | `make timing` |
-| cells of the layout configuration | | 232,936 | `make timing` |
-| layout of every unit of the layout configuration, routed at both corners | every net routed, no DRC, no negative slack | all 13 units pass, the endpoint, the run-length decoder and the sequencer on the release 1.2 code and the others on that of release 1.1. The smallest setup slack is +130.6 ps (the endpoint, slow corner) and the smallest hold slack +2.6 ps (the host, fast corner) | `make pnr`, `make pnr-endpoint`, `make pnr-rl_decode`, `make pnr-sequencer`, `make pnr-host` |
-| CI run: lint, elab, formal, mutants and tests side by side on 8 cores, then coverage, from a clean clone with an empty HOME | half an hour, and within the 14,400 s of CPU time that two cores give in 7,200 s, with margin | 1980 s beside other sign-off runs, every check passing, with 13,821 s of CPU time, 4 % under the 14,400 s of two cores (at least 6,911 s on two cores). The half hour is missed, and the CPU margin is thin | `.ci/run` |
-| RTL lines and branches run by the tests | 90 % each | 99.4 % of 3,570 lines, 98.5 % of 1,424 branches, 95 of 95 cover points, 4 of 4 cover properties of the decoder | `make coverage` |
+| clock crossings with a maximum delay, layout configuration | every crossing | 3054 endpoints, worst +893 ps | `make timing` |
+| cells of the layout configuration | | 234,188 | `make timing` |
+| layout of every unit of the layout configuration, routed at both corners | every net routed, no DRC, no negative slack | all 13 units pass, the endpoint and the tester port egress on the release 1.2.1 code, the run-length decoder and the sequencer on that of release 1.2, and the others on that of release 1.1. The smallest setup slack is +42.3 ps (the endpoint, core clocks, slow corner) and the smallest hold slack +2.6 ps (the host, fast corner) | `make pnr`, `make pnr-endpoint`, `make pnr-tp_egress`, `make pnr-rl_decode`, `make pnr-sequencer`, `make pnr-host` |
+| CI run: lint, elab, formal, mutants and tests side by side on 8 cores, then coverage, from a clean clone with an empty HOME | half an hour, and within the 14,400 s of CPU time that two cores give in 7,200 s, with margin | 1182 s alone on the machine, every check passing, with 8,141 s of CPU time, 43 % under the 14,400 s of two cores. On two cores the run would take at least 4,071 s, so the half hour is missed there | `.ci/run` |
+| RTL lines and branches run by the tests | 90 % each | 99.4 % of 3,593 lines, 98.6 % of 1,434 branches, 99 of 99 cover points, 4 of 4 cover properties of the decoder | `make coverage` |
 | formal proofs | every proof passes | 29 SymbiYosys tasks and 10 Verilator runs pass (`39 passed, 0 failed`), four of the proofs bounded (the hop at DEPTH 4, inside and at the end of a branch, the broadcast root at eight branches, and the run-length decoder at 10 cycles) | `make formal` |
-| mutants | every one killed, proved equivalent or waived (at most two) | 104 rows: 96 killed, 6 proved equivalent, 2 waived (`104 passed, 0 failed` on the current design) | `make mutants-ci` |
-| synthesized netlist of the `tb_top_smoke` size: smoke test, and every output known after reset from X | both pass | 180,813 cells, `2 passed, 0 failed` | `make gate` |
-| cells of the full-size block (136 endpoints, the fabric and the root) | | 3,591,097, of which 7,230 in the run-length decoder | `make synth` |
-| worst slack at full size, every clock, both corners | 0 ps or more at the stated clocks, every crossing with a maximum delay | setup +446.5 ps (network clock in the root part, slow corner), +487.2 ps for the core clocks, hold between flops +30.8 ps, 48,478 crossing endpoints with a maximum delay, worst +1,021.9 ps | `make synth` |
-| signature mode, full-size mixed pattern set with the 128 tiles in signature mode and the cores in compare mode | reported beside the compare-mode figures | payload efficiency 96.41 %, 22,092 tester words against 28,152 in compare mode (78.5 %), 0 stalls, on seeds 1, 2 and 3 | `make targets-full` |
-| the same, CI-sized | reported beside the compare-mode figures | payload efficiency 95.61 %, 4,530 tester words against 5,718 in compare mode (79.2 %), 0 stalls | `make test` (`tb_top_targets`) |
+| mutants | every one killed, proved equivalent or waived (at most two) | 108 rows: 99 killed, 7 proved equivalent, 2 waived (`108 passed, 0 failed` on the current design) | `make mutants-ci` |
+| synthesized netlist of the `tb_top_smoke` size: smoke test, and every output known after reset from X | both pass | 182,440 cells, `2 passed, 0 failed` | `make gate` |
+| cells of the full-size block (136 endpoints, the fabric and the root) | | 3,630,366, of which 7,228 in the run-length decoder | `make synth` |
+| worst slack at full size, every clock, both corners | 0 ps or more at the stated clocks, every crossing with a maximum delay | setup +469.7 ps (network clock in the root part, slow corner), +432.4 ps for the core clocks, hold between flops +30.8 ps, 48,750 crossing endpoints with a maximum delay, worst +951.1 ps | `make synth` |
+| signature mode, full-size mixed pattern set with the 128 tiles in signature mode and the cores in compare mode | reported beside the compare-mode figures | payload efficiency 96.41 %, 22,092 tester words against 28,152 in compare mode (78.5 %), 0 empty pulse slots at the scan ports, on seeds 1, 2 and 3 | `make targets-full` |
+| the same, CI-sized | reported beside the compare-mode figures | payload efficiency 95.61 %, 4,530 tester words against 5,718 in compare mode (79.2 %), 0 empty pulse slots at the scan ports | `make test` (`tb_top_targets`) |
 | shortest distance at which two single-bit errors in two chains cancel in the MISR | reported for every chain pair | 3,281,448 cycles (chain 7, then chain 13), and 2^32 - 1 cycles within one chain | `make misr-distance` |
 | broadcast write model | no violation, under 5 minutes | 3.1 million states, 47 s on four threads | `make model` |
 | fabric credit model | no violation, under 5 minutes | 186,000 states, 53 s on four threads | `make model` |
 | tester words of the mixed pattern set without and with run-length coding, 5 % care bits with zero fill, kyupy's responses with unknown responses masked | reported beside the targets | full size: compare mode 28,152 and 20,574 (ratio 1.37), signature mode 22,092 and 12,366 (1.79), signature mode unmasked 16,026 and 10,264 (1.56). CI-sized: 5,718 and 4,198 (1.36), 4,530 and 2,520 (1.80), 3,294 and 2,036 (1.62) | `make targets-full`, `make test` (`tb_rl_figures`) |
-| shift stalls of the stall-target mix with run-length coding, 128 tiles at 200 MHz and four cores at 100 MHz, tester at full rate | 0 | 0 on seeds 1, 2 and 3 (20,574 tester words), and 0 over the CI-sized and the full-length mix on four tiles and four cores | `make targets-full`, `make test` (`tb_top_rl_targets`) |
+| shift stalls of the stall-target mix with run-length coding, 128 tiles at 200 MHz and four cores at 100 MHz, tester at full rate | 0 | 0 empty pulse slots at the scan ports on seeds 1, 2 and 3 (20,574 tester words), and 0 over the CI-sized and the full-length mix on four tiles and four cores | `make targets-full`, `make test` (`tb_top_rl_targets`) |
 | payload efficiency, 128 tiles in broadcast and four cores | at least 94 % | 97.51 % on seeds 1, 2 and 3, 97.27 % in the CI-sized run | `make targets-full`, `make test` (`tb_top_targets`) |
-| shift stalls, 128 tiles at 200 MHz and four cores at 100 MHz, tester at full rate | 0 | 0 on seeds 1, 2 and 3, 0 in the CI-sized run | `make targets-full`, `make test` (`tb_top_targets`) |
+| shift stalls, 128 tiles at 200 MHz and four cores at 100 MHz, tester at full rate, counted at the scan ports | 0 | 0 empty pulse slots on seeds 1, 2 and 3 and in the CI-sized run, equal to the stall count of every endpoint | `make targets-full`, `make test` (`tb_top_targets`) |
 | broadcast write to all 136 domains | 64 network cycles plus 4 cycles of the slowest core, 76.1 cycles here | at most 76.0 network cycles (88.0 at the ports) on seeds 1, 2 and 3 and in the CI-sized run | `make targets-full`, `make test` (`tb_top_targets`) |
 | the same writes sent one domain at a time | | 8597.1, 8583.1 and 8571.1 network cycles on seeds 1, 2 and 3 | `make targets-full` |
 | words per network cycle into the framer of the memory-fed build, first read beat 500 cycles after its request | 1 | 0.990 (missed), 0.9906 on the reader alone | `make test` (`tb_mem_rate`, `tb_axi_rate`) |
 | the same, each read burst 500 cycles from its AR handshake to RLAST | 1 | 1.000, and 1.0000 on the reader alone | `make test` (`tb_mem_rate_burst`, `tb_axi_rate_burst`) |
 | words per network cycle into the response ring, write response 500 cycles after AW, unload data streaming | | 1.000 at the top level, 1.0000 on the writer alone, 0.8877 with one idle cycle after each 8-word response | `make test` (`tb_mem_ring_rate`, `tb_axi_host`) |
+| empty pulse slots at a packet END inside a pattern whose next packet is queued, divider 1 to 3, 16, 8 and 4 chains, SHIFT and RLSHIFT, both builds | 0 | 0, and every stall count equal to the empty slots at the scan ports | `make test` (`tb_top_end_stall`, `tb_top_end_stall_rl`, `tb_mem_end_stall`, `tb_mem_end_stall_rl`) |
 | late unload pulses, 16 chains, 200 MHz core clock, return path free, dividers 1 to 4 | 0 | 0 in 200 at each divider | `make test` (`tb_endpoint`) |
 | first WRCK pulse after the last scan pulse, WRAP right behind shift data at divider 1 | after it | 6 to 7 core cycles after | `make test` (`tb_ep_core`) |
 | shortest phase on a `CLOCK_CELL2` clock pin across WIR updates, functional half periods 2 to 10 ns | half the functional period | 2025 ps, against a shortest half period of 2000 ps (2017 ps in the test-mode phase) | `make test` (`tb_wrapper`) |
