@@ -2739,8 +2739,9 @@ Release 1.2.1
 
 The sign-off runs of release 1.2.1 were made side by side on this machine's 8 cores, after the two
 layouts, so their times are longer than on a quiet machine. The code of the release is that of
-commit 774207d. Commit c6dff3e has the ``rtl/``, ``dv/env/`` and ``syn/`` files and the build and test scripts of 774207d,
-and differs from it only in documents, unit testbenches, proofs and mutant rows. The two layouts
+commit 774207d. Commit c6dff3e has the ``rtl/``, ``dv/env/`` and ``syn/`` files and the build and
+test scripts of 774207d, and differs from it only in documents, unit testbenches, proofs, mutant
+rows and their proof script, and the testbench lint list and waivers. The two layouts
 ran on earlier commits whose ``rtl/`` files of the laid-out unit, and ``syn/``, are those of
 774207d.
 
