@@ -11,6 +11,7 @@ ${CTM_ROOT}/rtl/fabric/ctm_fab_hop.sv
 ${CTM_ROOT}/rtl/fabric/ctm_fab_root.sv
 ${CTM_ROOT}/rtl/fabric/ctm_fabric.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_slicer.sv
+${CTM_ROOT}/rtl/endpoint/ctm_ep_commit.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_net.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_rsp.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_shift.sv

@@ -11,6 +11,7 @@ ${CTM_ROOT}/rtl/endpoint/ctm_ep_sign.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_core.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_net.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_slicer.sv
+${CTM_ROOT}/rtl/endpoint/ctm_ep_commit.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_ep_rsp.sv
 ${CTM_ROOT}/rtl/endpoint/ctm_endpoint.sv
 ${CTM_ROOT}/dv/tb_endpoint/tb_endpoint.sv

@@ -103,6 +103,8 @@ module ctm_endpoint
   word_t req_expected;
   logic req_ready;
   logic flush_hard;
+  logic slice_valid;
+  cmd_t slice_cmd;
   logic queue_valid;
   cmd_t queue_cmd;
   logic queue_ready;
@@ -239,10 +241,27 @@ module ctm_endpoint
       .queue_free_i  (queue_free_q),
       .queue_up_i    (queue_up_q),
       .queue_ready_i (queue_ready),
-      .queue_valid_o (queue_valid),
-      .queue_cmd_o   (queue_cmd),
+      .queue_valid_o (slice_valid),
+      .queue_cmd_o   (slice_cmd),
       .dropped_o     (dropped),
       .idle_o        (commands_idle)
+  );
+
+  ctm_ep_commit #(
+      .QUEUE_DEPTH(CMD_DEPTH),
+      .FREE_W     (CMD_PTR_W)
+  ) u_commit (
+      .clk_i        (net_clk_i),
+      .rst_ni       (net_rst_ni),
+      .ep_up_i      (ep_up),
+      .heartbeat_i  (heartbeat_sync),
+      .slicer_idle_i(commands_idle),
+      .queue_free_i (queue_free_q),
+      .queue_up_i   (queue_up_q),
+      .slice_valid_i(slice_valid),
+      .slice_cmd_i  (slice_cmd),
+      .queue_valid_o(queue_valid),
+      .queue_cmd_o  (queue_cmd)
   );
 
   ctm_ep_rsp #(

@@ -83,6 +83,7 @@ module ctm_ep_core
   logic                             pipe_busy;
   logic                             to_shift;
   logic                             commit_first;
+  logic                             other_head;
   logic                             commit_take;
   cmd_t                             commit_end;
   cmd_t                             shift_cmd;
@@ -308,13 +309,13 @@ module ctm_ep_core
   end
 
   assign shift_cmd = commit_first ? commit_end : head;
+  assign other_head = head_valid && !commit_first;
   assign commit_take = commit_first && shift_valid && shift_ready;
 
   assign shift_valid = head_valid && !blocked && (to_shift || commit_first);
-  assign cfg_take = head_valid && !blocked && !pipe_busy && !commit_first && (head.cmd == CMD_CFG);
-  assign status_begin = head_valid && !blocked && !pipe_busy && !commit_first &&
-                        (head.cmd == CMD_STATUS);
-  assign drop         = head_valid && !blocked && !commit_first && !to_shift &&
+  assign cfg_take = other_head && !blocked && !pipe_busy && (head.cmd == CMD_CFG);
+  assign status_begin = other_head && !blocked && !pipe_busy && (head.cmd == CMD_STATUS);
+  assign drop         = other_head && !blocked && !to_shift &&
                         (head.cmd != CMD_CFG) && (head.cmd != CMD_STATUS) &&
                         (head.cmd != CMD_SIGN) && !wrap_head;
   assign unload_take = shift_valid && shift_ready && !commit_first && (head.cmd == CMD_UNLOAD);
@@ -323,7 +324,7 @@ module ctm_ep_core
 
   // A SIGN takes its CMD_SEXPECT from the second buffer entry in the same cycle. The buffer is then
   // full, so no entry arrives while both leave.
-  assign sign_take = head_valid && !blocked && !pipe_busy && !commit_first &&
+  assign sign_take = other_head && !blocked && !pipe_busy &&
                      (head.cmd == CMD_SIGN) && (buffer_count_q == 2'(BUFFER_DEPTH)) &&
                      (buffer_q[1].cmd == CMD_SEXPECT);
   assign consume_pair = sign_take;
@@ -332,7 +333,7 @@ module ctm_ep_core
   // a WRAP waits for the shift pipeline to drain, so its first WRCK pulse follows the last scan
   // pulse of the commands ahead of it.
   assign wrap_head = (head.cmd == CMD_WRAP) || (head.cmd == CMD_WDATA);
-  assign wrap_valid = head_valid && wrap_head && !commit_first && !flush && !shift_busy &&
+  assign wrap_valid = other_head && wrap_head && !flush && !shift_busy &&
                       !pipe_busy && !status_active_q && !unload_active && !cfg_write_q && !sign_busy;
   assign cfg_arg = cmd_cfg_t'(head.arg);
 

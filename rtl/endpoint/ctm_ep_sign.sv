@@ -65,7 +65,6 @@ module ctm_ep_sign
   rsp_t                 sign_rsp;
   logic                 sign_rsp_sent;
   logic                 unused_fields;
-  logic                 unused_commit;
 
   assign sign_arg    = cmd_sign_t'(cmd_i.arg);
   assign sexpect_arg = cmd_sexpect_t'(expected_i.arg);
@@ -171,17 +170,17 @@ module ctm_ep_sign
   end
 
   // Outputs
-  assign busy_o          = sign_valid_q || verdict_valid_q || sign_rsp_active_q;
-  assign void_o          = misr_void;
+  assign busy_o = sign_valid_q || verdict_valid_q || sign_rsp_active_q;
+  assign void_o = misr_void;
   assign verdict_check_o = verdict_valid_q && verdict_check_q;
-  assign verdict_fail_o  = verdict_fail_q;
-  assign verdict_void_o  = verdict_void_q;
-  assign verdict_id_o    = verdict_id_q;
-  assign rsp_valid_o     = sign_rsp_active_q;
-  assign rsp_o           = sign_rsp;
+  assign verdict_fail_o = verdict_fail_q;
+  assign verdict_void_o = verdict_void_q;
+  assign verdict_id_o = verdict_id_q;
+  assign rsp_valid_o = sign_rsp_active_q;
+  assign rsp_o = sign_rsp;
 
-  assign unused_fields   = ^{cmd_i.cmd, expected_i.cmd, sign_arg.reserved, sexpect_arg.reserved};
-  assign unused_commit   = ^{cmd_i.commit, expected_i.commit};
+  assign unused_fields   = ^{cmd_i.cmd, cmd_i.commit, expected_i.cmd, expected_i.commit,
+                             sign_arg.reserved, sexpect_arg.reserved};
 
   // Checks
   `CTM_ASSERT(take_when_idle, clk_i, rst_ni, take_i |-> !busy_o)

@@ -112,8 +112,6 @@ module ctm_ep_slicer
   cmd_shift_t p3_split;
   cmd_e p4_cmd_q;
   logic [CMD_ARG_W-1:0] p4_arg_q;
-  logic p4_good_end;
-  logic commit_pending_q;
   logic sign_pushed_q;
 
   // Second entry of a SIGN, issued in the cycle after its CMD_SIGN
@@ -169,6 +167,7 @@ module ctm_ep_slicer
   cmd_e issue_cmd;
   logic [CMD_ARG_W-1:0] issue_arg;
   cmd_start_t start_arg;
+  cmd_end_t end_arg;
   logic [LANE_SEL_W-1:0] first_lane;
   logic [WINDOW_LANES-1:0][LANE_W-1:0] window;
   logic [WINDOW_W-1:0] fine_shifted;
@@ -491,6 +490,10 @@ module ctm_ep_slicer
     pair_arg = '0;
     pair_arg.expected = pair_expected_q;
 
+    end_arg = '0;
+    end_arg.good = end_word.good;
+    end_arg.load_open = active_q;
+
     issue_cmd = pair_q ? CMD_SEXPECT : req_i.cmd;
     issue_arg = pair_q ? CMD_ARG_W'(pair_arg) : req_i.arg;
     if (issue_start) begin
@@ -501,7 +504,7 @@ module ctm_ep_slicer
       issue_arg = '0;
     end else if (issue_end) begin
       issue_cmd = CMD_END;
-      issue_arg = CMD_ARG_W'(end_word.good);
+      issue_arg = CMD_ARG_W'(end_arg);
     end
   end
 
@@ -637,31 +640,15 @@ module ctm_ep_slicer
   end
 
   // Push or count. A CMD_SEXPECT goes only right behind its pushed CMD_SIGN, so the queue never
-  // holds one alone even if its up flag changed between the two. A good END is not pushed, so it
-  // takes no pulse slot at the core side.
-  assign p4_good_end = (p4_cmd_q == CMD_END) && p4_arg_q[0];
-  assign queue_valid_o = p4_valid_q && !p4_drop_q && queue_up_i && !p4_good_end &&
+  // holds one alone even if its up flag changed between the two.
+  assign queue_valid_o = p4_valid_q && !p4_drop_q && queue_up_i &&
       ((p4_cmd_q != CMD_SEXPECT) || sign_pushed_q);
   assign p4_sign = cmd_sign_t'(p4_arg_q);
 
   always_comb begin
-    queue_cmd_o.commit = commit_pending_q;
+    queue_cmd_o.commit = 1'b0;
     queue_cmd_o.cmd    = p4_cmd_q;
     queue_cmd_o.arg    = p4_arg_q;
-  end
-
-  // Mark the next pushed entry with the commit of a good END, and merge consecutive ones. A dropped
-  // entry loses the mark, and so does a queue or endpoint going down, whose core side flushes.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      commit_pending_q <= 1'b0;
-    end else if (!ep_up_i || !queue_up_i || (p4_valid_q && p4_drop_q)) begin
-      commit_pending_q <= 1'b0;
-    end else if (p4_valid_q && p4_good_end) begin
-      commit_pending_q <= 1'b1;
-    end else if (queue_valid_o) begin
-      commit_pending_q <= 1'b0;
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -716,15 +703,8 @@ module ctm_ep_slicer
   `CTM_ASSERT(start_dropped_at_end, clk_i, rst_ni, word_fire && is_end |=> !start_held_q)
   `CTM_ASSERT(start_dropped_at_header, clk_i, rst_ni, shift_hdr_i |=> !start_held_q)
   `CTM_ASSERT(start_dropped_at_abort, clk_i, rst_ni, req_grant && req_abort |=> !start_held_q)
-  `CTM_ASSERT(no_good_end_pushed, clk_i, rst_ni,
-              queue_valid_o |-> !((queue_cmd_o.cmd == CMD_END) && queue_cmd_o.arg[0]))
-  `CTM_ASSERT(no_commit_on_expected, clk_i, rst_ni,
-              queue_valid_o && (queue_cmd_o.cmd == CMD_SEXPECT) |-> !queue_cmd_o.commit)
-  `CTM_ASSERT(no_commit_on_wrap_data, clk_i, rst_ni,
-              queue_valid_o && (queue_cmd_o.cmd == CMD_WDATA) |-> !queue_cmd_o.commit)
-  `CTM_ASSERT(good_end_marks_next, clk_i, rst_ni,
-              p4_valid_q && p4_good_end && !p4_drop_q && queue_up_i && ep_up_i |=> commit_pending_q)
-  `CTM_ASSERT(commit_lost_when_down, clk_i, rst_ni, !ep_up_i || !queue_up_i |=> !commit_pending_q)
+  `CTM_ASSERT(end_open_only_with_load, clk_i, rst_ni,
+              issue_end && end_arg.load_open |-> cycles_left_q != '0)
   `CTM_ASSERT_INIT(chans_in_range, (MAX_CHAINS >= 1) && (MAX_CHAINS <= LANE_CHANS))
 
 endmodule

@@ -488,9 +488,16 @@ package ctm_pkg;
 
   localparam int unsigned CMD_ARG_W = $bits(cmd_shift_t);
 
-  // A good END of a SHIFT packet is not queued as an entry of its own. It sets commit on the next
-  // entry that the endpoint queues, and the core side commits the pending results before it
-  // executes that entry, so the END costs no pulse slot.
+  // The slicer marks the END of a packet that leaves the endpoint's load open. Such a good END is
+  // not queued while the load goes on. It sets commit on the next entry that the endpoint queues,
+  // and the core side commits the pending results before it executes that entry, so the END costs
+  // no pulse slot. Only a queue that has stayed empty gets it as an entry of its own.
+  typedef struct packed {
+    logic [CMD_ARG_W-3:0] reserved;
+    logic                 load_open;
+    logic                 good;
+  } cmd_end_t;
+
   typedef struct packed {
     logic                 commit;
     cmd_e                 cmd;

@@ -1,0 +1,138 @@
+// Endpoint commit marker
+
+`include "ctm_assert.svh"
+
+module ctm_ep_commit
+  import ctm_pkg::cmd_t;
+  import ctm_pkg::cmd_end_t;
+  import ctm_pkg::CMD_END;
+  import ctm_pkg::CMD_SEXPECT;
+  import ctm_pkg::CMD_WDATA;
+  import ctm_pkg::CMD_ARG_W;
+#(
+    parameter int unsigned QUEUE_DEPTH = 32,
+    parameter int unsigned FREE_W = $clog2(QUEUE_DEPTH) + 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic              ep_up_i,
+    input logic              heartbeat_i,
+    input logic              slicer_idle_i,
+    input logic [FREE_W-1:0] queue_free_i,
+    input logic              queue_up_i,
+
+    // Entries from the slicer
+    input logic slice_valid_i,
+    input cmd_t slice_cmd_i,
+
+    // Entries to the command queue
+    output logic queue_valid_o,
+    output cmd_t queue_cmd_o
+);
+
+  localparam logic [FREE_W-1:0] QUEUE_EMPTY = FREE_W'(QUEUE_DEPTH);
+  localparam int unsigned QUIET_W = 2;
+  localparam logic [QUIET_W-1:0] QUIET_BEATS = QUIET_W'(3);
+
+  cmd_end_t               slice_end;
+  logic                   slice_is_end;
+  logic                   slice_good_end;
+  logic                   hold_end;
+  logic                   pass;
+  logic                   commit_pending_q;
+  logic                   heartbeat_prev_q;
+  logic                   heartbeat_edge;
+  logic                   quiet;
+  logic     [QUIET_W-1:0] quiet_beats_q;
+  logic                   lone_end;
+  cmd_t                   lone_end_cmd;
+  logic                   unused_fields;
+
+  // Ignore reserved fields
+  assign unused_fields  = ^{slice_cmd_i.commit, slice_end.reserved};
+
+  // Hold back a good END that leaves the load open, and pass every other entry
+  assign slice_end      = cmd_end_t'(slice_cmd_i.arg);
+  assign slice_is_end   = slice_cmd_i.cmd == CMD_END;
+  assign slice_good_end = slice_is_end && slice_end.good;
+  assign hold_end       = slice_valid_i && slice_good_end && slice_end.load_open;
+  assign pass           = slice_valid_i && !hold_end;
+
+  // Mark the next entry with the held commit, and merge consecutive ones. An END that is queued
+  // commits by itself. The core side flushes when the queue or the endpoint goes down, so the mark
+  // is dropped with it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_pending_q <= 1'b0;
+    end else if (!ep_up_i || !queue_up_i) begin
+      commit_pending_q <= 1'b0;
+    end else if (hold_end) begin
+      commit_pending_q <= 1'b1;
+    end else if (queue_valid_o) begin
+      commit_pending_q <= 1'b0;
+    end
+  end
+
+  // Count heartbeat edges while the queue stays empty with a commit held. Three edges are at least
+  // eight core cycles, after which the core side has shifted the last two entries that it buffers.
+  assign heartbeat_edge = heartbeat_i ^ heartbeat_prev_q;
+  assign quiet = commit_pending_q && slicer_idle_i && !slice_valid_i && (queue_free_i == QUEUE_EMPTY);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      heartbeat_prev_q <= 1'b0;
+      quiet_beats_q    <= '0;
+    end else begin
+      heartbeat_prev_q <= heartbeat_i;
+      if (!quiet) begin
+        quiet_beats_q <= '0;
+      end else if (heartbeat_edge && (quiet_beats_q != QUIET_BEATS)) begin
+        quiet_beats_q <= quiet_beats_q + QUIET_W'(1);
+      end
+    end
+  end
+
+  // Queue the held END on its own once the load's next data has stayed away that long, so that a
+  // reset or a lost domain keeps the committed results
+  assign lone_end = quiet && (quiet_beats_q == QUIET_BEATS) && ep_up_i && queue_up_i;
+
+  always_comb begin
+    lone_end_cmd     = '0;
+    lone_end_cmd.cmd = CMD_END;
+    lone_end_cmd.arg = CMD_ARG_W'(1);
+  end
+
+  // Queue the entry
+  assign queue_valid_o = pass || lone_end;
+
+  always_comb begin
+    if (lone_end) begin
+      queue_cmd_o = lone_end_cmd;
+    end else begin
+      queue_cmd_o        = slice_cmd_i;
+      queue_cmd_o.commit = commit_pending_q && !slice_good_end;
+      if (slice_is_end) begin
+        queue_cmd_o.arg = CMD_ARG_W'(slice_end.good);
+      end
+    end
+  end
+
+  // Checks
+  `CTM_ASSERT(lone_end_alone, clk_i, rst_ni, lone_end |-> !slice_valid_i)
+  `CTM_ASSERT(lone_end_into_empty_queue, clk_i, rst_ni, lone_end |-> queue_free_i == QUEUE_EMPTY)
+  `CTM_ASSERT(held_end_marks_next, clk_i, rst_ni,
+              hold_end && ep_up_i && queue_up_i |=> commit_pending_q)
+  `CTM_ASSERT(mark_dropped_when_down, clk_i, rst_ni, !ep_up_i || !queue_up_i |=> !commit_pending_q)
+  `CTM_ASSERT(mark_taken_by_next, clk_i, rst_ni, queue_valid_o |=> !commit_pending_q)
+  `CTM_ASSERT(
+      queued_end_plain, clk_i, rst_ni,
+      queue_valid_o && (queue_cmd_o.cmd == CMD_END) |-> !queue_cmd_o.arg[1] && (!queue_cmd_o.arg[0] || !queue_cmd_o.commit))
+  `CTM_ASSERT(no_mark_on_expected, clk_i, rst_ni,
+              queue_valid_o && (queue_cmd_o.cmd == CMD_SEXPECT) |-> !queue_cmd_o.commit)
+  `CTM_ASSERT(no_mark_on_wrap_data, clk_i, rst_ni,
+              queue_valid_o && (queue_cmd_o.cmd == CMD_WDATA) |-> !queue_cmd_o.commit)
+  `CTM_ASSERT(quiet_count_only_quiet, clk_i, rst_ni, !quiet |=> quiet_beats_q == '0)
+  `CTM_ASSERT_INIT(depth_fits_free, FREE_W > $clog2(QUEUE_DEPTH))
+
+endmodule
