@@ -22,7 +22,9 @@ RTL against the specification in the same sign-off. Row 75 comes from a change t
 tiles in the same work, and rows 76 to 78 from hunt seeds that failed after it. Rows 79 to 82
 come from checks of release 1.2 at the ports of ``ctm_top_pin`` at full size and from a reading of
 its lint waivers. Row 79 changes the architecture's command queue, which no longer holds the END
-marker of a SHIFT packet as an entry of its own.
+marker of a SHIFT packet as an entry of its own. Row 83 comes from a check of release 1.2.1 at the
+ports of ``ctm_top_pin`` at full size, and changes the fix of row 79 again: an END that closes the
+endpoint's load is queued, and a held END is queued on its own once the queue has stayed empty.
 The last column names the test or run that was written to cover the case.
 
 .. list-table::
@@ -826,3 +828,17 @@ The last column names the test or run that was written to cover the case.
        (Clock crossings), by file and signal, and holds everywhere else in both builds and the
        wrapper.
      - ``make lint``
+   * - 83
+     - Two groups of six endpoints, compare mode, divider 1, one complete load with failing bits in
+       a good SHIFT packet and nothing else to those endpoints. The END's commit waited for the
+       next entry, so it was still held on the network side when, 2000 network cycles after the
+       last scan pulse, the network was reset or a core clock stopped. The flush then aborted the
+       loaded pattern and discarded its results, and every endpoint reported no failure with one
+       abort and one unchecked load.
+     - serious
+     - The slicer marks whether the packet leaves the endpoint's load open. An END that closes the
+       load, or comes with no load open, is queued behind the load's last shift cycle and commits by
+       itself. An END inside a load is still carried by the next entry, and ``ctm_ep_commit``
+       queues it on its own after three heartbeat edges with the queue empty and the slicer idle.
+       The interface specification (Compare) bounds the time until the commit reaches the core side.
+     - ``tb_top_commit_reset``, ``tb_mem_commit_reset``, ``tb_endpoint``, the ``ep_commit`` proof

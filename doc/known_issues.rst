@@ -506,5 +506,5 @@ Weaknesses
        arrive whole after a tester reset are accepted, because the ports do not show which ones
        were still in the output queue.
    * - size of the slicer
-     - ``ctm_ep_slicer`` has 619 lines that are not comments, with its declarations and
-       assertions, close to the guide of about 600 lines of logic for one module.
+     - ``ctm_ep_slicer`` has 602 lines that are not comments, with its declarations and
+       assertions, at the guide of about 600 lines of logic for one module.

@@ -394,7 +394,8 @@ An END word with ``good`` clear, and every ``MSG_ABORT``, aborts the open patter
 and clears its chain-valid flag. The slicer takes the END of every SHIFT packet at every endpoint
 whose domain is up, whether or not its group was in the packet. It pushes a ``CMD_END`` with
 verdict 0 for a packet whose CRC fails, so that END reaches every core side and sets its void flag.
-A good END is carried as a commit flag instead (see `Command queue`_). ``MSG_ABORT`` becomes a
+A good END that leaves the endpoint's load open is carried as a commit flag instead (see
+`Command queue`_). ``MSG_ABORT`` becomes a
 ``CMD_ABORT`` at every endpoint, and a write to EP_GROUP, EP_SHAPE or EP_LENGTH pushes one while the
 domain is up. No abort event needs a command of its own. The sequencer sends ``MSG_ABORT`` after every packet that it
 discards and after every framing error.
@@ -461,15 +462,27 @@ entry holds the command, its argument and a commit flag.
    * - ``CMD_SEXPECT``
      - ``cmd_sexpect_t``: expected signature, always the entry right behind its ``CMD_SIGN``
 
-A good END of a SHIFT packet is not queued. At a divider of 1 it would take a pulse slot, and
-because the core side reads at most one entry per core cycle, it would also take a cycle of the read
-bandwidth that a group of one shift cycle per entry needs in full. When the good END leaves the
-slicer's pipeline, it sets a pending commit instead, and the next entry that the slicer pushes
-carries the commit flag and clears it. Consecutive good ENDs merge into one commit. A bad END is
-pushed and carries any pending commit, so the core side first commits the results of the packets
-before it and then aborts. The pending commit is lost when the entry that would carry it is dropped,
-and whenever the queue or the endpoint is down, because the core side flushes then. A
-``CMD_SEXPECT`` never carries the flag, which its ``CMD_SIGN`` takes.
+The slicer issues every END as a ``CMD_END`` whose ``cmd_end_t`` argument holds the verdict
+(``good``) and ``load_open``, set when the endpoint's load has cycles still to come in a later
+packet. ``ctm_ep_commit`` sits between the slicer and the queue and passes every entry but a good
+END with ``load_open`` set. Such an END inside a load is not queued, because at a divider of 1 it
+would take a pulse slot, and because the core side reads at most one entry per core cycle, it would
+also take a cycle of the read bandwidth that a group of one shift cycle per entry needs in full. It
+sets a pending commit instead, and the next entry that the stage passes carries the commit flag and
+clears it. Consecutive held ENDs merge into one commit. An END that closes the load, or that comes
+with no load open, is queued as it is and commits by itself, with the flag clear. It follows the
+load's last shift cycle, so it takes no pulse slot of a pattern. A bad END is queued and carries any
+pending commit, so the core side first commits the results of the packets before it and then
+aborts. A ``CMD_SEXPECT`` never carries the flag, which its ``CMD_SIGN`` takes.
+
+A held commit must still reach the core side when no entry follows, or a network reset or a lost
+domain would discard results that the END committed. The stage counts the core's heartbeat edges
+while the commit is held, the slicer's pipeline is idle and the queue's free count shows it empty,
+and after three edges it queues a lone good ``CMD_END`` itself. The heartbeat toggles every four
+core cycles, so three edges take at least eight core cycles, after which the core side has shifted
+the two entries that it can hold in its buffer and is waiting for data. The lone END therefore meets
+the pattern's next data only in a gap that has already begun. The pending commit is lost whenever
+the queue or the endpoint is down, because the core side flushes then.
 
 The two entries of a SIGN are pushed in consecutive cycles and only when the queue has room for
 both, so the core side never holds a ``CMD_SIGN`` at the head without its ``CMD_SEXPECT`` close
