@@ -152,11 +152,12 @@ cycle after the reset ends.
        the cycle after its last word, and retires a SIGN without REPORT by its completion under the
        same check. Otherwise it drops the response and answers the query as domain down.
      - ``tb_endpoint`` phases "core reset in a WRAP" and "network reset during traffic"
-   * - core alive, heartbeat and write acknowledge, core to network (``ctm_endpoint``,
-       ``u_core_up_sync``, ``u_heartbeat_sync``, ``u_ack_sync``)
-     - a core reset clears all three, so the domain goes down and a write outstanding completes as
-       missed. A network reset clears the synchronizers.
-     - the three synchronizers
+   * - core alive, heartbeat, buffer idle and write acknowledge, core to network (``ctm_endpoint``,
+       ``u_core_up_sync``, ``u_heartbeat_sync``, ``u_idle_sync``, ``u_ack_sync``)
+     - a core reset clears the alive flag, the heartbeat and the acknowledge, so the domain goes down
+       and a write outstanding completes as missed. It sets the idle flag, which is then unused,
+       because a down domain drops any held commit. A network reset clears the synchronizers.
+     - the four synchronizers
      - ``tb_endpoint`` phases "core reset with a query and a write outstanding" and "network reset
        during traffic"
    * - domain flush, network to core (``ctm_ep_core``, ``u_flush_sync``, ``u_flush_hard_sync``)
@@ -476,13 +477,15 @@ pending commit, so the core side first commits the results of the packets before
 aborts. A ``CMD_SEXPECT`` never carries the flag, which its ``CMD_SIGN`` takes.
 
 A held commit must still reach the core side when no entry follows, or a network reset or a lost
-domain would discard results that the END committed. The stage counts the core's heartbeat edges
-while the commit is held, the slicer's pipeline is idle and the queue's free count shows it empty,
-and after three edges it queues a lone good ``CMD_END`` itself. The heartbeat toggles every four
-core cycles, so three edges take at least eight core cycles, after which the core side has shifted
-the two entries that it can hold in its buffer and is waiting for data. The lone END therefore meets
-the pattern's next data only in a gap that has already begun. The pending commit is lost whenever
-the queue or the endpoint is down, because the core side flushes then.
+domain would discard results that the END committed. ``ctm_ep_core`` flags an empty command buffer
+(``idle_o``) from the same edge as its buffer count, and ``u_idle_sync`` brings the flag into the
+network domain. Once the commit is held, the slicer's pipeline is idle, the queue's free count shows
+it empty and the flag is set, all for four network cycles in a row, the stage queues a lone good
+``CMD_END`` itself. The free count passes one flop more than the flag, so the two seen together
+mean that the core side has popped every entry and has none left in its buffer. An entry that the
+first-pulse hold keeps in the buffer therefore also keeps the lone END back, and the END meets the
+pattern's next data only in a gap that has already begun. The pending commit is lost whenever the
+queue or the endpoint is down, because the core side flushes then.
 
 The two entries of a SIGN are pushed in consecutive cycles and only when the queue has room for
 both, so the core side never holds a ``CMD_SIGN`` at the head without its ``CMD_SEXPECT`` close

@@ -82,12 +82,14 @@ module ctm_endpoint
   logic core_rsp_ready;
   logic ack_toggle;
   logic heartbeat;
+  logic core_idle;
 
   // Network domain
   logic core_up;
   logic core_alive_q;
   logic ack_toggle_sync;
   logic heartbeat_sync;
+  logic core_idle_sync;
   logic flush;
   logic ep_up;
   ep_group_t group;
@@ -176,6 +178,13 @@ module ctm_endpoint
       .q_o   (heartbeat_sync)
   );
 
+  ctm_sync u_idle_sync (
+      .clk_i (net_clk_i),
+      .rst_ni(net_rst_ni),
+      .d_i   (core_idle),
+      .q_o   (core_idle_sync)
+  );
+
   // Network side
   ctm_ep_net #(
       .EP_ID      (EP_ID),
@@ -254,7 +263,7 @@ module ctm_endpoint
       .clk_i        (net_clk_i),
       .rst_ni       (net_rst_ni),
       .ep_up_i      (ep_up),
-      .heartbeat_i  (heartbeat_sync),
+      .core_idle_i  (core_idle_sync),
       .slicer_idle_i(commands_idle),
       .queue_free_i (queue_free_q),
       .queue_up_i   (queue_up_q),
@@ -365,6 +374,7 @@ module ctm_endpoint
       .rsp_ready_i  (core_rsp_ready),
       .ack_toggle_o (ack_toggle),
       .heartbeat_o  (heartbeat),
+      .idle_o       (core_idle),
       .scan_en_o    (scan_en_o),
       .scan_clk_o   (scan_clk_o),
       .scan_in_o    (scan_in_o),

@@ -17,7 +17,7 @@ module ctm_ep_commit
     input logic rst_ni,
 
     input logic              ep_up_i,
-    input logic              heartbeat_i,
+    input logic              core_idle_i,
     input logic              slicer_idle_i,
     input logic [FREE_W-1:0] queue_free_i,
     input logic              queue_up_i,
@@ -33,7 +33,7 @@ module ctm_ep_commit
 
   localparam logic [FREE_W-1:0] QUEUE_EMPTY = FREE_W'(QUEUE_DEPTH);
   localparam int unsigned QUIET_W = 2;
-  localparam logic [QUIET_W-1:0] QUIET_BEATS = QUIET_W'(3);
+  localparam logic [QUIET_W-1:0] QUIET_CYCLES = QUIET_W'(3);
 
   cmd_end_t               slice_end;
   logic                   slice_is_end;
@@ -41,10 +41,8 @@ module ctm_ep_commit
   logic                   hold_end;
   logic                   pass;
   logic                   commit_pending_q;
-  logic                   heartbeat_prev_q;
-  logic                   heartbeat_edge;
   logic                   quiet;
-  logic     [QUIET_W-1:0] quiet_beats_q;
+  logic     [QUIET_W-1:0] quiet_count_q;
   logic                   lone_end;
   cmd_t                   lone_end_cmd;
   logic                   unused_fields;
@@ -74,28 +72,25 @@ module ctm_ep_commit
     end
   end
 
-  // Count heartbeat edges while the queue stays empty with a commit held. Three edges are at least
-  // eight core cycles, after which the core side has shifted the last two entries that it buffers.
-  assign heartbeat_edge = heartbeat_i ^ heartbeat_prev_q;
-  assign quiet = commit_pending_q && slicer_idle_i && !slice_valid_i && (queue_free_i == QUEUE_EMPTY);
+  // Wait while a commit is held, the slicer has nothing for the queue, the queue is empty and the
+  // core side's buffer is empty. The free count passes one more flop than the idle flag, so an
+  // empty queue seen together with the flag means that the core side took every entry.
+  assign quiet = commit_pending_q && slicer_idle_i && !slice_valid_i &&
+      (queue_free_i == QUEUE_EMPTY) && core_idle_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      heartbeat_prev_q <= 1'b0;
-      quiet_beats_q    <= '0;
-    end else begin
-      heartbeat_prev_q <= heartbeat_i;
-      if (!quiet) begin
-        quiet_beats_q <= '0;
-      end else if (heartbeat_edge && (quiet_beats_q != QUIET_BEATS)) begin
-        quiet_beats_q <= quiet_beats_q + QUIET_W'(1);
-      end
+      quiet_count_q <= '0;
+    end else if (!quiet) begin
+      quiet_count_q <= '0;
+    end else if (quiet_count_q != QUIET_CYCLES) begin
+      quiet_count_q <= quiet_count_q + QUIET_W'(1);
     end
   end
 
-  // Queue the held END on its own once the load's next data has stayed away that long, so that a
+  // Queue the held END on its own once the core side waits for the load's next data, so that a
   // reset or a lost domain keeps the committed results
-  assign lone_end = quiet && (quiet_beats_q == QUIET_BEATS) && ep_up_i && queue_up_i;
+  assign lone_end = quiet && (quiet_count_q == QUIET_CYCLES) && ep_up_i && queue_up_i;
 
   always_comb begin
     lone_end_cmd     = '0;
@@ -132,7 +127,7 @@ module ctm_ep_commit
               queue_valid_o && (queue_cmd_o.cmd == CMD_SEXPECT) |-> !queue_cmd_o.commit)
   `CTM_ASSERT(no_mark_on_wrap_data, clk_i, rst_ni,
               queue_valid_o && (queue_cmd_o.cmd == CMD_WDATA) |-> !queue_cmd_o.commit)
-  `CTM_ASSERT(quiet_count_only_quiet, clk_i, rst_ni, !quiet |=> quiet_beats_q == '0)
+  `CTM_ASSERT(quiet_count_only_quiet, clk_i, rst_ni, !quiet |=> quiet_count_q == '0)
   `CTM_ASSERT_INIT(depth_fits_free, FREE_W > $clog2(QUEUE_DEPTH))
 
 endmodule

@@ -31,6 +31,7 @@ module ctm_ep_core
 
     output logic ack_toggle_o,
     output logic heartbeat_o,
+    output logic idle_o,
 
     // Scan chains and clock controller
     output logic             scan_en_o,
@@ -84,6 +85,7 @@ module ctm_ep_core
   logic                             to_shift;
   logic                             commit_first;
   logic                             other_head;
+  logic                             idle_q;
   logic                             commit_take;
   cmd_t                             commit_end;
   cmd_t                             shift_cmd;
@@ -258,6 +260,20 @@ module ctm_ep_core
       buffer_count_q <= buffer_count_q + 2'(push) - 2'(consume) - 2'(consume_pair);
     end
   end
+
+  // Flag an empty buffer from the same edge as the count, so that the network side never sees the
+  // flag of an entry that has already been popped
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      idle_q <= 1'b1;
+    end else if (flush) begin
+      idle_q <= 1'b1;
+    end else begin
+      idle_q <= (buffer_count_q + 2'(push) - 2'(consume) - 2'(consume_pair)) == '0;
+    end
+  end
+
+  assign idle_o = idle_q;
 
   // Register the queue level for the first-pulse hold. It lags new entries by a cycle, which only
   // delays the release, and leaves out the entry consumed in the same cycle.
