@@ -1285,6 +1285,28 @@ Testbenches
    * - ``tb_mem_end_stall_rl``
      - as ``tb_mem_end_stall``
      - the simulator of ``tb_mem_end_stall`` with ``+rlshift=always``
+   * - ``tb_mem_commit_reset``
+     - 2 x 2, memory-fed, tiles of 16 chains by 40 cells and of 4 chains by 30 cells
+     - ``commit_reset_mem.tam``, with tiles 0 and 1 in a group of 16 chains at divider 1, tile 1
+       on a 100 MHz clock, and tiles 2 and 3 in a group of 4 chains at divider 2, each tile with a
+       capture fault. Every section sends a CLEAR, loads and launches a pattern, and then loads the
+       next one with one failing bit in each tile under a good CRC and sends nothing more to the
+       tiles. NET_SRST, the network reset pin or a stop of every core clock follows. A stop is
+       answered domain-down by a STATUS before the clocks run again. The STATUS_RSP of every tile
+       must then give the fail, count and first failure that the model predicts, one unchecked
+       load and one abort. The second load is complete, complete and sent as an RLSHIFT, or left
+       open after the first of its two SHIFT packets. The event comes 2000 network cycles after
+       the last scan pulse, and in further sections as soon as the commit time bound has passed,
+       which is taken as 23 core cycles and 16 network cycles after the last pulse, because the
+       pulse comes one core cycle after its shift cycle. Each clock stops at its own tile's bound
+       and a reset comes once every tile's bound has passed, so two reset sections of each kind
+       load the second pattern into the group of 4 chains alone to put the bound on tiles 2 and
+       3. The model leaves the abort count open after a loss of domain, and the testbench holds it
+       to one, because the loss aborts the open pattern and the abort is counted. The interconnect
+       reset leaves the network running, so it is not used. The testbench's own program runner
+       reads the lines ``scan mark``, ``scan quiet``, ``scan bound`` and ``expect status`` for these
+       steps and passes every other line to the environment. On the RTL of release 1.2.1 every
+       final STATUS_RSP of a failing tile reads fail 0 and count 0.
 
 A test folder holds either a module of its own name that sets the parameters of ``ctm_tb_top`` or
 ``ctm_tb_top_mem``, or a file ``build`` that names the folder whose simulator it runs, with its
