@@ -52,8 +52,15 @@ class ep_model;
   int dropped;
   int missed_checks;
 
-  // A good END queues no entry and marks the next one with its commit
+  // A good END that leaves the load open is held, and the next entry carries its commit. The
+  // endpoint may instead queue an END on its own once its queue has stayed empty, so each entry
+  // keeps the range of SHIFT messages, numbered from 1, whose held ENDs it would carry.
   bit commit_pending;
+  int held_first;
+  int held_last;
+  int shift_messages;
+  int held_firsts[$];
+  int held_lasts[$];
 
   // Signature register and void flag of the core side, each followed only while known. The load
   // now shifting steps the register when it started with chain-valid set in a signature mode.
@@ -109,8 +116,10 @@ class ep_model;
     dropped = 0;
     missed_checks = 0;
     commit_pending = 0;
+    held_first = 0;
+    held_last = 0;
     forget_state();
-    commands.delete();
+    clear_commands();
     responses.delete();
     ack_missed = 0;
     wir = '0;
@@ -124,9 +133,39 @@ class ep_model;
     entry.commit = commit_pending;
     entry.cmd = cmd;
     entry.arg = arg;
+    if (up) begin
+      commands.push_back(entry);
+      held_firsts.push_back(held_first);
+      held_lasts.push_back(held_last);
+    end else if (dropped != 16'hFFFF) begin
+      dropped++;
+    end
     commit_pending = 0;
-    if (up) commands.push_back(entry);
-    else if (dropped != 16'hFFFF) dropped++;
+    held_first = 0;
+    held_last = 0;
+  endfunction
+
+  function cmd_t next_command();
+    void'(held_firsts.pop_front());
+    void'(held_lasts.pop_front());
+    return commands.pop_front();
+  endfunction
+
+  function void clear_commands();
+    commands.delete();
+    held_firsts.delete();
+    held_lasts.delete();
+  endfunction
+
+  // The held ENDs ahead of the next entry, once every entry ahead of them has been queued
+  function void waiting_ends(output int first, output int last);
+    if (commands.size() != 0) begin
+      first = held_firsts[0];
+      last  = held_lasts[0];
+    end else begin
+      first = held_first;
+      last  = held_last;
+    end
   endfunction
 
   function void discard();
@@ -227,7 +266,11 @@ class ep_model;
   // Domain transitions happen only while the lane is quiet
   function void set_up(bit now_up);
     if (now_up != up) forget_state();
-    if (!now_up) commit_pending = 0;
+    if (!now_up) begin
+      commit_pending = 0;
+      held_first = 0;
+      held_last = 0;
+    end
     if (!now_up) begin
       int lost_packet = -1;
       word_t none[$];
@@ -671,8 +714,19 @@ class ep_model;
 
     // A start that met no word of its group opens nothing
     unpack(1);
-    if (up && end_word.good) commit_pending = 1;
-    else emit(CMD_END, CMD_ARG_W'(end_word.good));
+
+    // Hold a good END that leaves the load open, and queue every other END behind the packet
+    shift_messages++;
+    if (up && end_word.good && active) begin
+      if (!commit_pending) held_first = shift_messages;
+      held_last = shift_messages;
+      commit_pending = 1;
+    end else begin
+      cmd_end_t end_arg;
+      end_arg = '0;
+      end_arg.good = end_word.good;
+      emit(CMD_END, CMD_ARG_W'(end_arg));
+    end
     if (up) begin
       if (!end_word.good) abort_pattern();
       else if (open && loaded) complete = 1;

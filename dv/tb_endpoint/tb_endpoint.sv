@@ -278,24 +278,192 @@ module tb_endpoint;
     end
   end
 
+  // Held END timing. Every entry pushed since the last flush is in the queue until the core side
+  // takes it. The bound of a held END runs from the later of its arrival at the port and the last
+  // sign of work on the entries ahead of it: a take, a scan or WRCK pulse, a capture handshake
+  // edge, a core clock restart or a core cycle in which a first pulse is held.
+  int queue_entries = 0;
+  int queue_underflows = 0;
+  realtime last_take = 0;
+  realtime last_activity = 0;
+  bit first_pulse_held = 0;
+  int ends_at_port = 0;
+  realtime end_times[int];
+  bit port_in_shift = 0;
+
+  // Held ENDs up to SHIFT message covered_upto are committed by a lone END. Those up to maybe_upto
+  // arrived less than 16 network cycles ahead of it, so the slicer may still have held them.
+  int covered_upto = 0;
+  int maybe_upto = 0;
+  int lone_ends = 0;
+  int lone_pending = 0;
+  int bound_reported = 0;
+  realtime lone_push_time = 0;
+  realtime lone_delay_worst = 0;
+  int commits_either = 0;
+
+  function automatic realtime core_period();
+    return 2.0 * core_half;
+  endfunction
+
+  // Bound of interface specification, Compare
+  function automatic realtime end_bound();
+    return 24.0 * core_period() + 16.0 * 10.0;
+  endfunction
+
+  function automatic realtime end_reference(int message);
+    realtime arrival = end_times.exists(message) ? end_times[message] : 0;
+    return (arrival > last_activity) ? arrival : last_activity;
+  endfunction
+
+  // Count the SHIFT ENDs that the endpoint has taken from the lane
+  always @(posedge net_clk) begin
+    if (!net_rst_n) begin
+      port_in_shift = 0;
+    end else if (fwd_valid && fwd_ready) begin
+      bit shift_word;
+      msg_hdr_t hdr;
+      hdr = msg_hdr_t'(fwd.data);
+      shift_word = fwd.sop ? (hdr.mtype == MSG_SHIFT) : port_in_shift;
+      if (fwd.eop && shift_word) begin
+        ends_at_port++;
+        end_times[ends_at_port] = $realtime;
+      end
+      port_in_shift = shift_word && !fwd.eop;
+    end
+  end
+
+  always @(posedge scan_clk or posedge wrck) begin
+    last_activity = $realtime;
+    first_pulse_held = 0;
+  end
+
+  always @(cc_req or cc_ack or core_run) last_activity = $realtime;
+
+  // Follow the entries taken by the core side, and time a lone END to the bound
+  always @(posedge core_clk) begin
+    if (first_pulse_held) last_activity = $realtime;
+    if (core_rst_n && dut.u_core.push) begin
+      if (lone_pending != 0 && dut.u_core.cmd_i.cmd == CMD_END) begin
+        realtime delay;
+        delay = $realtime - end_reference(lone_pending);
+        if (delay > lone_delay_worst) lone_delay_worst = delay;
+        check(delay <= end_bound(), $sformatf(
+              "lone END of SHIFT %0d at the core side %0.1f ns after the entries ahead, bound %0.1f ns",
+              lone_pending, delay, end_bound()));
+        lone_pending = 0;
+      end
+      if (dut.u_core.cmd_i.cmd == CMD_START) first_pulse_held = 1;
+      if (queue_entries > 0) queue_entries--;
+      else queue_underflows++;
+      last_take = $realtime;
+      last_activity = $realtime;
+    end
+  end
+
+  function automatic bit lone_end(cmd_t entry);
+    cmd_end_t arg;
+    arg = '0;
+    arg.good = 1'b1;
+    return entry.cmd == CMD_END && !entry.commit && entry.arg == CMD_ARG_W'(arg);
+  endfunction
+
+  // The oldest held END that has arrived and that no lone END can have committed, or 0
+  function automatic int first_uncovered();
+    int first;
+    int last;
+    model.waiting_ends(first, last);
+    if (first == 0) return 0;
+    if (first <= maybe_upto) first = maybe_upto + 1;
+    return (first <= last && first <= ends_at_port) ? first : 0;
+  endfunction
+
+  // A held END that has arrived and that the last lone END may not have committed
+  function automatic bit lone_end_due();
+    int first;
+    int last;
+    model.waiting_ends(first, last);
+    if (first == 0) return 0;
+    if (first <= covered_upto) first = covered_upto + 1;
+    return first <= last && first <= ends_at_port;
+  endfunction
+
+  // Take a good END pushed on its own, which must find the queue empty for 8 core cycles
+  function automatic void take_lone_end();
+    int newest_old = 0;
+    lone_ends++;
+    lone_pending = first_uncovered();
+    if (lone_pending == 0) lone_pending = ends_at_port;
+    check(queue_entries == 0, $sformatf("lone END pushed with %0d entries queued", queue_entries));
+    check($realtime - last_take >= 8.0 * core_period(), $sformatf(
+          "lone END pushed %0.1f ns after the last take, under 8 core cycles", $realtime - last_take));
+    for (int m = ends_at_port; m > covered_upto; m--) begin
+      if (!end_times.exists(m) || $realtime - end_times[m] >= 160.0) begin
+        newest_old = m;
+        break;
+      end
+    end
+    if (newest_old > covered_upto) covered_upto = newest_old;
+    maybe_upto = ends_at_port;
+    lone_push_time = $realtime;
+  endfunction
+
+  // The commit flag that the next entry must carry: 1 while a held END is not covered, free while
+  // only ENDs that arrived just ahead of the last lone END are left
+  function automatic int commit_expected();
+    int first;
+    int last;
+    model.waiting_ends(first, last);
+    if (first == 0 || last <= covered_upto) return 0;
+    if (last > maybe_upto) return 1;
+    return -1;
+  endfunction
+
   // Command monitor
   int commands_seen = 0;
   bit abort_optional = 0;
 
   always @(posedge net_clk) begin
+    if (!net_rst_n || !core_rst_n || dut.flush || !dut.ep_up) begin
+      queue_entries = 0;
+      lone_pending  = 0;
+    end
     if (net_rst_n && dut.queue_valid && dut.queue_ready) begin
       commands_seen++;
       if (abort_optional && dut.queue_cmd.cmd == CMD_ABORT &&
           (model.commands.size() == 0 || model.commands[0].cmd != CMD_ABORT)) begin
         abort_optional = 0;
+      end else if (lone_end(dut.queue_cmd) && lone_end_due()) begin
+        take_lone_end();
       end else if (model.commands.size() == 0) begin
         check(0, $sformatf("unexpected command %s", cmd_text(dut.queue_cmd)));
       end else begin
         cmd_t expected;
-        expected = model.commands.pop_front();
+        int commit;
+        commit = commit_expected();
+        expected = model.next_command();
+        expected.commit = (commit < 0) ? dut.queue_cmd.commit : commit[0];
+        if (commit < 0) commits_either++;
         check(dut.queue_cmd == expected, $sformatf(
-              "command %s, expected %s", cmd_text(dut.queue_cmd), cmd_text(expected)));
+              "command %s commit %0d, expected %s commit %0d", cmd_text(dut.queue_cmd),
+              dut.queue_cmd.commit, cmd_text(expected), commit));
       end
+      queue_entries++;
+    end
+  end
+
+  // Fail once for each held END that has not reached the core side within the bound while the
+  // queue was empty behind it
+  always @(posedge net_clk) begin
+    int message;
+    message = (lone_pending != 0) ? lone_pending : first_uncovered();
+    if (message != 0 && message != bound_reported && ends_at_port >= message && net_rst_n &&
+        core_rst_n && core_run && dut.ep_up && !dut.flush && queue_entries == 0 &&
+        $realtime - end_reference(message) > end_bound()) begin
+      check(0, $sformatf(
+            "held END of SHIFT %0d not at the core side %0.1f ns after the entries ahead",
+            message, $realtime - end_reference(message)));
+      bound_reported = message;
     end
   end
 
@@ -728,6 +896,14 @@ module tb_endpoint;
     send(words);
   endtask
 
+  // Drop the lane and the network state with a network reset. The ENDs still in the lane never
+  // arrive, so they count as arrived.
+  function automatic void cut_lane();
+    lane.delete();
+    model.reset();
+    ends_at_port = model.shift_messages;
+  endfunction
+
   // Wait until the lane is empty and every expected command has been pushed
   task automatic wait_quiet(string what);
     int waited = 0;
@@ -740,7 +916,7 @@ module tb_endpoint;
         lane.size() == 0 && model.commands.size() == 0, $sformatf(
         "%s: lane drained (%0d words, %0d commands left)", what, lane.size(), model.commands.size()
         ));
-    model.commands.delete();
+    model.clear_commands();
   endtask
 
   task automatic wait_responses(string what);
@@ -1299,8 +1475,7 @@ module tb_endpoint;
     repeat (cut) @(posedge net_clk);
     @(negedge net_clk);
     net_rst_n = 1'b0;
-    lane.delete();
-    model.reset();
+    cut_lane();
     repeat (3) @(posedge net_clk);
     check(ack == '0, "acknowledgment cleared in network reset");
 
@@ -1723,8 +1898,8 @@ module tb_endpoint;
     send_sign(own_mask, 1'b1, 1'b1, 16'h4601, $urandom());
     expect_sign_code(SIGN_VOID, "owned sign queue: interval opened by the shape write");
 
-    // Compact the next slow load, with every flag combination queued behind it. The END of its
-    // packet takes no entry, so a STATUS behind the packet fills the queue before the first SIGN.
+    // Compact the next slow load, with every flag combination queued behind it. A STATUS behind
+    // the packet fills the queue before the first SIGN.
     stream.delete();
     for (int i = 0; i < 40; i++) stream.push_back($urandom());
     send_shift(1, 0, 4'd4, 1, 16'h4502, stream, 1);
@@ -1889,8 +2064,9 @@ module tb_endpoint;
     bubble_pct = 30;
   endtask
 
-  // A good END whose commit waits for the next entry, and a domain loss before that entry comes.
-  // The commit is lost with the domain, so the first entry after the return carries none.
+  // A good END in the middle of a load, whose commit the next entry carries, and a domain loss
+  // right after a second one. A held END is dropped with the queue, so the first entry after the
+  // return carries no commit.
   task automatic phase_commit_domain_loss(bit by_reset);
     word_t stream[$];
     string what = by_reset ? "pending commit at a core reset" : "pending commit at a clock stop";
@@ -1964,6 +2140,10 @@ module tb_endpoint;
     $display("[%0d] %0d SIGN_RSP answers, %0d with the code and %0d with the MISR value checked",
              cycle, sign_answers, sign_codes_checked, sign_values_checked);
     $display("[%0d] %0d commands and %0d responses checked", cycle, commands_seen, responses_seen);
+    $display("[%0d] %0d lone ENDs, at most %0.1f ns from the entries ahead to the core side", cycle,
+             lone_ends, lone_delay_worst);
+    $display("[%0d] %0d entries with a free commit flag, %0d takes not matched to a push", cycle,
+             commits_either, queue_underflows);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
