@@ -781,10 +781,29 @@ Testbenches
        counted. With the core clock at a third of the network clock, patterns of 16, 8 and 4 chains
        in compare mode, sent in three and five packets at dividers 1, 2 and 3, must leave no empty
        slot on the pins, and two patterns of 150 cycles whose second packet comes 600 network
-       cycles after the first must count exactly their empty slots. The last phases keep the
-       commit of a good END pending, check that the next entry carries it, and drop it with a
-       core reset and with a clock stop, so that the first entry after the return carries none.
-       The command monitor compares every queue entry with its commit flag
+       cycles after the first must count exactly their empty slots. Two phases keep the commit
+       of a good END in the middle of a load pending, check that the next entry carries it, and
+       drop it with a core reset and with a clock stop right after a second such END, so that the
+       first entry after the return carries none. The command monitor compares every queue entry
+       with its commit flag. It expects the END of a packet that ends the load, or leaves none
+       open, as an entry of its own behind the load's last shift cycle. It takes a good END that
+       the endpoint queues on its own only where a held END has arrived, the queue has been empty
+       for 8 core cycles and nothing else was pushed, and every held END must reach the core side
+       within 24 core cycles and 16 network cycles of the last take, pulse or handshake edge of
+       the entries ahead of it. The END phases check that a load ending inside its packet puts
+       its END right behind its last shift entry and leaves no empty slot at dividers 1 and 2,
+       and that the next pattern's first pulse comes as long after its last entry as the first
+       pattern's did. Loads of 16 and 4 chains split over two packets at divider 1 must count
+       exactly their empty slots with the second packet right behind the first (where there must
+       be none), after the lone END of the first and at 17 gaps around the lone END's time, and
+       both orders of the lone END and the second packet must occur. The committed results of a
+       closed and of an open load (fail, count, first failing cycle, channel and pattern) must
+       survive a network reset, a loss of domain, a clock stop with restart and a clock stop
+       shorter than the timeout, each after the bound, with one abort counted for all but the
+       last. A network reset and a core reset in every network cycle from 9 ahead of the lone END
+       to 27 after it must leave the packet's results committed whole or dropped, never
+       committed without a lone END, and no stale END behind them, with an access in the first
+       network cycle after each reset
    * - ``tb_ep_core``
      - unit
      - chains of length 1 to 3, dividers 1, 2 and 5, stalls, the first-pulse hold (also across a

@@ -136,6 +136,15 @@ module tb_endpoint;
     end
   end
 
+  // Network cycle at which the domain last came up
+  longint unsigned up_cycle = 0;
+  logic up_seen = 1'b0;
+
+  always @(posedge net_clk) begin
+    up_seen <= dut.ep_up;
+    if (dut.ep_up && !up_seen) up_cycle <= cycle;
+  end
+
   // Count heartbeat toggles of a running core while its domain is down
   int   beats_while_down = 0;
   bit   beat_check = 0;
@@ -184,6 +193,27 @@ module tb_endpoint;
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
+
+  // Scan pulses, and the queue entries of a phase that logs them
+  int scan_pulses = 0;
+  realtime last_pulse_time = 0;
+  realtime pulse_times[$];
+  bit log_pushes = 0;
+  cmd_t push_log[$];
+  realtime push_times[$];
+
+  always @(posedge scan_clk) begin
+    scan_pulses++;
+    last_pulse_time = $realtime;
+    if (log_pushes) pulse_times.push_back($realtime);
+  end
+
+  function automatic void start_push_log();
+    push_log.delete();
+    push_times.delete();
+    pulse_times.delete();
+    log_pushes = 1;
+  endfunction
 
   // Spacing of unload pulses in core cycles
   int core_cycles = 0;
@@ -298,7 +328,7 @@ module tb_endpoint;
   int lone_ends = 0;
   int lone_pending = 0;
   int bound_reported = 0;
-  realtime lone_push_time = 0;
+  realtime lone_take_time = 0;
   realtime lone_delay_worst = 0;
   int commits_either = 0;
 
@@ -352,8 +382,11 @@ module tb_endpoint;
               "lone END of SHIFT %0d at the core side %0.1f ns after the entries ahead, bound %0.1f ns",
               lone_pending, delay, end_bound()));
         lone_pending = 0;
+        lone_take_time = $realtime;
       end
       if (dut.u_core.cmd_i.cmd == CMD_START) first_pulse_held = 1;
+      else if (dut.u_core.cmd_i.cmd != CMD_SHIFT && dut.u_core.cmd_i.cmd != CMD_PACK)
+        first_pulse_held = 0;
       if (queue_entries > 0) queue_entries--;
       else queue_underflows++;
       last_take = $realtime;
@@ -361,7 +394,8 @@ module tb_endpoint;
     end
   end
 
-  function automatic bit lone_end(cmd_t entry);
+  // A good END queued as a command of its own
+  function automatic bit end_entry(cmd_t entry);
     cmd_end_t arg;
     arg = '0;
     arg.good = 1'b1;
@@ -405,7 +439,6 @@ module tb_endpoint;
     end
     if (newest_old > covered_upto) covered_upto = newest_old;
     maybe_upto = ends_at_port;
-    lone_push_time = $realtime;
   endfunction
 
   // The commit flag that the next entry must carry: 1 while a held END is not covered, free while
@@ -426,14 +459,15 @@ module tb_endpoint;
   always @(posedge net_clk) begin
     if (!net_rst_n || !core_rst_n || dut.flush || !dut.ep_up) begin
       queue_entries = 0;
-      lone_pending  = 0;
+      lone_pending = 0;
+      first_pulse_held = 0;
     end
     if (net_rst_n && dut.queue_valid && dut.queue_ready) begin
       commands_seen++;
       if (abort_optional && dut.queue_cmd.cmd == CMD_ABORT &&
           (model.commands.size() == 0 || model.commands[0].cmd != CMD_ABORT)) begin
         abort_optional = 0;
-      end else if (lone_end(dut.queue_cmd) && lone_end_due()) begin
+      end else if (end_entry(dut.queue_cmd) && lone_end_due()) begin
         take_lone_end();
       end else if (model.commands.size() == 0) begin
         check(0, $sformatf("unexpected command %s", cmd_text(dut.queue_cmd)));
@@ -449,6 +483,10 @@ module tb_endpoint;
               dut.queue_cmd.commit, cmd_text(expected), commit));
       end
       queue_entries++;
+      if (log_pushes) begin
+        push_log.push_back(dut.queue_cmd);
+        push_times.push_back($realtime);
+      end
     end
   end
 
@@ -527,6 +565,7 @@ module tb_endpoint;
   int sign_codes_checked = 0;
   int sign_values_checked = 0;
   int status_missed_seen = -1;
+  word_t last_status[$];
 
   // Count CLEARs that reach the network side while a query is still outstanding
   int clears_behind_query = 0;
@@ -602,6 +641,7 @@ module tb_endpoint;
       $display("[%0d] status %02h reports %0d stalls, %0d counted on the pins", cycle,
                words[1][23:16], words[4][31:16], port_stalls);
     end
+    if (expected.is_status) last_status = words;
     same = words.size() == expected.words.size();
     for (int i = 0; i < words.size() && same; i++) begin
       if (expected.is_status && i == 6) begin
@@ -2095,6 +2135,503 @@ module tb_endpoint;
     wait_responses({what, ": return"});
   endtask
 
+  // Wait until every queued entry has executed and no pulse or capture is under way
+  task automatic wait_idle(string what);
+    int waited = 0;
+    while ((queue_entries != 0 || cc_req || cc_ack || $realtime - last_activity < 1000.0) &&
+           waited < WAIT_CYCLES) begin
+      @(posedge net_clk);
+      waited++;
+    end
+    check(waited < WAIT_CYCLES, {what, ": endpoint idle"});
+  endtask
+
+  task automatic wait_pulses(int count, string what);
+    int waited = 0;
+    while (scan_pulses < count && waited < WAIT_CYCLES) begin
+      @(posedge net_clk);
+      waited++;
+    end
+    check(scan_pulses == count, $sformatf("%s: %0d of %0d scan pulses", what, scan_pulses, count));
+  endtask
+
+  // Wait until the endpoint has taken every word of the lane
+  task automatic wait_lane(string what);
+    int waited = 0;
+    while ((lane.size() != 0 || fwd_valid) && waited < WAIT_CYCLES) begin
+      @(posedge net_clk);
+      waited++;
+    end
+    check(waited < WAIT_CYCLES, {what, ": lane drained"});
+  endtask
+
+  // Wait past the bound of a held END: 24 core cycles and 16 network cycles after the later of its
+  // arrival and the last scan pulse
+  task automatic wait_end_bound(int message, string what);
+    realtime reference;
+    int waited = 0;
+    while (ends_at_port < message && waited < WAIT_CYCLES) begin
+      @(posedge net_clk);
+      waited++;
+    end
+    check(ends_at_port >= message, {what, ": END arrived"});
+    reference = end_times.exists(message) ? end_times[message] : 0;
+    if (last_pulse_time > reference) reference = last_pulse_time;
+    while ($realtime <= reference + end_bound()) @(posedge net_clk);
+    @(posedge net_clk);
+  endtask
+
+  // A compare load of 16 chains with scan-out at 1, so every masked expected 0 fails. The first
+  // cycles have no mask bit set, so that the first failure moves into the load.
+  task automatic compare_load(int cycles, output word_t words[$], output int fails,
+                              output int first_cycle, output int first_channel);
+    bit bits[$];
+    int quiet = $urandom_range(1, 5);
+    fails = 0;
+    first_cycle = -1;
+    first_channel = 0;
+    words.delete();
+    for (int c = 0; c < cycles; c++) begin
+      logic [15:0] stim = 16'($urandom());
+      logic [15:0] expect_bits = 16'($urandom());
+      logic [15:0] mask = (c < quiet) ? 16'h0 : 16'($urandom());
+      for (int k = 0; k < 16; k++) bits.push_back(stim[k]);
+      for (int k = 0; k < 16; k++) bits.push_back(expect_bits[k]);
+      for (int k = 0; k < 16; k++) bits.push_back(mask[k]);
+      for (int k = 0; k < 16; k++) begin
+        if (mask[k] && !expect_bits[k]) begin
+          if (first_cycle < 0) begin
+            first_cycle = c;
+            first_channel = k;
+          end
+          fails++;
+        end
+      end
+    end
+    for (int i = 0; i < bits.size(); i += 32) begin
+      word_t word = '0;
+      for (int b = 0; b < 32 && i + b < bits.size(); b++) word[b] = bits[i+b];
+      words.push_back(word);
+    end
+  endtask
+
+  // Expect the committed compare results and the counts in the answer to the STATUS just sent
+  function automatic void expect_results(bit fail, int fails, int first_cycle, int first_pattern,
+                                         int first_channel, bit open, int aborts, int unchecked);
+    ep_expected_rsp rsp = model.responses[$];
+    sts_word0_t word0;
+    sts_word1_t word1;
+    sts_word2_t word2;
+    sts_word3_t word3;
+    word0 = sts_word0_t'(rsp.words[2]);
+    word2 = sts_word2_t'(rsp.words[4]);
+    word2.first_chan = '0;
+    word0.fail = fail;
+    word0.fail_count = 16'(fails);
+    word0.open = open;
+    rsp.words[2] = word_t'(word0);
+    rsp.care[2] |= 32'hFFFF_0011;
+    word1 = '0;
+    if (fail) begin
+      word1.first_cycle = 16'(first_cycle);
+      word1.first_pattern = 16'(first_pattern);
+      word2.first_chan = 4'(first_channel);
+    end
+    rsp.words[3] = word_t'(word1);
+    rsp.care[3] = '1;
+    rsp.words[4] = word_t'(word2);
+    rsp.care[4] |= 32'h0000_000F;
+    word3 = '0;
+    word3.aborts = 16'(aborts);
+    word3.unchecked = 16'(unchecked);
+    rsp.words[5] = word_t'(word3);
+    rsp.care[5] = '1;
+  endfunction
+
+  // Load and launch a pattern so that the next load starts with chain-valid set, then clear
+  task automatic checked_start(logic [3:0] group_id, int length, logic [15:0] pattern_id,
+                               string what);
+    word_t stream[$];
+    set_group_mode(1'b1, group_id, 16, MODE_COMPARE, 1, length, what);
+    for (int i = 0; i < length * 3 / 2; i++) stream.push_back($urandom());
+    send_shift(1, 0, group_id, 1, pattern_id, stream, 1);
+    send_launch(16'(1) << group_id, 2'd1);
+    cfg(REG_CLEAR, 32'd0, 1, {what, ": clear"});
+    wait_quiet(what);
+    wait_idle(what);
+  endtask
+
+  // A load that ends inside its packet. Its END must follow the last shift entry, no slot of the
+  // pattern may be empty, and the next pattern's first pulse must come as long after its last
+  // entry as the first pattern's did.
+  task automatic phase_end_closes_load();
+    int dividers[2] = '{1, 2};
+    $display("[%0d] END of a packet in which the load ends", cycle);
+    core_half  = 15.0;
+    bubble_pct = 0;
+    foreach (dividers[d]) begin
+      realtime latency[2];
+      string what = $sformatf("END closing the load at divider %0d", dividers[d]);
+      set_group_mode(1'b1, 4'd12, 16, MODE_COMPARE, dividers[d], 20, what);
+      cfg(REG_CLEAR, 32'd0, 1, {what, ": clear"});
+      wait_quiet(what);
+      wait_idle(what);
+      start_stall_count();
+      for (int p = 0; p < 2; p++) begin
+        word_t stream[$];
+        int last_shift = -1;
+        for (int i = 0; i < 30; i++) stream.push_back($urandom());
+        start_push_log();
+        send_shift(1, 0, 4'd12, 1, 16'h7100 + 16'(2 * d + p), stream, 1, 6);
+        wait_quiet({what, ": pattern"});
+        wait_idle({what, ": pattern"});
+        log_pushes = 0;
+
+        // Find the last shift entry and the entry behind it
+        foreach (push_log[i]) if (push_log[i].cmd == CMD_SHIFT) last_shift = i;
+        check(last_shift >= 0 && last_shift + 1 < push_log.size() && end_entry(push_log[last_shift+1]),
+              $sformatf("%s: pattern %0d has its END right behind its last shift entry", what, p));
+        check(pulse_times.size() == 20, $sformatf("%s: pattern %0d gave %0d pulses", what, p,
+                                                  pulse_times.size()));
+        if (last_shift >= 0 && pulse_times.size() != 0) begin
+          latency[p] = pulse_times[0] - push_times[last_shift];
+          $display("[%0d] %s: first pulse of pattern %0d %0.1f ns after its last entry", cycle, what,
+                   p, latency[p]);
+          check(latency[p] > 0, $sformatf("%s: pattern %0d pulsed before its last entry", what, p));
+        end
+        send_launch(16'h1000, 2'd1);
+        wait_quiet({what, ": launch"});
+        wait_idle({what, ": launch"});
+      end
+      check(latency[1] - latency[0] <= core_period() + 10.0 &&
+            latency[0] - latency[1] <= core_period() + 10.0, $sformatf(
+            "%s: first pulse %0.1f ns after the last entry behind an END, %0.1f ns before", what,
+            latency[1], latency[0]));
+      send_status(8'h71);
+      wait_quiet(what);
+      wait_responses(what);
+      check(port_stalls == 0, $sformatf("%s: %0d empty slots", what, port_stalls));
+      stop_stall_count();
+    end
+    core_half  = 6.85;
+    bubble_pct = 30;
+  endtask
+
+  // One pattern in two packets with the given gap. A gap of -1 sends the second packet right
+  // behind the first, -2 waits for the lone END of the first and 100 cycles more, and any other
+  // gap counts network cycles from the moment the endpoint has taken the first packet.
+  task automatic split_load(int words, int first_words, int gap, logic [15:0] pattern_id,
+                            string what, output int lone_delay, output int lone_lead);
+    word_t stream[$];
+    word_t part[$];
+    int lone_before;
+    longint unsigned drained;
+    lone_delay = -1;
+    lone_lead  = -1;
+    cfg(REG_CLEAR, 32'd0, 1, {what, ": clear"});
+    wait_quiet(what);
+    wait_idle(what);
+    start_stall_count();
+    start_push_log();
+    for (int i = 0; i < words; i++) stream.push_back($urandom());
+    for (int i = 0; i < first_words; i++) part.push_back(stream.pop_front());
+    lone_before = lone_ends;
+    send_shift(1, 0, 4'd14, 1, pattern_id, part, 1);
+    if (gap != -1) begin
+      wait_lane(what);
+      drained = cycle;
+      if (gap == -2) begin
+        while (lone_ends == lone_before && cycle - drained < WAIT_CYCLES) @(posedge net_clk);
+        check(lone_ends > lone_before, {what, ": lone END queued in the gap"});
+        lone_delay = int'(cycle - drained);
+        repeat (100) @(posedge net_clk);
+      end else begin
+        repeat (gap) @(posedge net_clk);
+      end
+    end
+    send_shift(1, 0, 4'd14, 0, pattern_id, stream, 1);
+    send_launch(16'h4000, 2'd1);
+    send_status(8'h72);
+    wait_quiet(what);
+    wait_responses(what);
+    log_pushes = 0;
+
+    // Measure how soon the second packet's first entry followed a lone END
+    for (int i = 0; i + 1 < push_log.size(); i++) begin
+      if (end_entry(push_log[i]) && push_log[i+1].cmd != CMD_LAUNCH) begin
+        lone_lead = int'((push_times[i+1] - push_times[i]) / 10.0);
+      end
+    end
+    $display("[%0d] %s: %0d stalls, %s", cycle, what, port_stalls, (lone_ends > lone_before) ?
+             $sformatf("lone END %0d network cycles ahead of the next entry", lone_lead) :
+             "commit carried by the next entry");
+    stop_stall_count();
+  endtask
+
+  // A load split over two packets at divider 1, with the second packet right behind the first,
+  // after the lone END of the first, and at gaps around the lone END's time
+  task automatic phase_end_split_load();
+    int chain_counts[2] = '{16, 4};
+    int lengths[2] = '{60, 160};
+    $display("[%0d] load split over two packets around the lone END", cycle);
+    core_half  = 15.0;
+    bubble_pct = 0;
+    foreach (chain_counts[c]) begin
+      int words = lengths[c] * 3 * chain_counts[c] / 32;
+      int lone_delay;
+      int lone_lead;
+      int ignored;
+      int lone_first = 0;
+      int carried = 0;
+      int closest = -1;
+      string what = $sformatf("split load of %0d chains", chain_counts[c]);
+      set_group_mode(1'b1, 4'd14, chain_counts[c], MODE_COMPARE, 1, lengths[c], what);
+
+      split_load(words, words / 2, -1, 16'h7200, {what, ", right behind"}, ignored,
+                 lone_lead);
+      check(port_stalls == 0, $sformatf("%s, right behind: %0d empty slots", what, port_stalls));
+      split_load(words, words / 2, -2, 16'h7201, {what, ", after the lone END"},
+                 lone_delay, lone_lead);
+      check(port_stalls > 0, {what, ", after the lone END: the gap left slots empty"});
+
+      for (int k = -24; k <= 8; k += 2) begin
+        int lone_before = lone_ends;
+        split_load(words, words / 2, lone_delay + k, 16'h7202 + 16'(k + 24),
+                   $sformatf("%s, gap %0d", what, lone_delay + k), ignored, lone_lead);
+        if (lone_ends > lone_before) begin
+          lone_first++;
+          if (closest < 0 || lone_lead < closest) closest = lone_lead;
+        end else begin
+          carried++;
+        end
+      end
+      $display("[%0d] %s: lone END %0d cycles after the first packet, %0d gaps with it and %0d without, closest entry %0d cycles behind it",
+               cycle, what, lone_delay, lone_first, carried, closest);
+      check(lone_first > 0 && carried > 0, $sformatf(
+            "%s: the gaps straddle the lone END (%0d with it, %0d without)", what, lone_first,
+            carried));
+    end
+    core_half  = 6.85;
+    bubble_pct = 30;
+  endtask
+
+  // Take away the network, the domain or the core clock once a committing END with nothing behind
+  // it has passed the bound of interface specification (Compare)
+  task automatic end_event(int kind, string what);
+    case (kind)
+      // Reset the network alone
+      0: begin
+        @(negedge net_clk);
+        net_rst_n = 1'b0;
+        cut_lane();
+        repeat (4) @(posedge net_clk);
+        @(negedge net_clk);
+        net_rst_n = 1'b1;
+        wait_domain(1, what);
+      end
+      // Lose the domain and query it while down
+      1: begin
+        core_run = 0;
+        wait_domain(0, what);
+        send_status(8'h73);
+        wait_quiet({what, ": status while down"});
+        wait_responses({what, ": status while down"});
+        repeat (300) @(posedge net_clk);
+        core_run = 1;
+        wait_domain(1, what);
+      end
+      // Restart the clock as soon as the domain is lost
+      2: begin
+        core_run = 0;
+        wait_domain(0, what);
+        core_run = 1;
+        wait_domain(1, what);
+      end
+      // Stop the clock for half of EP_TIMEOUT
+      default: begin
+        core_run = 0;
+        repeat (128) @(posedge net_clk);
+        check(dut.ep_up, {what, ": domain stays up"});
+        core_run = 1;
+        repeat (20) @(posedge core_clk);
+      end
+    endcase
+  endtask
+
+  // Committed results of a closed and of an open load across each event, with one abort counted
+  // wherever the domain is flushed
+  task automatic phase_end_commit_kept();
+    string events[4] = '{"network reset", "loss of domain", "clock stop and restart",
+                         "clock stop within the timeout"};
+    $display("[%0d] committed results across a reset or a lost domain after the END", cycle);
+    for (int open_load = 0; open_load < 2; open_load++) begin
+      foreach (events[e]) begin
+        word_t stream[$];
+        int fails;
+        int first_cycle;
+        int first_channel;
+        int pulses;
+        int message;
+        int lone_before;
+        logic [15:0] pattern_id = 16'h7300 + 16'(8 * open_load + 2 * e);
+        string load = open_load ? "an open" : "a closed";
+        string what = $sformatf("%s after the END of %s load", events[e], load);
+        checked_start(4'd5, open_load ? 40 : 20, pattern_id, what);
+
+        // Load 20 cycles, the whole pattern or half of it
+        compare_load(20, stream, fails, first_cycle, first_channel);
+        pulses = scan_pulses + 20;
+        lone_before = lone_ends;
+        send_shift(1, 0, 4'd5, 1, pattern_id + 1, stream, 1);
+        message = model.shift_messages;
+        wait_quiet(what);
+        wait_pulses(pulses, what);
+        wait_end_bound(message, what);
+        if (open_load) begin
+          check(lone_ends > lone_before && lone_pending == 0, {
+                what, ": lone END at the core side within the bound"});
+        end
+        end_event(e, what);
+
+        send_status(8'h74);
+        expect_results(fails != 0, fails, first_cycle, pattern_id + 1, first_channel, e == 3,
+                       e != 3, 0);
+        wait_quiet({what, ": status"});
+        wait_responses({what, ": status"});
+        $display("[%0d] %s: %0d failing bits, first in cycle %0d on chain %0d", cycle, what, fails,
+                 first_cycle, first_channel);
+      end
+    end
+  endtask
+
+  // Each reset alone while the END of half a load is held, in every network cycle from 9 ahead of
+  // its lone END to 27 after it. An access comes in the first network cycle after the reset ends: a write
+  // to an endpoint register after a network reset, whose outcome does not depend on when the
+  // domain comes back, and a SHIFT and a STATUS to the still down domain after a core reset.
+  task automatic phase_end_resets();
+    real dropped_margin = -1.0;
+    real kept_margin = -1.0;
+    $display("[%0d] resets around a held END", cycle);
+    for (int core_reset = 0; core_reset < 2; core_reset++) begin
+      int lone_delay = -1;
+      string kind = core_reset ? "core reset" : "network reset";
+      for (int k = -10; k <= 27; k++) begin
+        word_t stream[$];
+        word_t none[$];
+        int fails;
+        int first_cycle;
+        int first_channel;
+        int lone_before;
+        bit lone_taken;
+        real take_margin;
+        longint unsigned drained;
+        longint unsigned released;
+        logic [15:0] pattern_id = 16'h7400 + 16'(128 * core_reset + 4 * (k + 10));
+        string what = (k < -9) ? $sformatf("%s timing", kind) :
+            $sformatf("%s %0d cycles from the lone END", kind, k);
+        checked_start(4'd6, 40, pattern_id, what);
+        compare_load(20, stream, fails, first_cycle, first_channel);
+        lone_before = lone_ends;
+        send_shift(1, 0, 4'd6, 1, pattern_id + 1, stream, 1);
+        wait_lane(what);
+        drained = cycle;
+
+        // Time the lone END once
+        if (k < -9) begin
+          while (lone_ends == lone_before && cycle - drained < WAIT_CYCLES) @(posedge net_clk);
+          check(lone_ends > lone_before, {what, ": lone END queued"});
+          lone_delay = int'(cycle - drained);
+          $display("[%0d] %s: lone END %0d cycles after the packet", cycle, what, lone_delay);
+          wait_quiet(what);
+          continue;
+        end
+        while (cycle - drained < longint'(lone_delay + k)) @(posedge net_clk);
+        lone_taken = lone_ends > lone_before && lone_pending == 0;
+        take_margin = ($realtime - lone_take_time) / core_period();
+        bubble_pct = 0;
+        if (!core_reset) begin
+          logic [7:0] tag;
+          @(negedge net_clk);
+          net_rst_n = 1'b0;
+          cut_lane();
+          repeat (3) @(posedge net_clk);
+          send_cfg(REG_EP_TIMEOUT, 32'd256, 1, tag);
+          @(negedge net_clk);
+          net_rst_n = 1'b1;
+          released = cycle;
+          @(posedge net_clk);
+          @(negedge net_clk);
+          check(fwd_valid, {what, ": a word offered in the first cycle after the reset"});
+          wait_ack(tag, 0, {what, ": endpoint register write in the first cycle"});
+        end else begin
+          @(negedge core_clk);
+          core_rst_n = 1'b0;
+          wait_domain(0, what);
+          wait_quiet({what, ": reset"});
+          repeat (10) @(posedge net_clk);
+          @(negedge net_clk);
+          core_rst_n = 1'b1;
+          released = cycle;
+          send_shift(1, 0, 4'd6, 1, pattern_id + 2, none, 1);
+          send_status(8'h75);
+          @(posedge net_clk);
+          @(negedge net_clk);
+          check(fwd_valid, {what, ": a word offered in the first cycle after the reset"});
+        end
+        wait_quiet({what, ": first access"});
+        wait_responses({what, ": first access"});
+        bubble_pct = 30;
+        wait_domain(1, what);
+        $display("[%0d] %s: domain up %0d network cycles after the release", cycle, what,
+                 up_cycle - released);
+
+        // A core reset clears the results. After a network reset the packet's results are
+        // committed whole or dropped, and never without the END.
+        send_status(8'h76);
+        if (core_reset) expect_results(1'b0, 0, 0, 0, 0, 1'b0, 0, 0);
+        wait_quiet({what, ": status"});
+        wait_responses({what, ": status"});
+        if (!core_reset) begin
+          sts_word0_t word0;
+          sts_word1_t word1;
+          sts_word3_t word3;
+          bit all;
+          bit none_kept;
+          string lone_state;
+          string results;
+          check(last_status.size() == 7, {what, ": status answer"});
+          while (last_status.size() < 7) last_status.push_back('0);
+          word0 = sts_word0_t'(last_status[2]);
+          word1 = sts_word1_t'(last_status[3]);
+          word3 = sts_word3_t'(last_status[5]);
+          all = word0.fail && int'(word0.fail_count) == fails &&
+              int'(word1.first_cycle) == first_cycle && word1.first_pattern == pattern_id + 1 &&
+              int'(last_status[4][3:0]) == first_channel;
+          none_kept = !word0.fail && word0.fail_count == 0;
+          if (lone_taken) lone_state = $sformatf("taken %0.1f core cycles ahead", take_margin);
+          else if (lone_ends > lone_before) lone_state = "queued";
+          else lone_state = "not queued";
+          if (all) results = "committed";
+          else if (none_kept) results = "dropped";
+          else results = "neither";
+          $display("[%0d] %s: lone END %s, results %s", cycle, what, lone_state, results);
+          check(all || none_kept, {what, ": the packet's results committed whole or dropped"});
+          check(lone_ends > lone_before || none_kept, {what, ": nothing committed without the END"});
+          check(word3.aborts == 1 && word3.unchecked == 0, $sformatf(
+                "%s: %0d aborts and %0d unchecked loads", what, word3.aborts, word3.unchecked));
+          if (lone_taken && none_kept && take_margin > dropped_margin) dropped_margin = take_margin;
+          if (lone_taken && all && (kept_margin < 0 || take_margin < kept_margin))
+            kept_margin = take_margin;
+        end
+
+        // The next pattern runs with its own END and no stale one
+        checked_start(4'd6, 20, pattern_id + 3, {what, ": next pattern"});
+      end
+    end
+    $display("[%0d] network reset: a taken lone END dropped up to %0.1f core cycles ahead, kept from %0.1f",
+             cycle, dropped_margin, kept_margin);
+  endtask
+
   initial begin
     fwd_valid = 1'b0;
     rsp_ready = 1'b0;
@@ -2137,6 +2674,10 @@ module tb_endpoint;
     phase_end_no_gap();
     phase_commit_domain_loss(1);
     phase_commit_domain_loss(0);
+    phase_end_closes_load();
+    phase_end_split_load();
+    phase_end_commit_kept();
+    phase_end_resets();
     $display("[%0d] %0d SIGN_RSP answers, %0d with the code and %0d with the MISR value checked",
              cycle, sign_answers, sign_codes_checked, sign_values_checked);
     $display("[%0d] %0d commands and %0d responses checked", cycle, commands_seen, responses_seen);
