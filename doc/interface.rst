@@ -1021,7 +1021,7 @@ therefore have ``g / divider - 1`` stalls between them. The END of a SHIFT packe
 slot while the pattern's next data is queued behind it, so a pattern that continues in the next
 packet shifts on without a gap when that packet's data has arrived. An END queued on its own in
 the middle of a load (see `Compare`_) takes one core cycle. It is queued only once the core side
-has taken every entry ahead of it, so at divider 1 it can lengthen a gap that has already begun by
+has started every entry ahead of it, so at divider 1 it can lengthen a gap that has already begun by
 one stall, and it can never come between two entries that are both queued.
 
 The endpoint's command queue has 32 entries. An entry holds one shift cycle of a group of nine chains
@@ -1048,12 +1048,12 @@ results of every endpoint.
 Each endpoint executes the END in queue order, after the shift cycles and commands that it queued
 ahead of the END. Where the endpoint's load ends in the packet, or the packet leaves no load of the
 endpoint open, the END is queued as a command of its own behind the load's last shift cycle. Where
-the load continues in a later packet, the END is carried by the next entry that the endpoint
-queues, and the core side commits just before it executes that entry. When no entry follows, the
-END is queued on its own once the core side has taken every entry queued ahead of it. The commit
-therefore reaches the core side within 16 core cycles and 16 network cycles after the endpoint has
-executed the last shift cycle or command queued ahead of the END, when nothing else is queued for
-the endpoint. A network reset, a loss of domain or a core clock that stops after that
+the load continues in a later packet, the END is carried by the next entry that the endpoint queues,
+and the core side commits just before it executes that entry. When no entry follows, the END is
+queued on its own once the core side has started every shift cycle and command queued ahead of it.
+The commit therefore reaches the core side within 16 core cycles and 16 network cycles after the
+endpoint has executed the last shift cycle or command queued ahead of the END, when nothing else is
+queued for the endpoint. A network reset, a loss of domain or a core clock that stops after that
 time keeps the committed results. One that comes earlier may drop the END with the queue, and the
 pending results are then discarded with the aborted pattern.
 

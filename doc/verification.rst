@@ -787,10 +787,10 @@ Testbenches
        first entry after the return carries none. The command monitor compares every queue entry
        with its commit flag. It expects the END of a packet that ends the load, or leaves none
        open, as an entry of its own behind the load's last shift cycle. It takes a good END that
-       the endpoint queues on its own only where a held END has arrived, the queue has been empty
-       for 8 core cycles and nothing else was pushed, and every held END must reach the core side
-       within 24 core cycles and 16 network cycles of the last take, pulse or handshake edge of
-       the entries ahead of it. The END phases check that a load ending inside its packet puts
+       the endpoint queues on its own only where a held END has arrived, the queue is empty, the
+       core side has started every entry that it took and nothing else was pushed, and every held
+       END must reach the core side within 16 core cycles and 16 network cycles of the last take,
+       pulse or handshake edge of the entries ahead of it. The END phases check that a load ending inside its packet puts
        its END right behind its last shift entry and leaves no empty slot at dividers 1 and 2,
        and that the next pattern's first pulse comes as long after its last entry as the first
        pattern's did. Loads of 16 and 4 chains split over two packets at divider 1 must count

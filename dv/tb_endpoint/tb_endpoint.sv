@@ -314,7 +314,7 @@ module tb_endpoint;
   // edge, a core clock restart or a core cycle in which a first pulse is held.
   int queue_entries = 0;
   int queue_underflows = 0;
-  realtime last_take = 0;
+  int buffered = 0;
   realtime last_activity = 0;
   bit first_pulse_held = 0;
   int ends_at_port = 0;
@@ -338,7 +338,7 @@ module tb_endpoint;
 
   // Bound of interface specification, Compare
   function automatic realtime end_bound();
-    return 24.0 * core_period() + 16.0 * 10.0;
+    return 16.0 * core_period() + 16.0 * 10.0;
   endfunction
 
   function automatic realtime end_reference(int message);
@@ -389,8 +389,16 @@ module tb_endpoint;
         first_pulse_held = 0;
       if (queue_entries > 0) queue_entries--;
       else queue_underflows++;
-      last_take = $realtime;
       last_activity = $realtime;
+    end
+  end
+
+  // Count the entries that the core side holds ahead of execution
+  always @(posedge core_clk) begin
+    if (!core_rst_n || dut.u_core.flush) begin
+      buffered = 0;
+    end else begin
+      buffered += int'(dut.u_core.push) - int'(dut.u_core.consume) - int'(dut.u_core.consume_pair);
     end
   end
 
@@ -422,15 +430,14 @@ module tb_endpoint;
     return first <= last && first <= ends_at_port;
   endfunction
 
-  // Take a good END pushed on its own, which must find the queue empty for 8 core cycles
+  // Take a good END pushed on its own, which must find every entry ahead of it started
   function automatic void take_lone_end();
     int newest_old = 0;
     lone_ends++;
     lone_pending = first_uncovered();
     if (lone_pending == 0) lone_pending = ends_at_port;
     check(queue_entries == 0, $sformatf("lone END pushed with %0d entries queued", queue_entries));
-    check($realtime - last_take >= 8.0 * core_period(), $sformatf(
-          "lone END pushed %0.1f ns after the last take, under 8 core cycles", $realtime - last_take));
+    check(buffered == 0, $sformatf("lone END pushed with %0d entries not started", buffered));
     for (int m = ends_at_port; m > covered_upto; m--) begin
       if (!end_times.exists(m) || $realtime - end_times[m] >= 160.0) begin
         newest_old = m;
@@ -2165,7 +2172,7 @@ module tb_endpoint;
     check(waited < WAIT_CYCLES, {what, ": lane drained"});
   endtask
 
-  // Wait past the bound of a held END: 24 core cycles and 16 network cycles after the later of its
+  // Wait past the bound of a held END: 16 core cycles and 16 network cycles after the later of its
   // arrival and the last scan pulse
   task automatic wait_end_bound(int message, string what);
     realtime reference;

@@ -79,7 +79,7 @@ package ctm_commit_program_pkg;
 
     // Time from an endpoint's last scan pulse to the end of the commit time bound
     function realtime time_bound(int e);
-      return (23.0 * core_period_ps[e] + 16.0 * NetPeriodPs) * 1ps;
+      return (15.0 * core_period_ps[e] + 16.0 * NetPeriodPs) * 1ps;
     endfunction
 
     // Stop an endpoint's clock at the end of the bound after its last pulse
@@ -141,7 +141,7 @@ package ctm_commit_program_pkg;
               ));
     endtask
 
-    // Wait for every scan pulse ordered since the mark, and then for the commit time bound of 24
+    // Wait for every scan pulse ordered since the mark, and then for the commit time bound of 16
     // core cycles and 16 network cycles after the last shift cycle executed, which is one core
     // cycle ahead of its pulse. Then stop each endpoint's clock at its own bound, or reset the
     // network once the bound of every listed endpoint has passed.
