@@ -3493,6 +3493,33 @@ tied low because that unit has none, the proof fails in the base case at step 4 
 before the harness may count the completion, and a loss in those cycles would leave the SIGN with
 neither ending.
 
+The commit marker proof places ``ctm_ep_commit`` alone at the endpoint's queue depth of 32, with
+the slicer's entries and idle flag, the queue's free count, both up flags and the heartbeat as free
+inputs. The harness counts the good ENDs that the stage holds back, which are those with the
+load-open bit set. The count clears when a commit leaves, as the flag of an entry or as a queued good
+END, and whenever the endpoint or the queue is down. Every other entry of the slicer must leave in
+its own cycle, unchanged but for its flag, and an END keeps only its good bit. The flag must be set
+exactly when the count is not zero and the entry is not a good END, so a held commit leaves with
+the first entry behind it and never with one passed ahead of it. A queued good END commits by
+itself and carries no flag, and neither does a ``CMD_SEXPECT`` or a ``CMD_WDATA``. A lone END
+(``CMD_END`` with argument 1 and no flag) may leave only with a commit held, both up flags high,
+the slicer idle and sending nothing, and the queue empty. Because the count clears with each commit,
+a second flag or lone END needs a new held END, so each held END commits exactly once, together with
+any held behind it before the commit leaves.
+
+The progress tasks add a heartbeat with an edge in every K cycles (``HEARTBEAT_GAP``). The harness
+counts the consecutive cycles in which a commit is held with the queue empty, the slicer idle and
+sending nothing and both up flags high. The commit must leave at the latest in the cycle after 3K
+such cycles, because the stage waits for three heartbeat edges. A cover property reaches the lone
+END at exactly 3K cycles, so the bound is tight. The proof was also run once on each of nine one-line
+faults of ``ctm_ep_commit``, and each failed: a flag on a queued good END (``entry_passed`` and
+``queued_good_end_plain``), a held END whose load has ended and a lone END that leaves the mark in
+place (``entry_passed`` and ``flag_only_when_held``), a mark kept while only the queue is down (the
+same two), an END that keeps its load-open bit (``queued_end_closed``), a passed entry without its
+flag and a lone END beside a slicer entry (``entry_passed``), a lone END into a down queue
+(``lone_end_when_held``), and a quiet count of rising heartbeat edges alone
+(``commit_within_bound``, in the progress tasks).
+
 The run-length decoder proof places ``ctm_rl_decode`` at HISTORY 4 and COUNT_W 3 with free input
 beats and output ready. The harness assumes the beats that the framer sends: a header or a header
 check error between packets, then exactly the header length of data beats and a CRC beat, or a cut
@@ -3599,6 +3626,16 @@ level.
      - HISTORY 4, COUNT_W 3, BUFFER_DEPTH 4, a harness queue of 8 pieces
      - smtbmc yices
      - bounded, 10 cycles
+   * - every slicer entry but a held good END leaves in its own cycle, unchanged but for its flag
+       and an END's load-open bit, the flag exactly on the first entry behind held ENDs and never on a
+       queued good END, a ``CMD_SEXPECT`` or a ``CMD_WDATA``, held commits dropped while either up
+       flag is low, a lone END only for a held commit into an empty queue with the slicer idle and
+       sending nothing, and with a heartbeat edge in every K cycles, the commit out after at most 3K
+       cycles of an empty queue and an idle slicer
+     - ``ctm_ep_commit``
+     - QUEUE_DEPTH 32, with a free heartbeat and with K 4 and 24
+     - abc pdr
+     - proved unbounded
    * - every owned SIGN ends as one SIGN_RSP, one dropped completion or one missed check, or is still
        held by the unit, a SIGN with REPORT gets exactly one SIGN_RSP with its own id, the
        domain-down code comes exactly with a missed check, each ending belongs to the oldest query,
@@ -3611,9 +3648,10 @@ level.
 Each ``.sby`` file also has a cover task, which shows that the marked word reaches each observer,
 that the queues fill, that the bounds of the waiting properties are reached, that the wrapper
 shifts and transfers with its clock pin settled, and that an owned SIGN is answered by the core,
-answered with the domain-down code, dropped on completion and missed without an answer, and that
+answered with the domain-down code, dropped on completion and missed without an answer, that
 the header of a completion without REPORT is taken in the cycle before a loss and its SIGN then
-ends missed, so none of the proofs holds vacuously.
+ends missed, and that a held commit leaves on a SHIFT, a SIGN and a bad END, merged into a good END,
+for two held ENDs at once and as a lone END, and is dropped, so none of the proofs holds vacuously.
 
 ``make formal`` passed all 27 tasks and the nine testbenches (``36 passed, 0 failed``) in the
 ``.ci/run`` of What was run, beside the other CI jobs on 8 cores. Earlier runs beside the CI
@@ -3649,6 +3687,19 @@ failed: a marked data entry that commits at every lane or only as it leaves the 
 (``slot_used``), a stall counted at a slot with a pulse (``stall_at_empty_slot``) and a slot timer
 that a stall does not restart (``pulse_at_slot``).
 
+With the commit marker stage, ``make formal`` passed all 33 tasks and the eleven testbenches
+(``44 passed, 0 failed``) in about 11 minutes with ``FORMAL_JOBS=2`` at a load of about 13. The
+commit marker tasks took from 0 s to 4 s. On seed 1 its testbench saw 1,872 held good ENDs over the
+three rounds, 1,428 commit flags, 262 lone ENDs, 81 commits that took two or more held ENDs at once
+and 11 held commits dropped at a loss. The longest wait on an empty queue was 11 cycles, within the
+bound of 12.
+
+The ``ctm_ep_core`` and ``ctm_ep_sign`` of the stage's change differ from those of commit 0a00908
+only in how five take conditions are written and in an unused-signal sink. Each was checked with
+eqy against the file of 0a00908, with the package and the other endpoint files of the change in
+both designs and the sat strategy at depth 5, as for the mutant proofs. Both were proved equivalent,
+``ctm_ep_core`` in 2,668 partitions in 209 s and ``ctm_ep_sign`` in 360 partitions in 19 s.
+
 The proofs rest on these assumptions about the inputs. Each harness starts in reset. The broadcast
 root sees one write at a time, at most 17 missed endpoints per branch, and a branch that has reported
 the write done keeps that value until the next write. The hop's sender spends a credit only when it
@@ -3660,7 +3711,9 @@ order, each with or without the commit mark, with the pattern and unload sizes o
 queue can be flushed and its head held back in any cycle.
 The response assembly gets STATUS and SIGN queries only, every SIGN with CHECK or REPORT set, and
 core words as described above, with none while its domain is down. A lost domain stays down for at
-least two cycles. Other inputs are free.
+least two cycles. The commit marker stage gets a ``CMD_SEXPECT`` only in the cycle after a
+``CMD_SIGN``, and a ``CMD_WDATA`` only when the slicer's last entry was a ``CMD_WRAP`` or
+``CMD_WDATA``, as the slicer sends them. Other inputs are free.
 
 Some sizes are reduced so that the proofs end in minutes. The broadcast root's tag, missed count
 and endpoint id fields are masked to 3 bits in the proof. The hop proof compares bit 0 of each word
@@ -3676,7 +3729,12 @@ with the domain up, with losses, and with torn words, stalls on both sides and r
 round it keeps the domain up and fails unless every query has ended within 400 cycles. Its torn
 words take any type, tag and framing, and one in four is the owed word itself, whole, such as the
 completion of a SIGN without REPORT. The unit's assertions on the headers that it takes allow a
-header that breaks their rules only when the domain is seen down two cycles later.
+header that breaks their rules only when the domain is seen down two cycles later. The commit
+marker testbench runs the proof harness with K 4 for three rounds of 20,000 cycles, on a busy queue,
+with the slicer pausing behind held ENDs, and with losses and resets. It sends the entries of random
+packets in the order that the slicer keeps, with a stray commit bit that the stage must overwrite,
+and models the queue's free count from the entries that it takes. After each round it keeps both
+up flags high and fails unless no commit is held within 400 cycles.
 
 A clock is a free input under the multiclock model, so one clock cycle takes at least two solver
 steps. The hop inside a branch is proved only to the stated depth, because abc pdr did not close it

@@ -24,7 +24,6 @@ module tb_fv_ep_commit
   cmd_t                     slice_cmd;
 
   int unsigned              fill;
-  int unsigned              quiet_gap;
   int unsigned              down_left;
   int unsigned              beat_gap;
   int unsigned              beat_left;
@@ -72,7 +71,7 @@ module tb_fv_ep_commit
   endfunction
 
   function automatic logic [CMD_ARG_W-1:0] random_arg();
-    return {$urandom, $urandom};
+    return CMD_ARG_W'({$urandom, $urandom});
   endfunction
 
   function automatic logic [CMD_ARG_W-1:0] end_arg(input bit good, input bit load_open);
@@ -208,8 +207,8 @@ module tb_fv_ep_commit
       lone_ends += int'(u_harness.lone);
       merged += int'(u_harness.commit_out && u_harness.held_q > 2'd1);
       drops += int'(u_harness.dropped);
-      if (u_harness.wait_q > longest_wait) begin
-        longest_wait = u_harness.wait_q;
+      if (int'(u_harness.wait_q) > longest_wait) begin
+        longest_wait = int'(u_harness.wait_q);
       end
     end
   end
