@@ -3535,8 +3535,8 @@ before the harness may count the completion, and a loss in those cycles would le
 neither ending.
 
 The commit marker proof places ``ctm_ep_commit`` alone at the endpoint's queue depth of 32, with
-the slicer's entries and idle flag, the queue's free count, both up flags and the heartbeat as free
-inputs. The harness counts the good ENDs that the stage holds back, which are those with the
+the slicer's entries and idle flag, the queue's free count, both up flags and the core side's idle
+flag as free inputs. The harness counts the good ENDs that the stage holds back, which are those with the
 load-open bit set. The count clears when a commit leaves, as the flag of an entry or as a queued good
 END, and whenever the endpoint or the queue is down. Every other entry of the slicer must leave in
 its own cycle, unchanged but for its flag, and an END keeps only its good bit. The flag must be set
@@ -3544,22 +3544,22 @@ exactly when the count is not zero and the entry is not a good END, so a held co
 the first entry behind it and never with one passed ahead of it. A queued good END commits by
 itself and carries no flag, and neither does a ``CMD_SEXPECT`` or a ``CMD_WDATA``. A lone END
 (``CMD_END`` with argument 1 and no flag) may leave only with a commit held, both up flags high,
-the slicer idle and sending nothing, and the queue empty. Because the count clears with each commit,
+the slicer idle and sending nothing, the queue empty and the core side idle. Because the count clears with each commit,
 a second flag or lone END needs a new held END, so each held END commits exactly once, together with
 any held behind it before the commit leaves.
 
-The progress tasks add a heartbeat with an edge in every K cycles (``HEARTBEAT_GAP``). The harness
-counts the consecutive cycles in which a commit is held with the queue empty, the slicer idle and
-sending nothing and both up flags high. The commit must leave at the latest in the cycle after 3K
-such cycles, because the stage waits for three heartbeat edges. A cover property reaches the lone
-END at exactly 3K cycles, so the bound is tight. The proof was also run once on each of nine one-line
-faults of ``ctm_ep_commit``, and each failed: a flag on a queued good END (``entry_passed`` and
+The harness also counts the consecutive cycles in which a commit is held with the queue empty, the
+core side and the slicer idle, the slicer sending nothing and both up flags high. The commit must
+leave at the latest in the fourth such cycle, and a cover property reaches the lone END in exactly
+that cycle, so the bound is tight. The proof was run once on each of nine one-line faults of an
+earlier version of ``ctm_ep_commit``, which waited for three heartbeat edges instead of the core
+side's idle flag, and each failed: a flag on a queued good END (``entry_passed`` and
 ``queued_good_end_plain``), a held END whose load has ended and a lone END that leaves the mark in
 place (``entry_passed`` and ``flag_only_when_held``), a mark kept while only the queue is down (the
 same two), an END that keeps its load-open bit (``queued_end_closed``), a passed entry without its
 flag and a lone END beside a slicer entry (``entry_passed``), a lone END into a down queue
 (``lone_end_when_held``), and a quiet count of rising heartbeat edges alone
-(``commit_within_bound``, in the progress tasks).
+(``commit_within_bound``, in the progress tasks). They were not run again on the present version.
 
 The run-length decoder proof places ``ctm_rl_decode`` at HISTORY 4 and COUNT_W 3 with free input
 beats and output ready. The harness assumes the beats that the framer sends: a header or a header
@@ -3671,10 +3671,10 @@ level.
        and an END's load-open bit, the flag exactly on the first entry behind held ENDs and never on a
        queued good END, a ``CMD_SEXPECT`` or a ``CMD_WDATA``, held commits dropped while either up
        flag is low, a lone END only for a held commit into an empty queue with the slicer idle and
-       sending nothing, and with a heartbeat edge in every K cycles, the commit out after at most 3K
-       cycles of an empty queue and an idle slicer
+       sending nothing and the core side idle, and the commit out in the fourth cycle in a row of an
+       empty queue and an idle core side and slicer
      - ``ctm_ep_commit``
-     - QUEUE_DEPTH 32, with a free heartbeat and with K 4 and 24
+     - QUEUE_DEPTH 32
      - abc pdr
      - proved unbounded
    * - every owned SIGN ends as one SIGN_RSP, one dropped completion or one missed check, or is still

@@ -5,18 +5,17 @@
 module fv_ep_commit
   import ctm_pkg::*;
 #(
-    parameter  int unsigned QUEUE_DEPTH   = 32,
-    parameter  int unsigned HEARTBEAT_GAP = 0,
-    localparam int unsigned FREE_W        = $clog2(QUEUE_DEPTH) + 1,
-    localparam int unsigned HELD_W        = 2,
-    localparam int unsigned WAIT_LIMIT    = 3 * HEARTBEAT_GAP,
-    localparam int unsigned WAIT_W        = $clog2(WAIT_LIMIT + 2) + 1
+    parameter  int unsigned QUEUE_DEPTH = 32,
+    localparam int unsigned FREE_W      = $clog2(QUEUE_DEPTH) + 1,
+    localparam int unsigned HELD_W      = 2,
+    localparam int unsigned WAIT_LIMIT  = 3,
+    localparam int unsigned WAIT_W      = 3
 ) (
     input logic              clk_i,
     input logic              rst_ni,
     input logic              ep_up_i,
     input logic              queue_up_i,
-    input logic              heartbeat_i,
+    input logic              core_idle_i,
     input logic              slicer_idle_i,
     input logic [FREE_W-1:0] queue_free_i,
     input logic              slice_valid_i,
@@ -62,7 +61,7 @@ module fv_ep_commit
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .ep_up_i      (ep_up_i),
-      .heartbeat_i  (heartbeat_i),
+      .core_idle_i  (core_idle_i),
       .slicer_idle_i(slicer_idle_i),
       .queue_free_i (queue_free_i),
       .queue_up_i   (queue_up_i),
@@ -170,7 +169,7 @@ module fv_ep_commit
     !lone || ((queue_cmd == lone_cmd) && (held_q != '0) && up))
     `FV_FAIL
   lone_end_into_empty_queue :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !lone || (empty && slicer_idle_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !lone || (empty && slicer_idle_i && core_idle_i))
     `FV_FAIL
 
   // Keep the flag off a queued good END and off the second entry of a pair
@@ -187,8 +186,9 @@ module fv_ep_commit
     !queue_valid || !(queue_cmd.cmd inside {CMD_SEXPECT, CMD_WDATA}) || !queue_cmd.commit)
     `FV_FAIL
 
-  // Count the cycles that a held commit waits with the queue empty, the slicer idle and both up
-  assign calm = (held_q != '0) && up && slicer_idle_i && !slice_valid_i && empty;
+  // Count the cycles that a held commit waits with the queue empty, the core side idle, the slicer
+  // idle and both up
+  assign calm = (held_q != '0) && up && slicer_idle_i && !slice_valid_i && empty && core_idle_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -200,41 +200,12 @@ module fv_ep_commit
     end
   end
 
-  // With a heartbeat edge in every HEARTBEAT_GAP cycles, a held commit leaves by the lone END at
-  // the latest in the calm cycle after 3 * HEARTBEAT_GAP calm cycles
-  if (HEARTBEAT_GAP != 0) begin : g_progress
-    localparam int unsigned GAP_W = $clog2(HEARTBEAT_GAP + 1) + 1;
+  // A held commit leaves by the lone END at the latest in the fourth calm cycle in a row
+  commit_within_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q <= WAIT_W'(WAIT_LIMIT)) `FV_FAIL
 
-    logic             heartbeat_prev_q;
-    logic             heartbeat_edge;
-    logic [GAP_W-1:0] gap_q;
-
-    assign heartbeat_edge = heartbeat_i ^ heartbeat_prev_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        heartbeat_prev_q <= 1'b0;
-        gap_q            <= '0;
-      end else begin
-        heartbeat_prev_q <= heartbeat_i;
-        if (heartbeat_edge) begin
-          gap_q <= '0;
-        end else if (gap_q != '1) begin
-          gap_q <= gap_q + GAP_W'(1);
-        end
-      end
-    end
-
-    heartbeat_paced :
-    assume property (@(posedge clk_i) disable iff (!rst_ni)
-      heartbeat_edge || (gap_q < GAP_W'(HEARTBEAT_GAP - 1)));
-
-    commit_within_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q <= WAIT_W'(WAIT_LIMIT)) `FV_FAIL
-
-    lone_end_at_bound :
-    cover property (@(posedge clk_i) disable iff (!rst_ni) lone && (wait_q == WAIT_W'(WAIT_LIMIT)));
-  end
+  lone_end_at_bound :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) lone && (wait_q == WAIT_W'(WAIT_LIMIT)));
 
   // Cover each way that a commit leaves or is dropped
   flag_on_next_entry :

@@ -8,7 +8,7 @@ module tb_fv_ep_commit
 
   localparam int unsigned QUEUE_DEPTH = 32;
   localparam int unsigned FREE_W = $clog2(QUEUE_DEPTH) + 1;
-  localparam int unsigned HEARTBEAT_GAP = 4;
+  localparam int unsigned PAUSE_LONGEST = 20;
   localparam int unsigned ROUND_CYCLES = 20_000;
   localparam int unsigned DRAIN_CYCLES = 400;
 
@@ -17,7 +17,7 @@ module tb_fv_ep_commit
 
   logic                     ep_up;
   logic                     queue_up;
-  logic                     heartbeat;
+  logic                     core_idle;
   logic                     slicer_idle;
   logic        [FREE_W-1:0] queue_free;
   logic                     slice_valid;
@@ -25,8 +25,8 @@ module tb_fv_ep_commit
 
   int unsigned              fill;
   int unsigned              down_left;
-  int unsigned              beat_gap;
-  int unsigned              beat_left;
+  int unsigned              busy_longest;
+  int unsigned              busy_left;
   int                       send_percent;
   int                       pop_percent;
   int                       pause_percent;
@@ -47,14 +47,13 @@ module tb_fv_ep_commit
   always #1 clk = !clk;
 
   fv_ep_commit #(
-      .QUEUE_DEPTH  (QUEUE_DEPTH),
-      .HEARTBEAT_GAP(HEARTBEAT_GAP)
+      .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_harness (
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .ep_up_i      (ep_up),
       .queue_up_i   (queue_up),
-      .heartbeat_i  (heartbeat),
+      .core_idle_i  (core_idle),
       .slicer_idle_i(slicer_idle),
       .queue_free_i (queue_free),
       .slice_valid_i(slice_valid),
@@ -128,7 +127,7 @@ module tb_fv_ep_commit
 
   assign queue_free = FREE_W'(QUEUE_DEPTH - fill);
 
-  // Drive the slicer side, the up flags and the heartbeat at the falling edge
+  // Drive the slicer side, the up flags and the core side's idle flag at the falling edge
   always @(negedge clk) begin
     int unsigned draw;
     if (!rst_n) begin
@@ -174,7 +173,7 @@ module tb_fv_ep_commit
                    (fill + 2 <= QUEUE_DEPTH) && draw < send_percent) begin
         slice_valid = 1'b1;
         if ($urandom_range(99) < pause_percent) begin
-          pause_left = $urandom_range(3 * HEARTBEAT_GAP + 8, 2);
+          pause_left = $urandom_range(PAUSE_LONGEST, 2);
         end
       end
       if (slice_valid) begin
@@ -182,20 +181,20 @@ module tb_fv_ep_commit
         sexpect_next = slice_cmd.cmd == CMD_SIGN;
         draw = $urandom_range(99);
         if (slice_cmd.cmd == CMD_END && slice_cmd.arg[1] && draw < 5 * pause_percent) begin
-          pause_left = $urandom_range(3 * HEARTBEAT_GAP + 8, 2);
+          pause_left = $urandom_range(PAUSE_LONGEST, 2);
         end
       end else begin
         slice_cmd = entry(cmd_e'($urandom_range(12)), random_arg());
       end
       slicer_idle = !slice_valid && script.size() == 0 && $urandom_range(9) != 0;
 
-      // Toggle the heartbeat at least every HEARTBEAT_GAP cycles
-      if (beat_left <= 1) begin
-        heartbeat = !heartbeat;
-        beat_left = $urandom_range(beat_gap, 1);
-      end else begin
-        beat_left--;
+      // Keep the core side busy for a while after each pop, as its buffer would
+      if (fill != 0 && $urandom_range(1) == 0) begin
+        busy_left = $urandom_range(busy_longest);
+      end else if (busy_left > 0) begin
+        busy_left--;
       end
+      core_idle = busy_left == 0;
     end
   end
 
@@ -266,14 +265,14 @@ module tb_fv_ep_commit
     rst_n = 1'b0;
     ep_up = 1'b0;
     queue_up = 1'b0;
-    heartbeat = 1'b0;
+    core_idle = 1'b1;
     slicer_idle = 1'b1;
     slice_valid = 1'b0;
     slice_cmd = '0;
     hold_traffic = 1'b1;
     pause_left = 0;
-    beat_left = 1;
-    beat_gap = HEARTBEAT_GAP;
+    busy_left = 0;
+    busy_longest = 6;
     send_percent = 60;
     pop_percent = 50;
     pause_percent = 0;
@@ -298,7 +297,7 @@ module tb_fv_ep_commit
     $display("[%0t] round: losses and resets", $time);
     loss_permille = 5;
     reset_permille = 1;
-    beat_gap = 2;
+    busy_longest = 12;
     run_round(ROUND_CYCLES);
     finish_round("losses and resets");
 
