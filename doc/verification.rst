@@ -3551,15 +3551,14 @@ any held behind it before the commit leaves.
 The harness also counts the consecutive cycles in which a commit is held with the queue empty, the
 core side and the slicer idle, the slicer sending nothing and both up flags high. The commit must
 leave at the latest in the fourth such cycle, and a cover property reaches the lone END in exactly
-that cycle, so the bound is tight. The proof was run once on each of nine one-line faults of an
-earlier version of ``ctm_ep_commit``, which waited for three heartbeat edges instead of the core
-side's idle flag, and each failed: a flag on a queued good END (``entry_passed`` and
-``queued_good_end_plain``), a held END whose load has ended and a lone END that leaves the mark in
-place (``entry_passed`` and ``flag_only_when_held``), a mark kept while only the queue is down (the
-same two), an END that keeps its load-open bit (``queued_end_closed``), a passed entry without its
-flag and a lone END beside a slicer entry (``entry_passed``), a lone END into a down queue
-(``lone_end_when_held``), and a quiet count of rising heartbeat edges alone
-(``commit_within_bound``, in the progress tasks). They were not run again on the present version.
+that cycle, so the bound is tight. The proof was also run once on each of nine one-line faults of
+``ctm_ep_commit`` in a copy, and each failed: a flag on a queued good END (``entry_passed`` and
+``queued_good_end_plain``), a held good END whose load has ended (``entry_passed``), a lone END
+that leaves the mark in place and a mark kept while only the queue is down (``entry_passed`` and
+``flag_only_when_held``), an END that keeps its load-open bit (``queued_end_closed``), a passed
+entry without its flag and a lone END beside a slicer entry (``entry_passed``), a lone END into a
+down queue (``lone_end_when_held``), and a lone END that does not wait for the core side's idle flag
+(``lone_end_into_empty_queue``).
 
 The run-length decoder proof places ``ctm_rl_decode`` at HISTORY 4 and COUNT_W 3 with free input
 beats and output ready. The harness assumes the beats that the framer sends: a header or a header
