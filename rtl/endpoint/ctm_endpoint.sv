@@ -107,6 +107,7 @@ module ctm_endpoint
   logic flush_hard;
   logic slice_valid;
   cmd_t slice_cmd;
+  logic slicer_ends_only;
   logic queue_valid;
   cmd_t queue_cmd;
   logic queue_ready;
@@ -253,7 +254,8 @@ module ctm_endpoint
       .queue_valid_o (slice_valid),
       .queue_cmd_o   (slice_cmd),
       .dropped_o     (dropped),
-      .idle_o        (commands_idle)
+      .idle_o        (commands_idle),
+      .ends_only_o   (slicer_ends_only)
   );
 
   ctm_ep_commit #(
@@ -264,7 +266,7 @@ module ctm_endpoint
       .rst_ni       (net_rst_ni),
       .ep_up_i      (ep_up),
       .core_idle_i  (core_idle_sync),
-      .slicer_idle_i(commands_idle),
+      .ends_only_i  (slicer_ends_only),
       .queue_free_i (queue_free_q),
       .queue_up_i   (queue_up_q),
       .slice_valid_i(slice_valid),

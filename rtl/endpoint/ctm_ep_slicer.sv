@@ -33,7 +33,8 @@ module ctm_ep_slicer
     output logic              queue_valid_o,
     output cmd_t              queue_cmd_o,
     output logic [       1:0] dropped_o,
-    output logic              idle_o
+    output logic              idle_o,
+    output logic              ends_only_o
 );
 
   localparam int unsigned WORD_W = 32;
@@ -667,6 +668,11 @@ module ctm_ep_slicer
   assign dropped_o = 2'(p4_valid_q && (p4_drop_q || !queue_up_i) && count_drop) +
       2'(word_fire && is_payload && own_slot && !ep_up_i);
   assign idle_o = !p1_valid_q && !p2_valid_q && !p3_valid_q && !p4_valid_q && !pack_open && !pair_q;
+
+  // Nothing but ENDs on the way to the queue
+  assign ends_only_o = !(p1_valid_q && (p1_cmd_q != CMD_END)) &&
+      !(p2_valid_q && (p2_cmd_q != CMD_END)) && !(p3_valid_q && (p3_cmd_q != CMD_END)) &&
+      !(p4_valid_q && (p4_cmd_q != CMD_END)) && !pack_open && !pair_q;
 
   // Checks
   `CTM_ASSERT(push_has_credit, clk_i, rst_ni, queue_valid_o |-> queue_free_i != '0)
