@@ -25,6 +25,10 @@ its lint waivers. Row 79 changes the architecture's command queue, which no long
 marker of a SHIFT packet as an entry of its own. Row 83 comes from a check of release 1.2.1 at the
 ports of ``ctm_top_pin`` at full size, and changes the fix of row 79 again: an END that closes the
 endpoint's load is queued, and a held END is queued on its own once the queue has stayed empty.
+Rows 84 to 87 come from a review of that change, held during its design by a reviewer who had the
+requirements, the interface specification, the Microarchitecture document and the change, worked
+the cases through it, read the endpoint's RTL and checked two of them in a simulation of one
+endpoint.
 The last column names the test or run that was written to cover the case.
 
 .. list-table::
@@ -839,6 +843,43 @@ The last column names the test or run that was written to cover the case.
      - The slicer marks whether the packet leaves the endpoint's load open. An END that closes the
        load, or comes with no load open, is queued behind the load's last shift cycle and commits by
        itself. An END inside a load is still carried by the next entry, and ``ctm_ep_commit``
-       queues it on its own after three heartbeat edges with the queue empty and the slicer idle.
-       The interface specification (Compare) bounds the time until the commit reaches the core side.
+       queues it on its own once the queue and the core side's buffer are empty. The interface
+       specification (Compare) bounds the time until the commit reaches the core side.
      - ``tb_top_commit_reset``, ``tb_mem_commit_reset``, ``tb_endpoint``, the ``ep_commit`` proof
+   * - 84
+     - A load of EP_LENGTH 3 whose first packet carries its start and two cycles. Both entries wait
+       in the core side's buffer under the first-pulse hold, so the queue is empty, and a lone END
+       queued after a fixed wait in heartbeat edges would land between them and the load's next
+       data and take a pulse slot once the hold ends.
+     - minor
+     - The lone END waits for the core side's flag of an empty buffer (``idle_o``) as well as for
+       the empty queue, so an entry held in the buffer keeps it back.
+     - ``tb_endpoint``, the ``ep_commit`` proof
+   * - 85
+     - A load open at one endpoint, with its END held, while short SHIFT packets for other groups
+       follow back to back. Each of their ENDs passed the slicer's pipeline and restarted the wait
+       for the lone END, which was never queued. A network reset 1,117 cycles after the last pulse
+       discarded 64 committed failing bits.
+     - serious
+     - The wait counts on the slicer having only ENDs on the way (``ends_only_o``), is not
+       restarted by an END that the stage holds or drops, and the lone END may leave in the cycle
+       that another END is held.
+     - ``tb_endpoint``, the ``ep_commit`` proof
+   * - 86
+     - An endpoint with no load open and an unload of 1000 cycles stopped by its response path,
+       while 40 SHIFT packets for another group pass. Each good END was queued at the endpoint, so
+       its queue filled after 34 of them and the lane stopped for every endpoint until the response
+       path reopened.
+     - serious
+     - A good END is queued or held only when a pattern start or shift data has passed since the
+       last commit, and is dropped otherwise.
+     - ``tb_endpoint``, the ``ep_commit`` proof
+   * - 87
+     - Two endpoints in one packet, the first one's words early and the tail paced by the second
+       one's full queue. The first endpoint executes its last shift cycle while its END still waits
+       in the hop buffers, so a reset 16 core and 16 network cycles after its last pulse drops the
+       END, against a bound counted from the last shift cycle alone.
+     - minor
+     - The interface specification (Compare) counts the bound from the later of the last execution
+       and the arrival of the END, which an answer of the endpoint to a later packet shows.
+     - none

@@ -465,27 +465,33 @@ entry holds the command, its argument and a commit flag.
 
 The slicer issues every END as a ``CMD_END`` whose ``cmd_end_t`` argument holds the verdict
 (``good``) and ``load_open``, set when the endpoint's load has cycles still to come in a later
-packet. ``ctm_ep_commit`` sits between the slicer and the queue and passes every entry but a good
-END with ``load_open`` set. Such an END inside a load is not queued, because at a divider of 1 it
-would take a pulse slot, and because the core side reads at most one entry per core cycle, it would
-also take a cycle of the read bandwidth that a group of one shift cycle per entry needs in full. It
-sets a pending commit instead, and the next entry that the stage passes carries the commit flag and
-clears it. Consecutive held ENDs merge into one commit. An END that closes the load, or that comes
-with no load open, is queued as it is and commits by itself, with the flag clear. It follows the
-load's last shift cycle, so it takes no pulse slot of a pattern. A bad END is queued and carries any
-pending commit, so the core side first commits the results of the packets before it and then
-aborts. A ``CMD_SEXPECT`` never carries the flag, which its ``CMD_SIGN`` takes.
+packet. ``ctm_ep_commit`` sits between the slicer and the queue. It remembers whether a
+``CMD_START``, ``CMD_SHIFT`` or ``CMD_PACK`` has passed since the last commit left. A good END that
+finds no such entry and no held commit has nothing to commit and is dropped, so that the ENDs of
+packets for other groups never take entries in the queue of an endpoint that is busy, for example
+with an unload whose response path is stopped. A good END with ``load_open`` set is held. Such an
+END inside a load is not queued, because at a divider of 1 it would take a pulse slot, and because
+the core side reads at most one entry per core cycle, it would also take a cycle of the read
+bandwidth that a group of one shift cycle per entry needs in full. It sets a pending commit instead,
+and the next entry that the stage passes carries the commit flag and clears it. Consecutive held
+ENDs merge into one commit. An END that closes the load is queued as it is and commits by itself,
+with the flag clear. It follows the load's last shift cycle, so it takes no pulse slot of a pattern.
+A bad END is always queued and carries any pending commit, so the core side first commits the
+results of the packets before it and then aborts. A ``CMD_SEXPECT`` never carries the flag, which
+its ``CMD_SIGN`` takes.
 
 A held commit must still reach the core side when no entry follows, or a network reset or a lost
 domain would discard results that the END committed. ``ctm_ep_core`` flags an empty command buffer
 (``idle_o``) from the same edge as its buffer count, and ``u_idle_sync`` brings the flag into the
-network domain. Once the commit is held, the slicer's pipeline is idle, the queue's free count shows
-it empty and the flag is set, all for four network cycles in a row, the stage queues a lone good
-``CMD_END`` itself. The free count passes one flop more than the flag, so the two seen together
-mean that the core side has popped every entry and has none left in its buffer. An entry that the
-first-pulse hold keeps in the buffer therefore also keeps the lone END back, and the END meets the
-pattern's next data only in a gap that has already begun. The pending commit is lost whenever the
-queue or the endpoint is down, because the core side flushes then.
+network domain. Once the commit is held, the slicer has nothing but ENDs on the way
+(``ends_only_o``), the stage passes no entry, the queue's free count shows it empty and the flag is
+set, all for four network cycles in a row, the stage queues a lone good ``CMD_END`` itself. The ENDs
+of other groups' packets that the stage holds or drops meanwhile do not restart the wait, and the
+lone END also covers an END held in its own cycle. The free count passes one flop more than the
+flag, so the two seen together mean that the core side has popped every entry and has none left in
+its buffer. An entry that the first-pulse hold keeps in the buffer therefore also keeps the lone END
+back, and the END meets the pattern's next data only in a gap that has already begun. The pending
+commit is lost whenever the queue or the endpoint is down, because the core side flushes then.
 
 The two entries of a SIGN are pushed in consecutive cycles and only when the queue has room for
 both, so the core side never holds a ``CMD_SIGN`` at the head without its ``CMD_SEXPECT`` close
