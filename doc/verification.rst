@@ -4099,6 +4099,10 @@ objects: 39 rows killed, M027, M028, M074 and M110 proved equivalent (M110 in 96
 command register and the commit flag of the slicer among its equal flops. M045 took 129 s and
 M090 307 s.
 
+Row M112 has since left the table, because its line is gone. The commit mark moved out of the
+slicer into ``ctm_ep_commit`` when an END that closes the load became a queue entry of its own
+again, and the rows drawn on that module below cover the mark.
+
 What was run
 ------------
 
