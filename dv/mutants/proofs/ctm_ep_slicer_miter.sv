@@ -209,7 +209,6 @@ module ctm_ep_slicer_miter
       `SAME(pair_drop_q)
       `SAME(pair_expected_q)
       `SAME(sign_pushed_q)
-      `SAME(commit_pending_q)
       `SAME(p2_data_q)
 
       // Keep the window inside the accumulator, where an unreachable read position would read
