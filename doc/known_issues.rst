@@ -287,11 +287,30 @@ Weaknesses
      - the M014 invariant names every flop of the tester port egress and of its FIFO, so a renamed
        flop makes the proof fail until it is updated. The M027 and M028 miters assume that flops
        without a reset power up alike in both copies and that the network side never sends a SHIFT
-       request, and their invariant names every slicer flop in the same way. The M045 invariant
+       request, and their invariant names every slicer flop in the same way. They hold the slicer at
+       its default width of five bits for the free queue count, where ``ctm_endpoint`` gives it six,
+       so the count of an empty queue (32) is not among their inputs. The M045 invariant
        names every flop of the ring writer, the M074 invariant every flop and latch of the core
        side and the M090 invariant every flop of the sequencer. The M090 invariant also reads the
        sequencer's state, step and kind by their encodings. The six proofs are SymbiYosys miters
        written for their rows, not eqy or mcy runs, so each rests on its own miter and invariant.
+       The eqy checks of M110 and M117 leave chosen nets out of the matched points. The M117 check
+       repeats the wiring of the slicer and the commit stage in ``ctm_endpoint`` and their
+       parameters in a wrapper of its own, so a change of that wiring must be copied into it.
+   * - lone END beside an entry in flight
+     - mutant M113 survives ``tb_endpoint``. Its commit stage counts the quiet time of a held END
+       while the slicer still has entries in flight, so it can queue the END on its own just ahead
+       of an entry of the continuing load, which in the design carries the commit instead. The
+       interface specification (Compare) does not say whether an entry on its way counts as one
+       that follows the END, so the testbench takes a lone END in both cases. On seed 1 the mutant
+       queues 67 lone ENDs and the design 60.
+   * - held commit at a clock stop
+     - mutant M116 survives ``tb_endpoint``. It keeps a held commit mark while only the endpoint is
+       down, which happens when a stopped core clock takes the domain down and the queue stays up.
+       The testbench stops the clock only after the lone END has left. A copy of the testbench that
+       stops it eight network cycles after the second packet of its pending-commit phase has left
+       the lane, while the mark is still held, passes on the design and fails on M116 by assertion
+       ``mark_dropped_when_down`` of ``ctm_ep_commit``.
    * - mutants in the top level
      - no row of the mutant table lies in ``rtl/top``. These modules mostly connect the units, and
        the only line there that ``scripts/draw_mutants.sh`` can fault is the network reset gate of

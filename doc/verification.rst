@@ -3728,6 +3728,11 @@ Both copies get the same inputs and start in reset. You can run one proof alone,
      - ``ctm_ep_core`` flattened with its units, as an eqy equivalence check
      - eqy with the ``sat`` strategy, depth 5
      - every matched signal, the flops included
+   * - M117
+     - ``ctm_ep_slicer`` and ``ctm_ep_commit`` wired as in ``ctm_endpoint``, as an eqy equivalence
+       check
+     - eqy with the ``sat`` strategy, depth 5
+     - every matched signal but the slicer's queue entry, the flops included
 
 The M014 miter lets the flops, storage rows and clock gate latches without a reset power up free and
 apart in the two copies. Its invariant states that every flop with a reset is equal in both, that
@@ -4101,7 +4106,66 @@ M090 307 s.
 
 Row M112 has since left the table, because its line is gone. The commit mark moved out of the
 slicer into ``ctm_ep_commit`` when an END that closes the load became a queue entry of its own
-again, and the rows drawn on that module below cover the mark.
+again. Rows M113 to M117 were then drawn with the script's default seed, four on the new module and
+two asked for on the slicer lines changed since commit 0a00908:
+
+.. code-block:: sh
+
+   scripts/draw_mutants.sh -n 4 rtl/endpoint/ctm_ep_commit.sv=tb_endpoint
+   scripts/draw_mutants.sh -r 0a00908 -n 2 rtl/endpoint/ctm_ep_slicer.sv=tb_endpoint
+
+The slicer draw added one row, because the only changed slicer line that an operator faults is the
+constant commit bit of the slicer's queue entry. The other changed lines build the END argument
+from plain fields. ``ctm_ep_commit.sv`` has one data line that takes a fault, so its fourth row is
+in control logic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - line
+     - fault
+     - result
+   * - M113
+     - ``ctm_ep_commit.sv`` 80
+     - the quiet count of a held END runs while the slicer still has entries in flight
+     - survives, open (Known issues, Weaknesses)
+   * - M114
+     - ``ctm_ep_commit.sv`` 88
+     - the quiet count is cleared while the queue is quiet and runs while it is not
+     - killed by assertion ``quiet_count_only_quiet`` of ``ctm_ep_commit``
+   * - M115
+     - ``ctm_ep_commit.sv`` 103
+     - a lone END carries the load-open bit in place of the good bit
+     - killed by assertion ``queued_end_plain`` of ``ctm_ep_commit``
+   * - M116
+     - ``ctm_ep_commit.sv`` 68
+     - the held commit mark is dropped only when both the endpoint and the queue are down
+     - survives, open (Known issues, Weaknesses)
+   * - M117
+     - ``ctm_ep_slicer.sv`` 649
+     - the slicer sets the commit bit of every queue entry
+     - survives, proved equivalent by ``M117.eqy``
+
+With a table holding only these five rows (``MUTANT_TABLE``),
+``MUTANT_JOBS=2 BUILD_JOBS=2 scripts/run_mutants.sh`` first closed with ``2 passed, 3 failed``,
+and with the survivors entered it closed with ``3 passed, 0 failed`` and two survivors listed as
+known issues. ``tb_endpoint`` ran with the model that queues the END closing a load.
+
+M117 survives because ``ctm_ep_commit`` replaces the commit bit of every entry that it queues and
+reads the bit nowhere else. Its eqy check reads the slicer and the commit stage with a small
+wrapper written inline in ``M117.eqy``, which connects them as ``ctm_endpoint`` does and leaves
+every other input free. The mutant copy takes ``ctm_ep_slicer_mutant`` through a SystemVerilog
+configuration, so both copies keep the same net names. The nets of the slicer's queue entry are
+kept out of the matched points, because they differ in the commit bit. The check proved the row
+in 71 to 78 s on a shared machine. On a copy that inverts the argument of the slicer's queue entry
+instead, the same check failed on 52 partitions.
+
+When the commit mark left the slicer, the slicer miter had to drop ``commit_pending_q`` from its
+equal flops. ``scripts/prove_mutants.sh M027 M028`` then closed with ``2 passed, 0 failed`` (9 s
+and 8 s), and the same miter failed in its base case on a copy whose END argument always marks
+the load open. ``scripts/prove_mutants.sh M110`` closed with ``1 passed, 0 failed`` in 154 s with
+``M110.eqy`` unchanged.
 
 What was run
 ------------
