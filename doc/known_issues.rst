@@ -306,11 +306,13 @@ Weaknesses
        queues 67 lone ENDs and the design 60.
    * - held commit at a clock stop
      - mutant M116 survives ``tb_endpoint``. It keeps a held commit mark while only the endpoint is
-       down, which happens when a stopped core clock takes the domain down and the queue stays up.
-       The testbench stops the clock only after the lone END has left. A copy of the testbench that
-       stops it eight network cycles after the second packet of its pending-commit phase has left
-       the lane, while the mark is still held, passes on the design and fails on M116 by assertion
-       ``mark_dropped_when_down`` of ``ctm_ep_commit``.
+       down. When a heartbeat time-out takes the domain down, the registered up flag of the command
+       queue falls one network cycle after the endpoint's, so the mark lives one cycle longer. The
+       flush holds the queue in reset by then, so no entry carries the mark and only assertion
+       ``mark_dropped_when_down`` of ``ctm_ep_commit`` can see it. The testbench stops the core
+       clock only after the lone END has left. A copy of the testbench that stops it eight network
+       cycles after the second packet of its pending-commit phase has left the lane, while the
+       mark is still held, passes on the design and fails on M116 by that assertion.
    * - mutants in the top level
      - no row of the mutant table lies in ``rtl/top``. These modules mostly connect the units, and
        the only line there that ``scripts/draw_mutants.sh`` can fault is the network reset gate of

@@ -4169,7 +4169,8 @@ in control logic.
 With a table holding only these five rows (``MUTANT_TABLE``),
 ``MUTANT_JOBS=2 BUILD_JOBS=2 scripts/run_mutants.sh`` first closed with ``2 passed, 3 failed``,
 and with the survivors entered it closed with ``3 passed, 0 failed`` and two survivors listed as
-known issues. ``tb_endpoint`` ran with the model that queues the END closing a load.
+known issues. ``tb_endpoint`` ran with the model that queues the END closing a load, and the run
+ended alike after the testbench's phases for the END rule were added.
 
 M117 survives because ``ctm_ep_commit`` replaces the commit bit of every entry that it queues and
 reads the bit nowhere else. Its eqy check reads the slicer and the commit stage with a small
