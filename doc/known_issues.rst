@@ -303,7 +303,7 @@ Weaknesses
        of an entry of the continuing load, which in the design carries the commit instead. The
        interface specification (Compare) does not say whether an entry on its way counts as one
        that follows the END, so the testbench takes a lone END in both cases. On seed 1 the mutant
-       queues 67 lone ENDs and the design 60.
+       queues 150 lone ENDs and the design 140.
    * - held commit at a clock stop
      - mutant M116 survives ``tb_endpoint``. It keeps a held commit mark while only the endpoint is
        down. When a heartbeat time-out takes the domain down, the registered up flag of the command
