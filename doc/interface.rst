@@ -1051,14 +1051,15 @@ endpoint open, the END is queued as a command of its own behind the load's last 
 the load continues in a later packet, the END is carried by the next entry that the endpoint queues,
 and the core side commits just before it executes that entry. When no entry follows, the END is
 queued on its own once the core side has started every shift cycle and command queued ahead of it.
-An endpoint that has queued no pattern start and no shift cycle since its last commit has nothing to
-commit, and its END takes no queue entry. The commit reaches the core side within 16 core cycles and
-16 network cycles after the later of two times: the endpoint has executed the last shift cycle or
-command queued ahead of the END, and the END has reached the endpoint. The END has reached the
-endpoint once the endpoint has answered a later packet. This holds while nothing else is queued for
-the endpoint. A network reset, a loss of domain or a core clock that stops after that time keeps the
-committed results. One that comes earlier may drop the END with the queue, and the pending results
-are then discarded with the aborted pattern.
+An endpoint that has queued no pattern start and no shift cycle since its last commit, or since its
+domain was last down, has nothing to commit, and its END takes no queue entry. A bad END does not
+count as a commit here. The commit reaches the core side within 16 core cycles and 16 network cycles
+after the later of two times: the endpoint has executed the last shift cycle or command queued ahead
+of the END, and the END has reached the endpoint. The END has reached the endpoint once the endpoint
+has answered a later packet. This holds while nothing else is queued for the endpoint. A network
+reset, a loss of domain or a core clock that stops after that time keeps the committed results. One
+that comes earlier may drop the END with the queue, and the pending results are then discarded with
+the aborted pattern.
 
 .. list-table:: Committed results
    :header-rows: 1

@@ -3734,11 +3734,13 @@ three rounds, 1,428 commit flags, 262 lone ENDs, 81 commits that took two or mor
 and 11 held commits dropped at a loss. The longest wait on an empty queue was 11 cycles, within the
 bound of 12.
 
-The ``ctm_ep_core`` and ``ctm_ep_sign`` of the stage's change differ from those of commit 0a00908
-only in how five take conditions are written and in an unused-signal sink. Each was checked with
-eqy against the file of 0a00908, with the package and the other endpoint files of the change in
-both designs and the sat strategy at depth 5, as for the mutant proofs. Both were proved equivalent,
-``ctm_ep_core`` in 2,668 partitions in 209 s and ``ctm_ep_sign`` in 360 partitions in 19 s.
+In the first version of the stage's change (commit 6b3e8ca), ``ctm_ep_core`` and ``ctm_ep_sign``
+differed from those of commit 0a00908 only in how five take conditions are written and in an
+unused-signal sink. Each was checked with eqy against the file of 0a00908, with the package and the
+other endpoint files of the change in both designs and the sat strategy at depth 5, as for the
+mutant proofs. Both were proved equivalent, ``ctm_ep_core`` in 2,668 partitions in 209 s and
+``ctm_ep_sign`` in 360 partitions in 19 s. ``ctm_ep_core`` has since gained the idle flag of its
+command buffer (``idle_q`` and ``idle_o``), which is new logic and was not part of that check.
 
 The proofs rest on these assumptions about the inputs. Each harness starts in reset. The broadcast
 root sees one write at a time, at most 17 missed endpoints per branch, and a branch that has reported
