@@ -54,8 +54,10 @@ class ep_model;
 
   // A good END that leaves the load open is held, and the next entry carries its commit. The
   // endpoint may instead queue an END on its own once its queue has stayed empty, so each entry
-  // keeps the range of SHIFT messages, numbered from 1, whose held ENDs it would carry.
+  // keeps the range of SHIFT messages, numbered from 1, whose held ENDs it would carry. A good END
+  // with neither a held commit nor shift data queued since the last commit takes no entry.
   bit commit_pending;
+  bit uncommitted;
   int held_first;
   int held_last;
   int shift_messages;
@@ -116,6 +118,7 @@ class ep_model;
     dropped = 0;
     missed_checks = 0;
     commit_pending = 0;
+    uncommitted = 0;
     held_first = 0;
     held_last = 0;
     forget_state();
@@ -140,9 +143,28 @@ class ep_model;
     end else if (dropped != 16'hFFFF) begin
       dropped++;
     end
+
+    // Track what is left to commit behind the entry
+    if (commit_pending) uncommitted = 0;
+    if (up && (cmd == CMD_START || cmd == CMD_SHIFT || cmd == CMD_PACK)) uncommitted = 1;
     commit_pending = 0;
     held_first = 0;
     held_last = 0;
+  endfunction
+
+  // Follow a lone END that the endpoint queued. It commits the held ENDs ahead of the next entry,
+  // which then carries no commit, and the ENDs held after it have nothing left to commit.
+  function void lone_end();
+    if (commands.size() != 0) begin
+      commands[0].commit = 0;
+      held_firsts[0] = 0;
+      held_lasts[0] = 0;
+    end else begin
+      commit_pending = 0;
+      uncommitted = 0;
+      held_first = 0;
+      held_last = 0;
+    end
   endfunction
 
   function cmd_t next_command();
@@ -268,6 +290,7 @@ class ep_model;
     if (now_up != up) forget_state();
     if (!now_up) begin
       commit_pending = 0;
+      uncommitted = 0;
       held_first = 0;
       held_last = 0;
     end
@@ -715,17 +738,19 @@ class ep_model;
     // A start that met no word of its group opens nothing
     unpack(1);
 
-    // Hold a good END that leaves the load open, and queue every other END behind the packet
+    // Drop a good END with nothing to commit, hold one that leaves the load open, and queue every
+    // other END behind the packet. A down domain counts every END as a dropped command.
     shift_messages++;
-    if (up && end_word.good && active) begin
+    if (end_word.good && (commit_pending || uncommitted) && up && active) begin
       if (!commit_pending) held_first = shift_messages;
       held_last = shift_messages;
       commit_pending = 1;
-    end else begin
+    end else if (!end_word.good || commit_pending || uncommitted || !up) begin
       cmd_end_t end_arg;
       end_arg = '0;
       end_arg.good = end_word.good;
       emit(CMD_END, CMD_ARG_W'(end_arg));
+      if (end_word.good) uncommitted = 0;
     end
     if (up) begin
       if (!end_word.good) abort_pattern();

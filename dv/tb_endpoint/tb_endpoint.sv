@@ -321,16 +321,11 @@ module tb_endpoint;
   realtime end_times[int];
   bit port_in_shift = 0;
 
-  // Held ENDs up to SHIFT message covered_upto are committed by a lone END. Those up to maybe_upto
-  // arrived less than 16 network cycles ahead of it, so the slicer may still have held them.
-  int covered_upto = 0;
-  int maybe_upto = 0;
   int lone_ends = 0;
   int lone_pending = 0;
   int bound_reported = 0;
   realtime lone_take_time = 0;
   realtime lone_delay_worst = 0;
-  int commits_either = 0;
 
   function automatic realtime core_period();
     return 2.0 * core_half;
@@ -410,53 +405,21 @@ module tb_endpoint;
     return entry.cmd == CMD_END && !entry.commit && entry.arg == CMD_ARG_W'(arg);
   endfunction
 
-  // The oldest held END that has arrived and that no lone END can have committed, or 0
-  function automatic int first_uncovered();
+  // The oldest held END ahead of the next entry that has arrived, or 0
+  function automatic int first_held();
     int first;
     int last;
     model.waiting_ends(first, last);
-    if (first == 0) return 0;
-    if (first <= maybe_upto) first = maybe_upto + 1;
-    return (first <= last && first <= ends_at_port) ? first : 0;
-  endfunction
-
-  // A held END that has arrived and that the last lone END may not have committed
-  function automatic bit lone_end_due();
-    int first;
-    int last;
-    model.waiting_ends(first, last);
-    if (first == 0) return 0;
-    if (first <= covered_upto) first = covered_upto + 1;
-    return first <= last && first <= ends_at_port;
+    return (first != 0 && first <= ends_at_port) ? first : 0;
   endfunction
 
   // Take a good END pushed on its own, which must find every entry ahead of it started
   function automatic void take_lone_end();
-    int newest_old = 0;
     lone_ends++;
-    lone_pending = first_uncovered();
-    if (lone_pending == 0) lone_pending = ends_at_port;
+    lone_pending = first_held();
     check(queue_entries == 0, $sformatf("lone END pushed with %0d entries queued", queue_entries));
     check(buffered == 0, $sformatf("lone END pushed with %0d entries not started", buffered));
-    for (int m = ends_at_port; m > covered_upto; m--) begin
-      if (!end_times.exists(m) || $realtime - end_times[m] >= 160.0) begin
-        newest_old = m;
-        break;
-      end
-    end
-    if (newest_old > covered_upto) covered_upto = newest_old;
-    maybe_upto = ends_at_port;
-  endfunction
-
-  // The commit flag that the next entry must carry: 1 while a held END is not covered, free while
-  // only ENDs that arrived just ahead of the last lone END are left
-  function automatic int commit_expected();
-    int first;
-    int last;
-    model.waiting_ends(first, last);
-    if (first == 0 || last <= covered_upto) return 0;
-    if (last > maybe_upto) return 1;
-    return -1;
+    model.lone_end();
   endfunction
 
   // Command monitor
@@ -474,20 +437,16 @@ module tb_endpoint;
       if (abort_optional && dut.queue_cmd.cmd == CMD_ABORT &&
           (model.commands.size() == 0 || model.commands[0].cmd != CMD_ABORT)) begin
         abort_optional = 0;
-      end else if (end_entry(dut.queue_cmd) && lone_end_due()) begin
+      end else if (end_entry(dut.queue_cmd) && first_held() != 0) begin
         take_lone_end();
       end else if (model.commands.size() == 0) begin
         check(0, $sformatf("unexpected command %s", cmd_text(dut.queue_cmd)));
       end else begin
         cmd_t expected;
-        int commit;
-        commit = commit_expected();
         expected = model.next_command();
-        expected.commit = (commit < 0) ? dut.queue_cmd.commit : commit[0];
-        if (commit < 0) commits_either++;
         check(dut.queue_cmd == expected, $sformatf(
               "command %s commit %0d, expected %s commit %0d", cmd_text(dut.queue_cmd),
-              dut.queue_cmd.commit, cmd_text(expected), commit));
+              dut.queue_cmd.commit, cmd_text(expected), expected.commit));
       end
       queue_entries++;
       if (log_pushes) begin
@@ -501,7 +460,7 @@ module tb_endpoint;
   // queue was empty behind it
   always @(posedge net_clk) begin
     int message;
-    message = (lone_pending != 0) ? lone_pending : first_uncovered();
+    message = (lone_pending != 0) ? lone_pending : first_held();
     if (message != 0 && message != bound_reported && ends_at_port >= message && net_rst_n &&
         core_rst_n && core_run && dut.ep_up && !dut.flush && queue_entries == 0 &&
         $realtime - end_reference(message) > end_bound()) begin
@@ -2690,8 +2649,7 @@ module tb_endpoint;
     $display("[%0d] %0d commands and %0d responses checked", cycle, commands_seen, responses_seen);
     $display("[%0d] %0d lone ENDs, at most %0.1f ns from the entries ahead to the core side", cycle,
              lone_ends, lone_delay_worst);
-    $display("[%0d] %0d entries with a free commit flag, %0d takes not matched to a push", cycle,
-             commits_either, queue_underflows);
+    $display("[%0d] %0d takes not matched to a push", cycle, queue_underflows);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
