@@ -786,10 +786,12 @@ Testbenches
        drop it with a core reset and with a clock stop right after a second such END, so that the
        first entry after the return carries none. The command monitor compares every queue entry
        with its commit flag. It expects the END of a packet that ends the load, or leaves none
-       open, as an entry of its own behind the load's last shift cycle. It takes a good END that
-       the endpoint queues on its own only where a held END has arrived, the queue is empty, the
-       core side has started every entry that it took and nothing else was pushed, and every held
-       END must reach the core side within 16 core cycles and 16 network cycles of the last take,
+       open, as an entry of its own behind the load's last shift cycle, and no entry for a good END
+       when no pattern start or shift cycle has been queued since the last commit and no commit is
+       held. It takes a good END that the endpoint queues on its own only where a held END has
+       arrived, the queue is empty and the core side has started every entry that it took, and the
+       next entry must then carry no commit. Every held END must reach the core side within 16 core
+       cycles and 16 network cycles of the later of its arrival at the endpoint and the last take,
        pulse or handshake edge of the entries ahead of it. The END phases check that a load ending inside its packet puts
        its END right behind its last shift entry and leaves no empty slot at dividers 1 and 2,
        and that the next pattern's first pulse comes as long after its last entry as the first
@@ -803,7 +805,17 @@ Testbenches
        last. A network reset and a core reset in every network cycle from 9 ahead of the lone END
        to 27 after it must leave the packet's results committed whole or dropped, never
        committed without a lone END, and no stale END behind them, with an access in the first
-       network cycle after each reset
+       network cycle after each reset. Half a load with its END held is followed by SHIFT packets
+       for other groups, back to back for 3,000 network cycles, once of 4 to 9 words and once of 4
+       words. Exactly one lone END must reach the core side within the bound while they stream,
+       and the load's results must survive a network reset in the middle of the stream and a loss
+       of domain after it. With no load open and an UNLOAD of 1,000 cycles stopped by its response
+       path, the endpoint must take all 40 SHIFT packets of 34 words for another group within
+       2,720 network cycles and queue none of their ENDs. A clock stop 8 network cycles after the
+       second packet of an open load has left the lane, while its END is held, must keep the
+       results that the first packet's lone END committed and drop those of the second. The first
+       entry after the return must carry no commit, and the ENDs of a packet for another group and
+       of an empty packet of the own group must take no entry
    * - ``tb_ep_core``
      - unit
      - chains of length 1 to 3, dividers 1, 2 and 5, stalls, the first-pulse hold (also across a

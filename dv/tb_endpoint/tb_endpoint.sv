@@ -275,6 +275,20 @@ module tb_endpoint;
     track_stalls = 0;
   endfunction
 
+  // Longest run of network cycles in which the endpoint refused an offered word
+  bit track_stuck = 0;
+  int stuck_run = 0;
+  int stuck_longest = 0;
+
+  always @(posedge net_clk) begin
+    if (track_stuck && fwd_valid && !fwd_ready) begin
+      stuck_run++;
+      if (stuck_run > stuck_longest) stuck_longest = stuck_run;
+    end else begin
+      stuck_run = 0;
+    end
+  end
+
   // Words that the slicer refused
   bit track_refusals = 0;
   int refusals = 0;
@@ -325,6 +339,7 @@ module tb_endpoint;
   int lone_pending = 0;
   int bound_reported = 0;
   realtime lone_take_time = 0;
+  realtime lone_last_delay = 0;
   realtime lone_delay_worst = 0;
 
   function automatic realtime core_period();
@@ -372,6 +387,7 @@ module tb_endpoint;
       if (lone_pending != 0 && dut.u_core.cmd_i.cmd == CMD_END) begin
         realtime delay;
         delay = $realtime - end_reference(lone_pending);
+        lone_last_delay = delay;
         if (delay > lone_delay_worst) lone_delay_worst = delay;
         check(delay <= end_bound(), $sformatf(
               "lone END of SHIFT %0d at the core side %0.1f ns after the entries ahead, bound %0.1f ns",
@@ -2216,9 +2232,9 @@ module tb_endpoint;
 
   // Load and launch a pattern so that the next load starts with chain-valid set, then clear
   task automatic checked_start(logic [3:0] group_id, int length, logic [15:0] pattern_id,
-                               string what);
+                               string what, input int divider = 1);
     word_t stream[$];
-    set_group_mode(1'b1, group_id, 16, MODE_COMPARE, 1, length, what);
+    set_group_mode(1'b1, group_id, 16, MODE_COMPARE, divider, length, what);
     for (int i = 0; i < length * 3 / 2; i++) stream.push_back($urandom());
     send_shift(1, 0, group_id, 1, pattern_id, stream, 1);
     send_launch(16'(1) << group_id, 2'd1);
@@ -2598,6 +2614,201 @@ module tb_endpoint;
              cycle, dropped_margin, kept_margin);
   endtask
 
+  // One SHIFT packet of 4 to 9 words for a single group other than the given one
+  task automatic send_other_shift(logic [3:0] own_group, int payload_words);
+    word_t data[$];
+    logic [3:0] other;
+    do other = 4'($urandom()); while (other == own_group);
+    for (int i = 0; i < payload_words; i++) data.push_back($urandom());
+    send_shift(1, 0, other, 1'($urandom()), 16'($urandom()), data, 1);
+  endtask
+
+  // Keep the lane full of short SHIFT packets for other groups
+  task automatic other_group_stream(logic [3:0] own_group, int cycles, int most_words,
+                                    output int packets);
+    longint unsigned stop = cycle + longint'(cycles);
+    packets = 0;
+    while (cycle < stop) begin
+      if (lane.size() < 16) begin
+        send_other_shift(own_group, $urandom_range(0, most_words - 4));
+        packets++;
+      end
+      @(posedge net_clk);
+    end
+  endtask
+
+  // Half a load with its END held, then other groups' packets back to back for 3000 network
+  // cycles. Their ENDs must not hold back the lone END, and a network reset or a lost domain well
+  // after the bound keeps the load's committed results.
+  task automatic phase_end_other_groups();
+    string events[2] = '{"network reset", "loss of domain"};
+    $display("[%0d] held END behind a stream of other groups' packets", cycle);
+    for (int k = 0; k < 4; k++) begin
+      int e = k % 2;
+      int most_words = (k < 2) ? 9 : 4;
+      word_t stream[$];
+      int fails;
+      int first_cycle;
+      int first_channel;
+      int pulses;
+      int message;
+      int lone_before;
+      int packets;
+      logic [15:0] pattern_id = 16'h7600 + 16'(4 * k);
+      string size = (most_words == 4) ? "4" : $sformatf("4 to %0d", most_words);
+      string what = $sformatf("%s behind other groups' packets of %s words", events[e], size);
+      checked_start(4'd8, 40, pattern_id, what);
+      compare_load(20, stream, fails, first_cycle, first_channel);
+      pulses = scan_pulses + 20;
+      lone_before = lone_ends;
+      bubble_pct = 0;
+      send_shift(1, 0, 4'd8, 1, pattern_id + 1, stream, 1);
+      message = model.shift_messages;
+      other_group_stream(4'd8, 3000, most_words, packets);
+      check(scan_pulses == pulses, $sformatf("%s: %0d of %0d scan pulses", what,
+                                             scan_pulses - pulses + 20, 20));
+      check(lone_ends == lone_before + 1 && lone_pending == 0, $sformatf(
+            "%s: %0d lone ENDs at the core side during the stream", what, lone_ends - lone_before));
+      if (lone_ends > lone_before) begin
+        $display("[%0d] %s: %0d packets, lone END of SHIFT %0d at the core side %0.1f ns after the entries ahead",
+                 cycle, what, packets, message, lone_last_delay);
+      end
+
+      // Reset in the middle of the stream, or drain it and stop the clock
+      if (e == 0) begin
+        end_event(0, what);
+      end else begin
+        wait_lane(what);
+        end_event(1, what);
+      end
+      bubble_pct = 30;
+      send_status(8'h77);
+      expect_results(fails != 0, fails, first_cycle, pattern_id + 1, first_channel, 1'b0, 1, 0);
+      wait_quiet({what, ": status"});
+      wait_responses({what, ": status"});
+    end
+  endtask
+
+  // No load open and an unload stopped by its response path, while 40 SHIFT packets of 34 words
+  // for another group pass. The endpoint must take every word and queue none of their ENDs.
+  task automatic phase_end_blocked_unload();
+    int pulses_before;
+    int responses_before;
+    int commands_before;
+    int waited = 0;
+    longint unsigned started;
+    string what = "other groups' packets behind a stopped unload";
+    $display("[%0d] %s", cycle, what);
+    checked_start(4'd9, 20, 16'h7700, what);
+    check(!model.commit_pending && !model.uncommitted, {what, ": model has nothing to commit"});
+
+    // Stop the response path and wait for the unload to stall on it
+    ready_pct = 0;
+    repeat (4) @(posedge net_clk);
+    pulses_before = scan_pulses;
+    send_unload(1000);
+    while (!(scan_pulses > pulses_before && $realtime - last_pulse_time > 2000.0) &&
+           waited < WAIT_CYCLES) begin
+      @(posedge net_clk);
+      waited++;
+    end
+    check(waited < WAIT_CYCLES && scan_pulses - pulses_before < 1000, $sformatf(
+          "%s: unload stalled after %0d pulses", what, scan_pulses - pulses_before));
+    responses_before = responses_seen;
+    commands_before = commands_seen;
+
+    // Send the other group's packets back to back
+    bubble_pct = 0;
+    stuck_longest = 0;
+    track_stuck = 1;
+    started = cycle;
+    for (int p = 0; p < 40; p++) send_other_shift(4'd9, 30);
+    wait_lane(what);
+    track_stuck = 0;
+    $display("[%0d] %s: 1360 words taken in %0d network cycles, at most %0d refused in a row, unload at %0d pulses",
+             cycle, what, cycle - started, stuck_longest, scan_pulses - pulses_before);
+    check(cycle - started <= 2 * 1360, $sformatf("%s: 1360 words took %0d network cycles", what,
+                                                 cycle - started));
+    check(commands_seen == commands_before, $sformatf(
+          "%s: %0d entries queued behind the unload", what, commands_seen - commands_before));
+    check(responses_seen == responses_before && scan_pulses - pulses_before < 1000,
+          {what, ": response path still stopped"});
+
+    // Open the response path and take the whole unload
+    ready_pct = 70;
+    bubble_pct = 30;
+    wait_quiet(what);
+    wait_responses(what);
+    check(scan_pulses - pulses_before == 1000, $sformatf("%s: %0d unload pulses", what,
+                                                         scan_pulses - pulses_before));
+  endtask
+
+  // A clock stop 8 network cycles after the second packet of an open load has left the lane,
+  // while its END is held. The first packet's commit has gone as a lone END, so its results are
+  // kept, and the held commit is dropped when the heartbeat times out.
+  task automatic phase_end_held_at_timeout();
+    word_t stream[$];
+    word_t none[$];
+    int fails;
+    int first_cycle;
+    int first_channel;
+    int later_fails;
+    int ignored;
+    int lone_before;
+    int message;
+    int waited = 0;
+    logic [15:0] pattern_id = 16'h7800;
+    string what = "clock stop behind the second packet of a load";
+    $display("[%0d] %s", cycle, what);
+    checked_start(4'd10, 60, pattern_id, what, 3);
+    bubble_pct = 0;
+
+    // First packet, committed by a lone END
+    compare_load(20, stream, fails, first_cycle, first_channel);
+    lone_before = lone_ends;
+    send_shift(1, 0, 4'd10, 1, pattern_id + 1, stream, 1);
+    while (!(lone_ends > lone_before && lone_pending == 0) && waited < WAIT_CYCLES) begin
+      @(posedge net_clk);
+      waited++;
+    end
+    check(waited < WAIT_CYCLES, {what, ": lone END of the first packet at the core side"});
+    wait_idle(what);
+
+    // Second packet, with failing bits that must never be committed
+    compare_load(20, stream, later_fails, ignored, ignored);
+    send_shift(1, 0, 4'd10, 0, pattern_id + 1, stream, 1);
+    message = model.shift_messages;
+    waited = 0;
+    while (ends_at_port < message && waited < WAIT_CYCLES) begin
+      @(posedge net_clk);
+      waited++;
+    end
+    repeat (8) @(posedge net_clk);
+    check(model.commit_pending && lone_ends == lone_before + 1, $sformatf(
+          "%s: END of the second packet still held at the stop (%0d lone ENDs)", what,
+          lone_ends - lone_before));
+    core_run = 0;
+    wait_domain(0, what);
+    repeat (20) @(posedge net_clk);
+    core_run = 1;
+    wait_domain(1, what);
+    bubble_pct = 30;
+
+    // The first entry after the return carries no commit
+    send_status(8'h78);
+    expect_results(fails != 0, fails, first_cycle, pattern_id + 1, first_channel, 1'b0, 1, 0);
+    wait_quiet({what, ": status"});
+    wait_responses({what, ": status"});
+    $display("[%0d] %s: %0d failing bits kept, %0d of the second packet dropped", cycle, what,
+             fails, later_fails);
+
+    // Queue no END for another group's packet or an empty one of the own group, because the
+    // flush left nothing to commit
+    send_other_shift(4'd10, 3);
+    send_shift(1, 0, 4'd10, 0, pattern_id + 1, none, 1);
+    wait_quiet({what, ": packets after the return"});
+  endtask
+
   initial begin
     fwd_valid = 1'b0;
     rsp_ready = 1'b0;
@@ -2644,6 +2855,9 @@ module tb_endpoint;
     phase_end_split_load();
     phase_end_commit_kept();
     phase_end_resets();
+    phase_end_other_groups();
+    phase_end_blocked_unload();
+    phase_end_held_at_timeout();
     $display("[%0d] %0d SIGN_RSP answers, %0d with the code and %0d with the MISR value checked",
              cycle, sign_answers, sign_codes_checked, sign_values_checked);
     $display("[%0d] %0d commands and %0d responses checked", cycle, commands_seen, responses_seen);
