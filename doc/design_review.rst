@@ -28,7 +28,9 @@ endpoint's load is queued, and a held END is queued on its own once the queue ha
 Rows 84 to 87 come from a review of that change, held during its design by a reviewer who had the
 requirements, the interface specification, the Microarchitecture document and the change, worked
 the cases through it, read the endpoint's RTL and checked two of them in a simulation of one
-endpoint.
+endpoint. Rows 88 to 90 come from a second review of the changed design by another reviewer with the
+same documents, who also ran the checks of the change and simulated two endpoints on one broadcast
+lane.
 The last column names the test or run that was written to cover the case.
 
 .. list-table::
@@ -882,4 +884,30 @@ The last column names the test or run that was written to cover the case.
      - minor
      - The interface specification (Compare) counts the bound from the later of the last execution
        and the arrival of the END, which an answer of the endpoint to a later packet shows.
+     - none
+   * - 88
+     - The last change of the commit stage (rows 85 and 86) landed ahead of the endpoint
+       testbench's model, the commit stage proof and the mutant rows on its lines, so
+       ``tb_endpoint`` failed, the proof and mutant M117's equivalence check did not elaborate, and
+       two mutant rows named lines that were gone.
+     - serious
+     - The model, the proof, the M117 check and the mutant table were brought to the present stage
+       before the release was declared.
+     - ``tb_endpoint``, the ``ep_commit`` proof, ``make mutants-ci``
+   * - 89
+     - EP_LENGTH 0, its reset value, with a pattern start in compare mode and a LAUNCH. The endpoint
+       pulses nothing, closes the pattern, sets chain-valid at the LAUNCH and counts one unchecked
+       load, while the reference model takes the length as 1. The interface specification gives the
+       range as 1 to 65535 and no rule for 0.
+     - minor
+     - None in this release. The Known issues document lists the gap.
+     - none
+   * - 90
+     - A TILE_CTL write that reaches a tile 0 to 9 network cycles after the last pulse of a load left
+       open carries the held commit and waits for it, so it is acknowledged about 7 network cycles
+       later than on an idle endpoint, against a broadcast write target that was last met by 0.1
+       network cycle.
+     - minor
+     - The interface specification (Broadcast configuration) states the target with no commit held
+       and gives the added time.
      - none

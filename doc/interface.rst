@@ -1348,10 +1348,13 @@ mask are not touched, and endpoint registers complete at once.
 Either way the root sends one CFG_DONE and then releases the stream. A write to an endpoint
 register takes effect on the network side even while the endpoint's domain is down, and it is never
 missed. The missed flag of an endpoint's status tells whether the last CFG packet, whatever its
-register and whether or not it selected the endpoint, was missed at that endpoint. With the targeted queues empty,
-a write to all 136 domains completes within 64 network cycles plus 4 cycles of the slowest running
-core clock, measured from the CFG word's CRC to CFG_DONE leaving the egress. Behind queued shift
-data it completes when the slowest queue has drained to it.
+register and whether or not it selected the endpoint, was missed at that endpoint. With the targeted queues empty
+and no commit held (see `Compare`_), a write to all 136 domains completes within 64 network cycles
+plus 4 cycles of the slowest running core clock, measured from the CFG word's CRC to CFG_DONE
+leaving the egress. Behind queued shift data it completes when the slowest queue has drained to it.
+At an endpoint that holds the commit of an END inside a load, the write carries the commit or
+follows the lone END, and its core side takes it only once that commit has reached the compare
+unit, which adds up to about 8 network cycles.
 
 Domain down
 -----------

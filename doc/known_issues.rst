@@ -526,6 +526,12 @@ Weaknesses
        built up over several tester resets is checked only in ``tb_tp_port``. Responses that
        arrive whole after a tester reset are accepted, because the ports do not show which ones
        were still in the output queue.
+   * - EP_LENGTH 0
+     - the interface specification (Registers) gives EP_LENGTH a range of 1 to 65535, and 0 is its
+       reset value. A pattern start with EP_LENGTH 0 opens a pattern of no shift cycles, so the
+       endpoint pulses nothing, sets chain-valid at the LAUNCH and counts one unchecked load in
+       compare mode, while the reference model takes the length as 1. No test sends it (design
+       review row 89).
    * - size of the slicer
      - ``ctm_ep_slicer`` has 602 lines that are not comments, with its declarations and
        assertions, at the guide of about 600 lines of logic for one module.
