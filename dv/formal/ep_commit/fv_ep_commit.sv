@@ -16,7 +16,7 @@ module fv_ep_commit
     input logic              ep_up_i,
     input logic              queue_up_i,
     input logic              core_idle_i,
-    input logic              slicer_idle_i,
+    input logic              ends_only_i,
     input logic [FREE_W-1:0] queue_free_i,
     input logic              slice_valid_i,
     input cmd_t              slice_cmd_i
@@ -31,6 +31,8 @@ module fv_ep_commit
   // Entries in and out
   cmd_end_t              slice_end;
   logic                  slice_good_end;
+  logic                  slice_opens;
+  logic                  skipped_end;
   logic                  held_end;
   logic                  passed;
   logic                  lone;
@@ -41,10 +43,11 @@ module fv_ep_commit
   cmd_t                  expected;
   cmd_t                  lone_cmd;
 
-  // Reference of the held commit
+  // Reference of the held commit and of the data behind the last commit
   logic     [HELD_W-1:0] held_q;
   logic     [HELD_W-1:0] held_d;
   logic                  dropped;
+  logic                  uncommitted_q;
 
   // Slicer order
   logic                  sign_before_q;
@@ -53,6 +56,7 @@ module fv_ep_commit
   // Wait of a held commit on a quiet queue
   logic                  calm;
   logic     [WAIT_W-1:0] wait_q;
+  logic                  ends_in_wait_q;
 
   ctm_ep_commit #(
       .QUEUE_DEPTH(QUEUE_DEPTH),
@@ -62,7 +66,7 @@ module fv_ep_commit
       .rst_ni       (rst_ni),
       .ep_up_i      (ep_up_i),
       .core_idle_i  (core_idle_i),
-      .slicer_idle_i(slicer_idle_i),
+      .ends_only_i  (ends_only_i),
       .queue_free_i (queue_free_i),
       .queue_up_i   (queue_up_i),
       .slice_valid_i(slice_valid_i),
@@ -87,9 +91,11 @@ module fv_ep_commit
   assign empty = queue_free_i == FREE_W'(QUEUE_DEPTH);
   assign slice_end = cmd_end_t'(slice_cmd_i.arg);
   assign slice_good_end = (slice_cmd_i.cmd == CMD_END) && slice_end.good;
-  assign held_end = slice_valid_i && slice_good_end && slice_end.load_open;
-  assign passed = slice_valid_i && !held_end;
-  assign lone = queue_valid && !slice_valid_i;
+  assign slice_opens = slice_cmd_i.cmd inside {CMD_START, CMD_SHIFT, CMD_PACK};
+  assign skipped_end = slice_valid_i && slice_good_end && !uncommitted_q && (held_q == '0);
+  assign held_end = slice_valid_i && slice_good_end && slice_end.load_open && !skipped_end;
+  assign passed = slice_valid_i && !held_end && !skipped_end;
+  assign lone = queue_valid && !passed;
   assign queued_good_end = (queue_cmd.cmd == CMD_END) && queue_cmd.arg[0];
   assign commit_out = queue_valid && (queue_cmd.commit || queued_good_end);
   assign dropped = (held_q != '0) && !up;
@@ -110,10 +116,11 @@ module fv_ep_commit
   end
 
   // Count held ENDs whose commit has not left. Every one of them leaves with the next commit, and
-  // a queue or endpoint going down drops them.
+  // a queue or endpoint going down drops them. A lone END also commits an END held in its cycle,
+  // because every entry ahead of that END has already left the queue.
   always_comb begin
     held_d = commit_out ? '0 : held_q;
-    if (held_end && (held_d != '1)) begin
+    if (held_end && !lone && (held_d != '1)) begin
       held_d = held_d + HELD_W'(1);
     end
     if (!up) begin
@@ -126,6 +133,20 @@ module fv_ep_commit
       held_q <= '0;
     end else begin
       held_q <= held_d;
+    end
+  end
+
+  // Note a pattern start or shift data that passed after the last commit left. An entry that
+  // carries the flag passes behind its commit, so it still opens new results.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      uncommitted_q <= 1'b0;
+    end else if (!up) begin
+      uncommitted_q <= 1'b0;
+    end else if (passed && slice_opens) begin
+      uncommitted_q <= 1'b1;
+    end else if (commit_out) begin
+      uncommitted_q <= 1'b0;
     end
   end
 
@@ -151,9 +172,14 @@ module fv_ep_commit
   assume property (@(posedge clk_i) disable iff (!rst_ni)
     !slice_valid_i || (slice_cmd_i.cmd != CMD_WDATA) || wrap_before_q);
 
-  // Take every entry but a held END, in its own cycle
+  // Take every entry but a held or dropped END, in its own cycle. Only the lone END may leave
+  // beside a held END.
   held_end_not_queued :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !held_end || !queue_valid) `FV_FAIL
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !held_end || !queue_valid || (wait_q == WAIT_W'(WAIT_LIMIT)))
+    `FV_FAIL
+  skipped_end_not_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !skipped_end || !queue_valid) `FV_FAIL
   entry_passed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !passed || (queue_valid && (queue_cmd == expected)))
@@ -169,7 +195,7 @@ module fv_ep_commit
     !lone || ((queue_cmd == lone_cmd) && (held_q != '0) && up))
     `FV_FAIL
   lone_end_into_empty_queue :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !lone || (empty && slicer_idle_i && core_idle_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !lone || (empty && ends_only_i && core_idle_i))
     `FV_FAIL
 
   // Keep the flag off a queued good END and off the second entry of a pair
@@ -186,9 +212,9 @@ module fv_ep_commit
     !queue_valid || !(queue_cmd.cmd inside {CMD_SEXPECT, CMD_WDATA}) || !queue_cmd.commit)
     `FV_FAIL
 
-  // Count the cycles that a held commit waits with the queue empty, the core side idle, the slicer
-  // idle and both up
-  assign calm = (held_q != '0) && up && slicer_idle_i && !slice_valid_i && empty && core_idle_i;
+  // Count the cycles that a held commit waits with the queue empty, the core side idle, only ENDs
+  // in the slicer, nothing passed and both up. A held or dropped END keeps the count going.
+  assign calm = (held_q != '0) && up && ends_only_i && !passed && empty && core_idle_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -200,12 +226,30 @@ module fv_ep_commit
     end
   end
 
+  // Note a held or dropped END during the wait
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ends_in_wait_q <= 1'b0;
+    end else if (!calm || commit_out) begin
+      ends_in_wait_q <= 1'b0;
+    end else if (slice_valid_i) begin
+      ends_in_wait_q <= 1'b1;
+    end
+  end
+
   // A held commit leaves by the lone END at the latest in the fourth calm cycle in a row
   commit_within_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q <= WAIT_W'(WAIT_LIMIT)) `FV_FAIL
 
+  // Queue the lone END no earlier than that cycle
+  lone_end_after_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !lone || (wait_q == WAIT_W'(WAIT_LIMIT)))
+    `FV_FAIL
+
   lone_end_at_bound :
   cover property (@(posedge clk_i) disable iff (!rst_ni) lone && (wait_q == WAIT_W'(WAIT_LIMIT)));
+  lone_end_through_ends :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) lone && ends_in_wait_q);
 
   // Cover each way that a commit leaves or is dropped
   flag_on_next_entry :
@@ -225,6 +269,13 @@ module fv_ep_commit
     passed && queue_cmd.commit && (held_q == HELD_W'(2)));
   lone_end :
   cover property (@(posedge clk_i) disable iff (!rst_ni) lone);
+  lone_end_beside_held_end :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) lone && held_end);
+  end_skipped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) skipped_end && slice_end.load_open);
+  closing_end_queued :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    passed && queued_good_end && (held_q == '0));
   commit_dropped :
   cover property (@(posedge clk_i) disable iff (!rst_ni) dropped);
 

@@ -18,7 +18,7 @@ module tb_fv_ep_commit
   logic                     ep_up;
   logic                     queue_up;
   logic                     core_idle;
-  logic                     slicer_idle;
+  logic                     ends_only;
   logic        [FREE_W-1:0] queue_free;
   logic                     slice_valid;
   cmd_t                     slice_cmd;
@@ -32,15 +32,19 @@ module tb_fv_ep_commit
   int                       pause_percent;
   int                       loss_permille;
   int                       reset_permille;
+  int                       stream_percent;
   int unsigned              pause_left;
   bit                       hold_traffic;
   bit                       sexpect_next;
-  cmd_t                     script         [$];
+  cmd_t                     script            [$];
   int unsigned              held_ends;
   int unsigned              flags;
   int unsigned              lone_ends;
   int unsigned              merged;
   int unsigned              drops;
+  int unsigned              skipped;
+  int unsigned              lone_through_ends;
+  int unsigned              lone_beside_held;
   int unsigned              longest_wait;
   int unsigned              undrained;
 
@@ -54,7 +58,7 @@ module tb_fv_ep_commit
       .ep_up_i      (ep_up),
       .queue_up_i   (queue_up),
       .core_idle_i  (core_idle),
-      .slicer_idle_i(slicer_idle),
+      .ends_only_i  (ends_only),
       .queue_free_i (queue_free),
       .slice_valid_i(slice_valid),
       .slice_cmd_i  (slice_cmd)
@@ -81,6 +85,20 @@ module tb_fv_ep_commit
     return CMD_ARG_W'(value);
   endfunction
 
+  function automatic cmd_t random_end();
+    return entry(CMD_END, end_arg($urandom_range(7) != 0, 1'($urandom)));
+  endfunction
+
+  // Tell whether only ENDs wait in the slicer
+  function automatic bit script_ends_only();
+    foreach (script[index]) begin
+      if (script[index].cmd != CMD_END) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   // Queue the entries of one packet as the slicer sends them
   task automatic plan_packet();
     int unsigned count;
@@ -95,9 +113,14 @@ module tb_fv_ep_commit
         repeat (count) begin
           script.push_back(entry(($urandom_range(3) == 0) ? CMD_PACK : CMD_SHIFT, random_arg()));
         end
-        script.push_back(entry(CMD_END, end_arg($urandom_range(7) != 0, 1'($urandom))));
+        script.push_back(random_end());
       end
-      4: script.push_back(entry(CMD_END, end_arg($urandom_range(7) != 0, 1'($urandom))));
+      4: begin
+        count = $urandom_range(4, 1);
+        repeat (count) begin
+          script.push_back(random_end());
+        end
+      end
       5: begin
         script.push_back(entry(CMD_SIGN, random_arg()));
         script.push_back(entry(CMD_SEXPECT, random_arg()));
@@ -132,7 +155,7 @@ module tb_fv_ep_commit
     int unsigned draw;
     if (!rst_n) begin
       slice_valid = 1'b0;
-      slicer_idle = 1'b1;
+      ends_only = 1'b1;
       ep_up = 1'b0;
       queue_up = 1'b0;
       down_left = 2;
@@ -166,6 +189,11 @@ module tb_fv_ep_commit
       end else if (!hold_traffic && script.size() == 0 && $urandom_range(99) < send_percent) begin
         plan_packet();
       end
+
+      // Let the ENDs of other groups' packets arrive, also while the round drains
+      if (script.size() == 0 && !sexpect_next && $urandom_range(99) < stream_percent) begin
+        script.push_back(entry(CMD_END, end_arg($urandom_range(9) != 0, $urandom_range(3) != 0)));
+      end
       draw = $urandom_range(99);
       if (sexpect_next) begin
         slice_valid = 1'b1;
@@ -186,7 +214,7 @@ module tb_fv_ep_commit
       end else begin
         slice_cmd = entry(cmd_e'($urandom_range(12)), random_arg());
       end
-      slicer_idle = !slice_valid && script.size() == 0 && $urandom_range(9) != 0;
+      ends_only = script_ends_only() && $urandom_range(9) != 0;
 
       // Keep the core side busy for a while after each pop, as its buffer would
       if (fill != 0 && $urandom_range(1) == 0) begin
@@ -206,6 +234,9 @@ module tb_fv_ep_commit
       lone_ends += int'(u_harness.lone);
       merged += int'(u_harness.commit_out && u_harness.held_q > 2'd1);
       drops += int'(u_harness.dropped);
+      skipped += int'(u_harness.skipped_end);
+      lone_through_ends += int'(u_harness.lone && u_harness.ends_in_wait_q);
+      lone_beside_held += int'(u_harness.lone && u_harness.held_end);
       if (int'(u_harness.wait_q) > longest_wait) begin
         longest_wait = int'(u_harness.wait_q);
       end
@@ -219,10 +250,13 @@ module tb_fv_ep_commit
 
   function automatic string round_counts();
     return $sformatf(
-        "%0d held ENDs, %0d commit flags, %0d lone ENDs, %0d merged, %0d dropped, longest wait %0d cycles",
+        "%0d held ENDs, %0d skipped, %0d commit flags, %0d lone ENDs (%0d after ENDs in the wait, %0d beside a held END), %0d merged, %0d dropped, longest wait %0d cycles",
         held_ends,
+        skipped,
         flags,
         lone_ends,
+        lone_through_ends,
+        lone_beside_held,
         merged,
         drops,
         longest_wait
@@ -266,7 +300,7 @@ module tb_fv_ep_commit
     ep_up = 1'b0;
     queue_up = 1'b0;
     core_idle = 1'b1;
-    slicer_idle = 1'b1;
+    ends_only = 1'b1;
     slice_valid = 1'b0;
     slice_cmd = '0;
     hold_traffic = 1'b1;
@@ -278,6 +312,7 @@ module tb_fv_ep_commit
     pause_percent = 0;
     loss_permille = 0;
     reset_permille = 0;
+    stream_percent = 0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
@@ -295,11 +330,17 @@ module tb_fv_ep_commit
 
     // Take the endpoint and queue down, and reset, in mid-traffic
     $display("[%0t] round: losses and resets", $time);
-    loss_permille = 5;
+    loss_permille  = 5;
     reset_permille = 1;
-    busy_longest = 12;
+    busy_longest   = 12;
     run_round(ROUND_CYCLES);
     finish_round("losses and resets");
+
+    // Stream other groups' ENDs past held commits, so that held and skipped ENDs meet the wait
+    $display("[%0t] round: other groups' ENDs", $time);
+    stream_percent = 40;
+    run_round(ROUND_CYCLES);
+    finish_round("other groups' ENDs");
 
     finish_test();
   end
