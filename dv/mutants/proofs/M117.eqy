@@ -1,5 +1,6 @@
 # Compare the slicer with the commit stage behind it, wired as ctm_endpoint wires them. The slicer's
-# queue entry feeds only the commit stage there, and every other slicer output leaves the pair.
+# queue entry and ends-only flag feed only the commit stage there, and every other slicer output
+# leaves the pair.
 [gold]
 read_slang -D SYNTHESIS -I rtl/pkg rtl/pkg/ctm_pkg.sv rtl/endpoint/ctm_ep_slicer.sv rtl/endpoint/ctm_ep_commit.sv --top slicer_commit <<EOT
 module slicer_commit
@@ -19,7 +20,7 @@ module slicer_commit
     input word_t req_expected_i,
     output logic req_ready_o,
     input logic [5:0] queue_free_i,
-    input logic queue_up_i, queue_ready_i,
+    input logic queue_up_i, queue_ready_i, core_idle_i,
     output logic queue_valid_o,
     output cmd_t queue_cmd_o,
     output logic [1:0] dropped_o,
@@ -27,8 +28,9 @@ module slicer_commit
 );
   logic slice_valid;
   cmd_t slice_cmd;
-  ctm_ep_slicer #(.MAX_CHAINS(CHANS), .FREE_W(6)) u_slicer (.*, .queue_valid_o(slice_valid), .queue_cmd_o(slice_cmd));
-  ctm_ep_commit #(.QUEUE_DEPTH(32), .FREE_W(6)) u_commit (.*, .slicer_idle_i(idle_o), .slice_valid_i(slice_valid), .slice_cmd_i(slice_cmd));
+  logic ends_only;
+  ctm_ep_slicer #(.MAX_CHAINS(CHANS), .FREE_W(6)) u_slicer (.*, .queue_valid_o(slice_valid), .queue_cmd_o(slice_cmd), .ends_only_o(ends_only));
+  ctm_ep_commit #(.QUEUE_DEPTH(32), .FREE_W(6)) u_commit (.*, .ends_only_i(ends_only), .slice_valid_i(slice_valid), .slice_cmd_i(slice_cmd));
 endmodule
 EOT
 prep -top slicer_commit -flatten
@@ -54,7 +56,7 @@ module slicer_commit
     input word_t req_expected_i,
     output logic req_ready_o,
     input logic [5:0] queue_free_i,
-    input logic queue_up_i, queue_ready_i,
+    input logic queue_up_i, queue_ready_i, core_idle_i,
     output logic queue_valid_o,
     output cmd_t queue_cmd_o,
     output logic [1:0] dropped_o,
@@ -62,8 +64,9 @@ module slicer_commit
 );
   logic slice_valid;
   cmd_t slice_cmd;
-  ctm_ep_slicer #(.MAX_CHAINS(CHANS), .FREE_W(6)) u_slicer (.*, .queue_valid_o(slice_valid), .queue_cmd_o(slice_cmd));
-  ctm_ep_commit #(.QUEUE_DEPTH(32), .FREE_W(6)) u_commit (.*, .slicer_idle_i(idle_o), .slice_valid_i(slice_valid), .slice_cmd_i(slice_cmd));
+  logic ends_only;
+  ctm_ep_slicer #(.MAX_CHAINS(CHANS), .FREE_W(6)) u_slicer (.*, .queue_valid_o(slice_valid), .queue_cmd_o(slice_cmd), .ends_only_o(ends_only));
+  ctm_ep_commit #(.QUEUE_DEPTH(32), .FREE_W(6)) u_commit (.*, .ends_only_i(ends_only), .slice_valid_i(slice_valid), .slice_cmd_i(slice_cmd));
 endmodule
 config mutant_pair;
   design slicer_commit;
