@@ -297,22 +297,6 @@ Weaknesses
        The eqy checks of M110 and M117 leave chosen nets out of the matched points. The M117 check
        repeats the wiring of the slicer and the commit stage in ``ctm_endpoint`` and their
        parameters in a wrapper of its own, so a change of that wiring must be copied into it.
-   * - lone END beside an entry in flight
-     - mutant M113 survives ``tb_endpoint``. Its commit stage counts the quiet time of a held END
-       while the slicer still has entries in flight, so it can queue the END on its own just ahead
-       of an entry of the continuing load, which in the design carries the commit instead. The
-       interface specification (Compare) does not say whether an entry on its way counts as one
-       that follows the END, so the testbench takes a lone END in both cases. On seed 1 the mutant
-       queues 150 lone ENDs and the design 140.
-   * - held commit at a clock stop
-     - mutant M116 survives ``tb_endpoint``. It keeps a held commit mark while only the endpoint is
-       down. When a heartbeat time-out takes the domain down, the registered up flag of the command
-       queue falls one network cycle after the endpoint's, so the mark lives one cycle longer. The
-       flush holds the queue in reset by then, so no entry carries the mark and only assertion
-       ``mark_dropped_when_down`` of ``ctm_ep_commit`` can see it. The testbench stops the core
-       clock only after the lone END has left. A copy of the testbench that stops it eight network
-       cycles after the second packet of its pending-commit phase has left the lane, while the
-       mark is still held, passes on the design and fails on M116 by that assertion.
    * - mutants in the top level
      - no row of the mutant table lies in ``rtl/top``. These modules mostly connect the units, and
        the only line there that ``scripts/draw_mutants.sh`` can fault is the network reset gate of

@@ -3535,30 +3535,51 @@ before the harness may count the completion, and a loss in those cycles would le
 neither ending.
 
 The commit marker proof places ``ctm_ep_commit`` alone at the endpoint's queue depth of 32, with
-the slicer's entries and idle flag, the queue's free count, both up flags and the core side's idle
-flag as free inputs. The harness counts the good ENDs that the stage holds back, which are those with the
-load-open bit set. The count clears when a commit leaves, as the flag of an entry or as a queued good
-END, and whenever the endpoint or the queue is down. Every other entry of the slicer must leave in
-its own cycle, unchanged but for its flag, and an END keeps only its good bit. The flag must be set
-exactly when the count is not zero and the entry is not a good END, so a held commit leaves with
-the first entry behind it and never with one passed ahead of it. A queued good END commits by
-itself and carries no flag, and neither does a ``CMD_SEXPECT`` or a ``CMD_WDATA``. A lone END
-(``CMD_END`` with argument 1 and no flag) may leave only with a commit held, both up flags high,
-the slicer idle and sending nothing, the queue empty and the core side idle. Because the count clears with each commit,
-a second flag or lone END needs a new held END, so each held END commits exactly once, together with
-any held behind it before the commit leaves.
+the slicer's entries and ends-only flag, the queue's free count, both up flags and the core side's
+idle flag as free inputs. The harness keeps its own flag of uncommitted data, which a
+``CMD_START``, ``CMD_SHIFT`` or ``CMD_PACK`` sets as it passes and a commit clears as it leaves. A
+good END that finds neither this flag nor a held commit is dropped. Of the other good ENDs, those
+with the load-open bit set are held, and the harness counts them. The count clears when a commit
+leaves, as the flag of an entry, as a queued good END or as a lone END, and the count and the flag
+clear whenever the endpoint or the queue is down. Every other entry of the slicer must leave in its
+own cycle, unchanged but for its flag, and an END keeps only its good bit. A dropped END must not
+leave. The flag must be set exactly when the count is not zero and the entry is not a good END, so
+a held commit leaves with the first entry behind it and never with one passed ahead of it. A queued
+good END commits by itself and carries no flag, and neither does a ``CMD_SEXPECT`` or a
+``CMD_WDATA``. Any entry that leaves in a cycle in which nothing passes is a lone END, which must be
+a ``CMD_END`` with argument 1 and no flag. It may leave only with a commit held, both up flags high,
+only ENDs in the slicer, the queue empty and the core side idle. It may leave beside a held END,
+whose commit it then also carries, because every entry ahead of that END has left the queue.
+Because the count clears with each commit, a second flag or lone END needs a new held END, so each
+held END commits exactly once, together with any held behind it before the commit leaves.
 
-The harness also counts the consecutive cycles in which a commit is held with the queue empty, the
-core side and the slicer idle, the slicer sending nothing and both up flags high. The commit must
-leave at the latest in the fourth such cycle, and a cover property reaches the lone END in exactly
-that cycle, so the bound is tight. The proof was also run once on each of nine one-line faults of
-``ctm_ep_commit`` in a copy, and each failed: a flag on a queued good END (``entry_passed`` and
-``queued_good_end_plain``), a held good END whose load has ended (``entry_passed``), a lone END
-that leaves the mark in place and a mark kept while only the queue is down (``entry_passed`` and
-``flag_only_when_held``), an END that keeps its load-open bit (``queued_end_closed``), a passed
-entry without its flag and a lone END beside a slicer entry (``entry_passed``), a lone END into a
-down queue (``lone_end_when_held``), and a lone END that does not wait for the core side's idle flag
-(``lone_end_into_empty_queue``).
+The harness also counts the calm cycles in a row. A cycle is calm when a commit is held, both up
+flags are high, the queue is empty, the core side is idle, the slicer has only ENDs on the way and
+no entry passes, so a held or dropped END does not end the run. The commit must leave at the latest
+in the fourth calm cycle, and a lone END may leave in no other cycle. Cover properties reach the
+lone END in that cycle, also after a held or dropped END in the wait and beside a held END, so the
+bound is tight.
+
+The proof was run once on each of 17 one-line faults of the present ``ctm_ep_commit`` in a copy.
+Nine are the faults of the earlier stage on the lines where their statements now stand, and each
+failed: a flag on a queued good END (``entry_passed`` and ``queued_good_end_plain``), a held good
+END whose load has ended, a lone END that leaves the mark in place and a mark kept while only the
+queue is down (``entry_passed`` and ``flag_only_when_held``), an END that keeps its load-open bit,
+a passed entry without its flag and a lone END beside a passed entry (``entry_passed``), a lone END
+into a down queue (``lone_end_when_held``), and a lone END that does not wait for the core side's
+idle flag (``held_end_not_queued``, ``lone_end_after_wait`` and ``lone_end_into_empty_queue``).
+Seven faults of the new rules also failed: a drop of every good END with no commit held
+(``uncommitted_q`` ignored), a drop of bad ENDs as well as good ones, ``uncommitted_q`` cleared by
+every passed entry, and ``uncommitted_q`` set by a commit (``entry_passed``, the last also
+``flag_only_when_held``), a wait that every slicer entry restarts, as before the change
+(``commit_within_bound`` and ``lone_end_after_wait``), a wait that ignores the ends-only flag
+(``held_end_not_queued``, ``lone_end_after_wait`` and ``lone_end_into_empty_queue``) and a lone
+END one cycle early (``held_end_not_queued`` and ``lone_end_after_wait``). The property testbench
+also fails on the restarted wait, with 84 property failures over its four rounds. One fault
+passed: the drop of a good END without ``!commit_pending_q`` in ``skip_end``. That term is
+redundant, because the stage holds an END only while ``uncommitted_q`` is set or a commit is
+already held, and ``uncommitted_q`` clears only with a commit that leaves, which also clears the
+held one. A held commit therefore always comes with ``uncommitted_q`` set.
 
 The run-length decoder proof places ``ctm_rl_decode`` at HISTORY 4 and COUNT_W 3 with free input
 beats and output ready. The harness assumes the beats that the framer sends: a header or a header
@@ -3666,12 +3687,14 @@ level.
      - HISTORY 4, COUNT_W 3, BUFFER_DEPTH 4, a harness queue of 8 pieces
      - smtbmc yices
      - bounded, 10 cycles
-   * - every slicer entry but a held good END leaves in its own cycle, unchanged but for its flag
-       and an END's load-open bit, the flag exactly on the first entry behind held ENDs and never on a
-       queued good END, a ``CMD_SEXPECT`` or a ``CMD_WDATA``, held commits dropped while either up
-       flag is low, a lone END only for a held commit into an empty queue with the slicer idle and
-       sending nothing and the core side idle, and the commit out in the fourth cycle in a row of an
-       empty queue and an idle core side and slicer
+   * - every slicer entry but a held or dropped good END leaves in its own cycle, unchanged but for
+       its flag and an END's load-open bit, a good END dropped exactly when no pattern start or
+       shift data has passed since the last commit and no commit is held, the flag exactly on the
+       first entry behind held ENDs and never on a queued good END, a ``CMD_SEXPECT`` or a
+       ``CMD_WDATA``, held commits dropped while either up flag is low, a lone END only for a held
+       commit into an empty queue with only ENDs in the slicer, no entry passed and the core side
+       idle, and the commit out exactly in the fourth calm cycle in a row, which held and dropped
+       ENDs do not interrupt
      - ``ctm_ep_commit``
      - QUEUE_DEPTH 32
      - abc pdr
@@ -3691,7 +3714,9 @@ shifts and transfers with its clock pin settled, and that an owned SIGN is answe
 answered with the domain-down code, dropped on completion and missed without an answer, that
 the header of a completion without REPORT is taken in the cycle before a loss and its SIGN then
 ends missed, and that a held commit leaves on a SHIFT, a SIGN and a bad END, merged into a good END,
-for two held ENDs at once and as a lone END, and is dropped, so none of the proofs holds vacuously.
+for two held ENDs at once and as a lone END, also beside a held END and after ENDs in its wait, and
+is dropped, and that a good END is dropped and one that closes a load is queued, so none of the
+proofs holds vacuously.
 
 ``make formal`` passed all 27 tasks and the nine testbenches (``36 passed, 0 failed``) in the
 ``.ci/run`` of What was run, beside the other CI jobs on 8 cores. Earlier runs beside the CI
@@ -3734,6 +3759,13 @@ three rounds, 1,428 commit flags, 262 lone ENDs, 81 commits that took two or mor
 and 11 held commits dropped at a loss. The longest wait on an empty queue was 11 cycles, within the
 bound of 12.
 
+With the dropped good END and the ends-only wait, ``scripts/run_formal.sh ep_commit`` closed with
+``3 passed, 0 failed``, the proof in 1 s and the cover task in 2 s. On seed 1 the testbench saw
+1,833 held good ENDs over the four rounds, 2,869 dropped good ENDs, 1,117 commit flags, 373 lone
+ENDs (32 of them after a held or dropped END in the wait, 12 beside a held END), 140 commits that
+took two or more held ENDs at once and 23 held commits dropped at a loss. The longest run of calm
+cycles ahead of a commit was 3, so every held commit left by the fourth.
+
 The ``ctm_ep_core`` and ``ctm_ep_sign`` of the stage's change differ from those of commit 0a00908
 only in how five take conditions are written and in an unused-signal sink. Each was checked with
 eqy against the file of 0a00908, with the package and the other endpoint files of the change in
@@ -3770,10 +3802,12 @@ round it keeps the domain up and fails unless every query has ended within 400 c
 words take any type, tag and framing, and one in four is the owed word itself, whole, such as the
 completion of a SIGN without REPORT. The unit's assertions on the headers that it takes allow a
 header that breaks their rules only when the domain is seen down two cycles later. The commit
-marker testbench runs the proof harness with K 4 for three rounds of 20,000 cycles, on a busy queue,
-with the slicer pausing behind held ENDs, and with losses and resets. It sends the entries of random
-packets in the order that the slicer keeps, with a stray commit bit that the stage must overwrite,
-and models the queue's free count from the entries that it takes. After each round it keeps both
+marker testbench runs the proof harness for four rounds of 20,000 cycles, on a busy queue, with the
+slicer pausing behind held ENDs, with losses and resets, and with the ENDs of other groups' packets
+arriving between packets and while the round drains. It sends the entries of random packets in the
+order that the slicer keeps, with a stray commit bit that the stage must overwrite, raises the
+ends-only flag in most cycles in which only ENDs wait to be sent, and models the queue's free count
+from the entries that it takes. After each round it keeps both
 up flags high and fails unless no commit is held within 400 cycles.
 
 A clock is a free input under the multiclock model, so one clock cycle takes at least two solver
@@ -4227,7 +4261,7 @@ in control logic.
    * - M113
      - ``ctm_ep_commit.sv`` 80
      - the quiet count of a held END runs while the slicer still has entries in flight
-     - survives, open (Known issues, Weaknesses)
+     - survived, open, until the row left the table
    * - M114
      - ``ctm_ep_commit.sv`` 88
      - the quiet count is cleared while the queue is quiet and runs while it is not
@@ -4239,7 +4273,7 @@ in control logic.
    * - M116
      - ``ctm_ep_commit.sv`` 68
      - the held commit mark is dropped only when both the endpoint and the queue are down
-     - survives, open (Known issues, Weaknesses)
+     - survived, open, until the row left the table
    * - M117
      - ``ctm_ep_slicer.sv`` 649
      - the slicer sets the commit bit of every queue entry
@@ -4258,7 +4292,12 @@ every other input free. The mutant copy takes ``ctm_ep_slicer_mutant`` through a
 configuration, so both copies keep the same net names. The nets of the slicer's queue entry are
 kept out of the matched points, because they differ in the commit bit. The check proved the row
 in 71 to 78 s on a shared machine. On a copy that inverts the argument of the slicer's queue entry
-instead, the same check failed on 52 partitions.
+instead, the same check failed on 52 partitions. When the commit stage began to take the slicer's
+ends-only flag and the core side's idle flag, the wrapper gained the ends-only net between the two
+units and a free ``core_idle_i`` input, and nothing else changed. ``scripts/prove_mutants.sh M117``
+then closed with ``1 passed, 0 failed`` in 62 s. A copy whose ends-only flag ignores the second
+entry of a SIGN pair (``!pair_q`` left out) failed the same check on the partition of the commit
+stage's ``ends_only_i``.
 
 When the commit mark left the slicer, the slicer miter had to drop ``commit_pending_q`` from its
 equal flops. ``scripts/prove_mutants.sh M027 M028`` then closed with ``2 passed, 0 failed`` (9 s
