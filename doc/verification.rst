@@ -4305,6 +4305,54 @@ and 8 s), and the same miter failed in its base case on a copy whose END argumen
 the load open. ``scripts/prove_mutants.sh M110`` closed with ``1 passed, 0 failed`` in 154 s with
 ``M110.eqy`` unchanged.
 
+Rows M113, M114 and M116 have since left the table, because their lines are gone. The commit stage
+was rewritten to drop a good END with nothing to commit and to wait on the slicer's ends-only flag.
+M115 now names line 128, where its statement stands. Rows M118 to M121 were then drawn with the
+script's default seed, four on the commit stage and one asked for on the slicer lines changed since
+commit 8fe7eda:
+
+.. code-block:: sh
+
+   scripts/draw_mutants.sh -n 4 rtl/endpoint/ctm_ep_commit.sv=tb_endpoint
+   scripts/draw_mutants.sh -r 8fe7eda -n 1 rtl/endpoint/ctm_ep_slicer.sv=tb_endpoint
+
+The slicer draw added no row. Its only changed statement, the ends-only flag, spans three lines,
+which the script does not read as one statement. The commit stage has no data line that an
+operator faults, so all four rows are in control logic. ``tb_endpoint`` closed with
+``38711 passed, 0 failed`` on the design with the model that drops a good END with nothing to
+commit. With a table holding only the four new rows (``MUTANT_TABLE``),
+``MUTANT_JOBS=2 BUILD_JOBS=2 scripts/run_mutants.sh`` then closed with ``4 passed, 0 failed``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - line
+     - fault
+     - result
+   * - M118
+     - ``ctm_ep_commit.sv`` 100
+     - the flag of uncommitted data is cleared in every cycle without a commit and kept through a
+       commit
+     - killed by the command checks of ``tb_endpoint`` (1528 checks fail) and its watchdog
+   * - M119
+     - ``ctm_ep_commit.sv`` 98
+     - every passed entry sets the flag of uncommitted data, not only a pattern start or shift data
+     - killed by the command checks of ``tb_endpoint`` (2135 checks fail)
+   * - M120
+     - ``ctm_ep_commit.sv`` 97
+     - the flag of uncommitted data is set while the endpoint or the queue is down
+     - killed by assertion ``mark_dropped_when_down`` of ``ctm_ep_commit``
+   * - M121
+     - ``ctm_ep_commit.sv`` 132
+     - an entry is queued only when a passed entry and a lone END meet, so never
+     - killed by the register and lane checks of ``tb_endpoint`` and its watchdog
+
+The assertion that kills M120 sits in the mutated stage itself. A copy of M120 whose assertion
+no longer checks the flag of uncommitted data also failed ``tb_endpoint``, with
+``40046 passed, 142 failed``. It queues a good END after the domain comes back up, which the model
+drops, and 139 command checks fail.
+
 What was run
 ------------
 
