@@ -21,9 +21,11 @@ LINT_BUILD := $(BUILD)/lint
 # tb_top_lifo_clock and tied low in the others. gate_smoke is linted from dv/gate_smoke/lint, where
 # a stand-in with the netlist's flat ports takes the place of the netlist. That lints its top level,
 # its ctm_top_pin shim and the environment at its size, but not the netlist or the cell models.
-# tb_top_targets has a part of its own.
+# tb_top_targets has a part of its own. tb_top_commit_reset is linted at full size, which takes
+# about as long as tb_top_targets.
 TB_LINT_TOPS := tb_top_smoke tb_top_wrap_behind tb_top_lifo_clock tb_top_hunt gate_smoke \
-  tb_mem_host tb_mem_wrap tb_top_end_stall tb_mem_end_stall tb_mem_commit_reset
+  tb_mem_host tb_mem_wrap tb_top_end_stall tb_mem_end_stall tb_mem_commit_reset \
+  tb_top_commit_reset
 UNIT_TBS := $(sort $(notdir $(patsubst %/files.f,%,$(shell grep -L 'rtl/ctm_top_' dv/tb_*/files.f))))
 TB_LINT := verilator --lint-only -Wall --timing $(LINT_WAIVERS) $(TB_WAIVERS)
 

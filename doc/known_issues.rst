@@ -42,7 +42,9 @@ Targets not met
        runs at a load of about 30.
      - missed on two cores. The CPU time is 43 % under the 14,400 s that two cores give in the CI
        limit of 7,200 s, but on two cores the run would take at least 4,071 s, not half an hour.
-       ``tb_top_targets`` alone takes about 1,170 s of wall time with its build.
+       ``tb_top_targets`` alone takes about 1,170 s of wall time with its build. The full-size
+       simulator of the three ``tb_top_commit_*`` tests, which was not in that run, took 885 to
+       1,096 s to build at two jobs on a shared machine, and each of its runs 80 to 120 s.
 
 The other three targets of the interface specification (Performance) are met by
 ``make targets-full`` on seeds 1, 2 and 3 (README, Results). The stall margin of the cores rests on
@@ -267,6 +269,15 @@ Weaknesses
        It then stops checking the endpoint's abort count and allows its capture count to fall short
        by the captures that the reset could have dropped. ``egress_reset.tam`` confirms each launch
        with a status answer first, so its checks stay exact.
+   * - commits across flushes
+     - only the three ``tb_top_commit_*`` tests set the model's ``timed_commits``. In the other
+       tests the model takes a commit as reached at once, so a flush early enough to drop one, which
+       the interface specification (Compare) allows, would fail them. The three tests time each
+       flush from the last scan pulse, which comes one core cycle after the endpoint has executed
+       its last shift cycle, so their flush at the bound lies one core cycle past it. They stop the
+       clock of tile 41 alone, run the idle endpoints at 50 MHz on one phase, and take a domain as
+       up 512 network cycles after a reset or a clock start, a figure derived from the heartbeat
+       timeout rather than stated in the specification.
    * - network input model of the unit layouts
      - a unit's network inputs are timed as if the neighbour's network flops were clocked at the
        latency of this unit's own ungated network flops, as one balanced tree would give in the
@@ -302,9 +313,9 @@ Weaknesses
        the only line there that ``scripts/draw_mutants.sh`` can fault is the network reset gate of
        ``ctm_top_mem``, which was not among the six lines drawn over ``rtl/fabric`` and
        ``rtl/top``.
-   * - coverage of the full-size test
-     - ``tb_top_targets`` is built without coverage (``dv/tb_top_targets/no_coverage``), so the
-       coverage figure comes from the smaller tests alone.
+   * - coverage of the full-size tests
+     - ``tb_top_targets`` and ``tb_top_commit_reset`` are built without coverage (``no_coverage``
+       in their folders), so the coverage figure comes from the smaller tests alone.
    * - unload at equal clocks
      - with the core clock as fast as the network clock, an unload of 16 chains at divider 1 fills a
        chunk in 10 network cycles against the 13 that the endpoint needs to send it, so some pulses
@@ -427,8 +438,9 @@ Weaknesses
      - only the signature run of ``tb_top_targets`` puts the 128 tiles in signature mode. Every tile
        there has the good response and every check must pass, so no full-size test puts noise on
        masked bits, a defect in a tile or a void or missed check on the 128 tiles.
-       ``tb_top_sign_bcast`` runs those cases on the four tiles of the CI fabric, because a second
-       full-size simulator beside that of ``tb_top_targets`` does not fit the CI time.
+       ``tb_top_sign_bcast`` runs those cases on the four tiles of the CI fabric, because a further
+       full-size simulator beside those of ``tb_top_targets`` and ``tb_top_commit_reset`` does not
+       fit the CI time.
    * - SIGN behind a response mode change
      - ``tb_top_sign_meet`` changes the response mode of the tiles while a SIGN waits behind 24
        shift cycles at divider 32, and relies on timing for the SIGN to be still queued when the

@@ -106,6 +106,20 @@ model's by the number of captures that such resets could have dropped. When an e
 an unconfirmed launch or an unanswered WRAP or UNLOAD, the pattern starts and END markers queued
 behind it may also have been dropped, so its unchecked count and its results become unknown too.
 
+A good END commits the pending results in the model at once, and the model takes every commit as
+reached unless a testbench sets its ``timed_commits`` flag. The interface specification (Compare)
+gives the time in which a commit reaches the core side, 24 core cycles and 16 network cycles after
+the endpoint has executed what was queued ahead of the END, and a flush that comes earlier may drop
+it. With the flag set, the testbench calls ``executed`` for an endpoint once the endpoint has fired
+every scan pulse that the model gives it, and says whether that time has also passed since the last
+pulse. The model then takes the launches and shift cycles sent to the endpoint as executed, and a
+failing commit behind them as reached only when the time has passed or an answer to a later command
+has arrived. A network reset or a domain loss after a commit not yet reached leaves two predictions
+of the status answer, with and without that commit, and the first answer settles which one the
+endpoint took. A quiet domain loss at an endpoint whose launches and shift cycles have all executed
+counts the abort of its open pattern exactly, where the model otherwise leaves the abort count
+unknown.
+
 The first-pulse hold can keep markers waiting in the same way. An endpoint holds the first pulse of
 an incomplete pattern until the rest of it arrives or its queue has not grown for 64 pulse slots,
 so the abort of that pattern and a pattern start behind it can still be queued when a network reset
@@ -330,11 +344,13 @@ Program commands
        load is entered only when the group launched a pattern before it, because its scan-out is
        that capture's response. Groups whose expected signatures differ get one packet each. Open
        the first interval after the first LAUNCH with a ``sign`` that has no ``check``
-   * - ``shift gA,gB pat=atpg_K [packets=P] [hold=H] [defer] [empty=gC,gD]``
+   * - ``shift gA,gB pat=atpg_K [packets=P] [hold=H] [defer] [empty=gC,gD] [flip=gA:T:C,...]``
      - starts pattern K in the listed groups. ``packets`` splits it, ``hold`` sends only the first
        H packets now and ``defer`` leaves the data to ride along with later packets. ``empty`` also
        lists each of its groups in the first packet, behind the others, with pattern start set,
-       N = 0 and one frame slot of padding
+       N = 0 and one frame slot of padding. ``flip`` sets the expected bit of shift cycle T and
+       chain C of the group's load to the opposite of kyupy's response, with its mask bit 1, so
+       that the compare fails there. It needs compare mode and a load that follows a launch
    * - ``launch gA,gB pulses=P [now]``
      - sends what the groups still owe, then the LAUNCH. With ``now`` the LAUNCH goes alone and
        closes a pattern that has been sent only in part
@@ -628,6 +644,73 @@ changed environment ``tb_top_resets`` closed with ``469 passed, 0 failed`` and
 ``tb_top_egress_reset`` with ``377 passed, 0 failed``, on both RTL versions. Seeds 2 and 3 of
 ``tb_top_rsp_reset`` also closed with ``817 passed, 0 failed`` on the merged RTL. Other seeds and
 ``make test`` were not run.
+
+Commits across flushes
+~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_top_commit_reset``, ``tb_top_commit_open`` and ``tb_top_commit_bound`` check at full size that
+results committed by a good END survive a later network reset or loss of domain, by the rule and
+the time bound of the interface specification (Compare). They run one simulator, each with its own
+phase. Group 7 holds tiles 30, 31 and 41 and core 131 with 16 chains by 40 cells, and group 9
+holds tile 50 and core 130 with 4 chains by 37 cells, both in compare mode at divider 1. The tiles
+run at 200 MHz, core 131 at 600 MHz and core 130 at 300 MHz, each on its own clock. The 130 idle
+endpoints run at 50 MHz with their edges together (``core_aligned`` of the environment's
+configuration), because their edges at random phases took over 40 % of the wall time.
+
+Each case configures both groups, clears their results and loads and launches one pattern. It then
+loads a second pattern whose ``flip`` bits disagree with the captured response, which stays open
+because no LAUNCH follows:
+
+* complete: both groups load it in one good SHIFT packet, with failing bits at cycles 3, 17 and 39
+  of group 7 and at two drawn cycles of group 9
+* open: group 7 alone sends the first of its two packets, with failing bits at cycles 3 and 17 and
+  at one more drawn among the 20 cycles of that packet, and nothing follows its END
+
+The chains of each failing bit are drawn from ``+seed``. The testbench waits until each of the six
+endpoints has fired every scan pulse that the model gives it, takes the time of its last pulse at
+``scan_clk_o`` and flushes in one of four ways:
+
+* ``net_rst_ni`` low for 10 network cycles, then SYNC and the group configuration again
+* NET_SRST through TAM_CTRL, then the same
+* the core clock of tile 41 stopped, a STATUS to it 600 network cycles later that must get the
+  domain-down answer, then the clock started again and a STATUS to the six endpoints 200 network
+  cycles later
+* the same with the STATUS to tile 41 sent at once after the clock stops
+
+A running core clock of 10 MHz or more shows life within the default heartbeat timeout of 256
+network cycles, so the testbench takes every domain as up 512 network cycles after a reset or a
+clock start. It then sends a STATUS to the six endpoints, or to tile 41 again after a clock stop,
+because the first answer after the start may still carry the domain-down code. Before each flush
+the testbench calls ``executed`` of the model for each of the six endpoints, with the commit bound
+taken as passed when the time since its last pulse is at least 24 of its core periods and 16
+network periods. Besides the scoreboard's comparison of every answer, the testbench checks that
+the model knows every result and predicts the failing bits of the case, with its first failing
+cycle, channel and pattern, one unchecked load for each group that loaded, and one abort at each
+flushed endpoint of a loaded group.
+
+``tb_top_commit_reset`` flushes complete loads and ``tb_top_commit_open`` open loads, each in the
+four ways, 2000 network cycles after the last pulse of the endpoint that pulsed last, or of tile
+41 for a clock stop. ``tb_top_commit_bound`` places the flush by a share of that endpoint's bound:
+a network reset at shares drawn from 0 to 49 % and from 50 to 99 %, at the bound and at a share
+drawn from 101 to 200 %, and a clock stop at a share drawn from 0 to 99 %, for both kinds of load,
+and a clock stop at the bound of an open load. Below the bound either outcome passes, the results
+with the commit or without it, but the answer must be one of the two. The run reports how many of
+each it saw.
+
+Run with ``scripts/run_test.sh``, seed 1 and ``CTM_COVERAGE=0`` on the RTL of commit 6b3e8ca,
+the three tests closed with ``1210 passed, 0 failed``, ``1206 passed, 0 failed`` and ``1642 passed,
+0 failed``, in 92 s, 94 s and 119 s of wall time after a build of 885 s at two jobs on a shared
+machine. Seed 2 of all three and seeds 3 and 4 of ``tb_top_commit_bound`` closed with the same
+lines. Over seeds 1 to 4, ``tb_top_commit_bound`` saw 38 flushed commits kept and 21 dropped
+inside the bound. Every drop came from a flush at most 75 ns after the last pulse that it was timed
+from, about half of a bound of 147 ns.
+
+The same testbench and environment, run on the RTL of release 1.2.1 (commit 0a00908), closed with
+``1194 passed, 16 failed``, ``1194 passed, 12 failed`` and ``1612 passed, 30 failed``. Each failure
+is a STATUS_RSP of an endpoint whose committed results a flush had met past the bound. It read fail
+0, fail count 0, one abort and one unchecked load, where the model gave fail set with the failing
+bits of the case, and ``tb_top_commit_bound`` saw every one of its 14 flushes inside the bound
+drop the commit.
 
 Testbenches
 -----------
@@ -1111,6 +1194,21 @@ Testbenches
      - the targets at full size. Payload efficiency and stalls over a mixed pattern set with 128
        tiles of 16 chains by 412 cells in broadcast and four cores of 4 chains at 100 MHz,
        broadcast write latency to all 136 domains and the serial time for the same writes
+   * - ``tb_top_commit_reset``
+     - 8 x 17
+     - committed results kept across a network reset by pin and by NET_SRST and across a stopped
+       core clock, with the query of the stopped domain sent late and at once, 2000 network cycles
+       after the last scan pulse of complete loads of two groups, and the abort of the pattern left
+       open (see `Commits across flushes`_)
+   * - ``tb_top_commit_open``
+     - 8 x 17
+     - the simulator of ``tb_top_commit_reset`` with ``+phases=2``: the same four flushes after a
+       load of group 7 left open behind the END of its first packet
+   * - ``tb_top_commit_bound``
+     - 8 x 17
+     - the simulator of ``tb_top_commit_reset`` with ``+phases=3``: flushes before, at and past
+       the commit bound, where before it the answer must show the results with or without the
+       commit
    * - ``tb_rl_figures``
      - none
      - the tester words of the run-length pattern sets with and without run-length coding,
@@ -1346,7 +1444,8 @@ program given in ``args``. ``tb_top_errors``, ``tb_top_egress_reset``, ``tb_top_
 simulator of ``tb_top_resets``, ``tb_top_rlshift_errors``, ``tb_top_rlshift_log``, ``tb_top_rlshift_resets`` and
 ``tb_top_rlshift_stop`` run that of ``tb_top_rlshift``, ``tb_mem_rlshift_errors`` runs that of ``tb_mem_rlshift``, ``tb_top_wrap_order`` and ``tb_top_lifo`` run that of
 ``tb_top_wrap``, ``tb_top_hunt_weighted``, ``tb_top_hunt_seed3``, ``tb_top_hunt_signature`` and
-``tb_top_hunt_reset_cut`` run that of ``tb_top_hunt``, ``tb_mem_errors``, ``tb_mem_sign``,
+``tb_top_hunt_reset_cut`` run that of ``tb_top_hunt``, ``tb_top_commit_open`` and
+``tb_top_commit_bound`` run that of ``tb_top_commit_reset``, ``tb_mem_errors``, ``tb_mem_sign``,
 ``tb_mem_rate``, ``tb_mem_rate_burst`` and ``tb_mem_ring_rate`` run that of ``tb_mem_host``, and
 ``tb_axi_rate`` and ``tb_axi_rate_burst`` run
 that of ``tb_axi_host``. The ``args`` of a folder may give its own ``+seed``, which then draws the

@@ -30,6 +30,10 @@ class ctm_group;
   int last_pulses;
   real deficit;
 
+  // Expected bits of the next load to set opposite to the response, by shift cycle and chain
+  int flip_cycles[$];
+  int flip_chains[$];
+
   // Signature of the open interval, with the MISR input of each cycle of the current load. Cycles
   // are folded in once all of their words have been sent.
   bit [31:0] misr;
@@ -249,6 +253,9 @@ class ctm_ate;
     if (!patterns.has(g.chains, g.length, pattern, 0)) begin
       error($sformatf("no pattern %0d for shape %0dx%0d", pattern, g.chains, g.length));
     end
+    if (g.flip_cycles.size() != 0 && g.last_pattern < 0) begin
+      error($sformatf("g%0d: expected bits flipped in a load with no captured response", g.id));
+    end
     g.fold();
     g.inputs.delete();
     g.folded = 0;
@@ -273,8 +280,11 @@ class ctm_ate;
       for (int c = 0; c < g.chains; c++) cycle.push_back(stimulus[c][flop]);
       case (g.mode)
         ModeCompare: begin
-          for (int c = 0; c < g.chains; c++) cycle.push_back(response[c][flop]);
-          for (int c = 0; c < g.chains; c++) cycle.push_back(mask_bit(g));
+          bit [15:0] flipped;
+          flipped = 0;
+          foreach (g.flip_cycles[i]) if (g.flip_cycles[i] == t) flipped[g.flip_chains[i]] = 1'b1;
+          for (int c = 0; c < g.chains; c++) cycle.push_back(response[c][flop] ^ flipped[c]);
+          for (int c = 0; c < g.chains; c++) cycle.push_back(mask_bit(g) | flipped[c]);
         end
 
         // Masked positions enter the signature as 0
@@ -308,6 +318,8 @@ class ctm_ate;
       end
     end
     if (filled != 0) g.stream.push_back(word);
+    g.flip_cycles.delete();
+    g.flip_chains.delete();
   endfunction
 
   // One position in eight masked at random, or with known masks only where the response is unknown
@@ -575,6 +587,24 @@ class ctm_ate;
     end
     if (defer && empty != 0) error("a group without words cannot be deferred");
     if (!defer) emit_shift(primary, packets, out, hold, empty, pattern);
+  endfunction
+
+  // Make the next load of a group fail at one shift cycle and chain: the expected bit there is the
+  // opposite of the response and its mask bit is set
+  function void flip(int id, int cycle, int chain);
+    ctm_group g;
+    g = id >= 0 && id < 16 ? groups[id] : null;
+    if (g == null) begin
+      error($sformatf("flip in unknown group g%0d", id));
+      return;
+    end
+    if (g.mode != ModeCompare || cycle < 0 || cycle >= g.length || chain < 0 || chain >= g.chains)
+    begin
+      error($sformatf("g%0d: no expected bit at cycle %0d, chain %0d to flip", id, cycle, chain));
+      return;
+    end
+    g.flip_cycles.push_back(cycle);
+    g.flip_chains.push_back(chain);
   endfunction
 
   function void launch(const ref int ids[$], input int pulses, input bit now,

@@ -26,6 +26,10 @@ class ctm_env_cfg;
   int chains[MaxEp];
   int lengths[MaxEp];
   real core_period_ns[MaxEp];
+
+  // Core clocks at their nominal period and phase 0, so that the edges of clocks alike share time
+  // steps, for endpoints that a full-size test leaves idle
+  bit core_aligned[MaxEp];
   longint watchdog_cycles;
   bit wrappers;
   bit lifo_clock;
@@ -74,6 +78,9 @@ class ctm_env;
   bit after_reset;
   bit hold_tx;
   int align_words = 2;
+
+  // Time for which a net_reset event holds net_rst_ni low
+  realtime net_reset_hold = 100ns;
 
   // Tester clock pauses running beside the program
   int pausing;
@@ -197,6 +204,10 @@ class ctm_env;
       core_period_ps[e] = int'(nominal * (1.0 + spread / 100000.0));
       state = state * 1664525 + 1013904223;
       core_phase_ps[e] = (state >> 8) % core_period_ps[e];
+      if (cfg.core_aligned[e]) begin
+        core_period_ps[e] = int'(nominal);
+        core_phase_ps[e]  = 0;
+      end
       core_clk_run[e] = 1;
       fault_en[e] = 0;
     end
@@ -878,7 +889,7 @@ class ctm_env;
         open_cut(1);
         vif.net_rst_n = 0;
         net_reset_done();
-        #100ns;
+        #(net_reset_hold);
         vif.net_rst_n = 1;
       end
 
@@ -1400,6 +1411,22 @@ class ctm_env;
         empty = '0;
         if (option(tokens, "empty", "") != "") group_list(option(tokens, "empty", ""), empty_ids);
         foreach (empty_ids[i]) empty[empty_ids[i]] = 1'b1;
+
+        // Flip the listed expected bits, each given as group:cycle:chain
+        if (option(tokens, "flip", "") != "") begin
+          string items[$];
+          split(option(tokens, "flip", ""), ",", items);
+          foreach (items[i]) begin
+            string fields[$];
+            split(items[i], ":", fields);
+            if (fields.size() != 3 || fields[0].len() < 2) begin
+              check(0, {"flip given as group:cycle:chain: ", items[i]});
+              continue;
+            end
+            ate.flip(fields[0].substr(1, fields[0].len() - 1).atoi(), fields[1].atoi(),
+                     fields[2].atoi());
+          end
+        end
         ate.shift(ids, pattern, option(tokens, "packets", "1").atoi(), option(tokens, "hold", "0"
                   ).atoi(), flag(tokens, "defer"), packets, empty);
         foreach (ids[i]) begin

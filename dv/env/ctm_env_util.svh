@@ -259,9 +259,11 @@ class ctm_exp;
   bit optional;
   ctm_exp alternative;
 
-  // The alternative is the missed count after a CLEAR that may have run at a stopped domain, and
-  // the dropped count is a range while a SIGN may have been dropped after a core reset
+  // The alternative is the missed count after a CLEAR that may have run at a stopped domain, or
+  // the results without a commit that a flush may have dropped, and the dropped count is a range
+  // while a SIGN may have been dropped after a core reset
   bit clear_choice;
+  bit commit_choice;
   bit dropped_choice;
 
   // Data word checked against a range, the upper end set when the response arrives

@@ -129,6 +129,18 @@ class ctm_ep_model;
   int pending_channel;
   int pending_unchecked;
 
+  // Commits of failing bits that may not have reached the core side yet, the answers owed at the
+  // last of them, and the committed results from before the first. After a flush that may have
+  // dropped one such commit, commit_choice keeps both outcomes open until an answer shows which.
+  int commits_open;
+  int commit_answers;
+  bit commit_choice;
+  bit before_fail;
+  int before_fail_count;
+  bit [15:0] before_first_pattern;
+  int before_first_cycle;
+  int before_first_channel;
+
   // Chain contents, bit f of a chain is flop f
   chain_bits_t chain[Chans];
   bit chain_known;
@@ -239,6 +251,40 @@ class ctm_ep_model;
 
     // What the open SIGNs counted is cleared with the rest
     foreach (signs_open[i]) signs_open[i].counted = 0;
+    commits_open  = 0;
+    commit_choice = 0;
+  endfunction
+
+  function void save_committed();
+    before_fail = fail;
+    before_fail_count = fail_count;
+    before_first_pattern = first_pattern;
+    before_first_cycle = first_cycle;
+    before_first_channel = first_channel;
+  endfunction
+
+  // Exchange the committed results with those from before the open commits
+  function void swap_committed();
+    bit saved_fail;
+    int saved_count;
+    bit [15:0] saved_pattern;
+    int saved_cycle;
+    int saved_channel;
+    saved_fail = fail;
+    saved_count = fail_count;
+    saved_pattern = first_pattern;
+    saved_cycle = first_cycle;
+    saved_channel = first_channel;
+    fail = before_fail;
+    fail_count = before_fail_count;
+    first_pattern = before_first_pattern;
+    first_cycle = before_first_cycle;
+    first_channel = before_first_channel;
+    before_fail = saved_fail;
+    before_fail_count = saved_count;
+    before_first_pattern = saved_pattern;
+    before_first_cycle = saved_cycle;
+    before_first_channel = saved_channel;
   endfunction
 
   function void clear_pending();
@@ -304,6 +350,11 @@ class ctm_ref_model;
   // Every predicted common-register write, for the final check
   int cfg_packets;
   bit stalls_zero;
+
+  // The program reports through executed() when an endpoint has executed its commands and when the
+  // commit bound has passed after them. A flush then counts the abort of a quiet domain exactly and
+  // may drop a commit that it came too early for. Without it a commit is always kept.
+  bit timed_commits;
   string notes[$];
   int coverage[string];
 
@@ -841,6 +892,7 @@ class ctm_ref_model;
 
     s.answers_seen++;
     if (s.marker_held && s.answers_seen > s.marker_answers) s.marker_held = 0;
+    if (s.commits_open != 0 && s.answers_seen > s.commit_answers) s.commits_open = 0;
     while (s.misses_after.size() != 0 && s.misses_after[0] <= s.answers_seen) begin
       void'(s.misses_after.pop_front());
     end
@@ -858,6 +910,29 @@ class ctm_ref_model;
     bit [31:0] care0;
     bit first_ok;
     s = ep[e];
+
+    // Predict the results with and without a commit that a flush may have dropped. Where another
+    // open choice already needs the alternative, the results go unchecked in this answer.
+    if (s.commit_choice && !s.down) begin
+      ctm_exp dropped;
+      s.commit_choice = 0;
+      rsp = ep_status(e, tag);
+      s.swap_committed();
+      dropped = ep_status(e, tag);
+      s.swap_committed();
+      if (rsp.alternative == null && dropped.alternative == null) begin
+        rsp.alternative = dropped;
+        rsp.commit_choice = 1;
+      end else begin
+        bit known;
+        known = s.results_known;
+        s.results_known = 0;
+        rsp = ep_status(e, tag);
+        s.results_known = known;
+      end
+      s.commit_choice = 1;
+      return rsp;
+    end
 
     // Predict the missed count with and without a CLEAR that may have cleared it
     if (s.clear_open && !(s.maybe_down && !s.down)) begin
@@ -982,6 +1057,26 @@ class ctm_ref_model;
           if (cleared) other.take_alternative();
           else other.alternative = null;
           other.clear_choice = 0;
+        end
+      end
+    end
+
+    // Settle a commit that a flush may have dropped
+    if (expected.commit_choice && s.commit_choice) begin
+      kept = expected.agrees(rsp);
+      cleared = expected.alternative.agrees(rsp);
+      if (kept != cleared) begin
+        hit(kept ? "commit kept by a flush inside the bound" :
+                   "commit dropped by a flush inside the bound");
+        if (cleared) s.swap_committed();
+        s.commit_choice = 0;
+        foreach (ep_q[rsp.source][i]) begin
+          ctm_exp other;
+          other = ep_q[rsp.source][i];
+          if (!other.commit_choice) continue;
+          if (cleared) other.take_alternative();
+          else other.alternative = null;
+          other.commit_choice = 0;
         end
       end
     end
@@ -1662,6 +1757,14 @@ class ctm_ref_model;
     if (s.down) return;
     if (s.pending_fail) begin
       hit("committed fail");
+      if (s.commit_choice) begin
+        note($sformatf("endpoint %0d: commit behind one that a flush may have dropped", e));
+        s.results_known = 0;
+        s.commit_choice = 0;
+      end
+      if (s.commits_open == 0) s.save_committed();
+      s.commits_open++;
+      s.commit_answers = s.answers_sent;
       if (!s.fail) begin
         s.first_pattern = s.pending_pattern;
         s.first_cycle   = s.pending_cycle;
@@ -1730,6 +1833,7 @@ class ctm_ref_model;
       s.unloads_open = 0;
       s.launches_confirmed = s.launches;
       s.captures_confirmed = s.captures;
+      if (!s.down) flush_commits(e);
       s.clear_pending();
       s.chain_valid  = 0;
       s.invalid_cause = "a reset";
@@ -1761,19 +1865,31 @@ class ctm_ref_model;
   // A domain goes down, quiet when nothing was queued for it
   function void domain_down(int e, bit quiet);
     ctm_ep_model s;
+    bit settled;
     s = ep[e];
     if (s.down) return;
+
+    // A quiet domain whose launches and shift cycles are known to have executed counts exactly the
+    // abort of its open pattern
+    settled = timed_commits && quiet && s.launches == s.launches_confirmed &&
+        s.pulses == s.pulses_confirmed && !s.marker_held && s.wrap.outstanding == 0 &&
+        s.unloads_open == 0;
+    if (settled && s.is_open()) begin
+      hit("domain loss with a pattern open");
+      s.aborts = saturate16(s.aborts + 1);
+    end
     s.state = PatSkip;
     if (!quiet) begin
       s.results_known = 0;
       s.unchecked_known = 0;
       s.pulses_known = 0;
     end
+    flush_commits(e);
 
     // Words still on their way when the domain goes down are dropped and counted, as many as have
     // not reached the queue by then
     if (!quiet || s.wrap.outstanding > 0) drop_unknown(e);
-    s.aborts_known = 0;
+    if (!settled) s.aborts_known = 0;
     s.clear_pending();
     s.chain_valid = 0;
     s.chain_known = 0;
@@ -1872,6 +1988,34 @@ class ctm_ref_model;
 
   function void settle();
     for (int e = 0; e < num_ep; e++) ep[e].maybe_down = 0;
+  endfunction
+
+  // The program has seen every scan pulse that it sent to endpoint E, so every launch and shift
+  // cycle ahead of them has executed. THROUGH_END says that the commit bound (24 core cycles and
+  // 16 network cycles) has also passed since, so the END behind them has committed.
+  function void executed(int e, bit through_end);
+    ctm_ep_model s;
+    s = ep[e];
+    s.launches_confirmed = s.launches;
+    s.captures_confirmed = s.captures;
+    s.pulses_confirmed = s.pulses;
+    s.marker_held = 0;
+    if (through_end) s.commits_open = 0;
+  endfunction
+
+  // A flush drops an END still queued. With timed commits, one open commit leaves both outcomes
+  // open and more than one leaves the results unknown.
+  function void flush_commits(int e);
+    ctm_ep_model s;
+    s = ep[e];
+    if (timed_commits && s.commits_open == 1 && s.results_known) begin
+      hit("flush inside the bound of a commit");
+      s.commit_choice = 1;
+    end else if (timed_commits && s.commits_open > 1) begin
+      note($sformatf("endpoint %0d: flush with %0d commits open", e, s.commits_open));
+      s.results_known = 0;
+    end
+    s.commits_open = 0;
   endfunction
 
   function void set_fault(int e, bit enable, int chain, int flop, bit value);
