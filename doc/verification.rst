@@ -682,7 +682,7 @@ network cycles, so the testbench takes every domain as up 512 network cycles aft
 clock start. It then sends a STATUS to the six endpoints, or to tile 41 again after a clock stop,
 because the first answer after the start may still carry the domain-down code. Before each flush
 the testbench calls ``executed`` of the model for each of the six endpoints, with the commit bound
-taken as passed when the time since its last pulse is at least 24 of its core periods and 16
+taken as passed when the time since its last pulse is at least 16 of its core periods and 16
 network periods. Besides the scoreboard's comparison of every answer, the testbench checks that
 the model knows every result and predicts the failing bits of the case, with its first failing
 cycle, channel and pattern, one unchecked load for each group that loaded, and one abort at each

@@ -1991,7 +1991,7 @@ class ctm_ref_model;
   endfunction
 
   // The program has seen every scan pulse that it sent to endpoint E, so every launch and shift
-  // cycle ahead of them has executed. THROUGH_END says that the commit bound (24 core cycles and
+  // cycle ahead of them has executed. THROUGH_END says that the commit bound (16 core cycles and
   // 16 network cycles) has also passed since, so the END behind them has committed.
   function void executed(int e, bit through_end);
     ctm_ep_model s;

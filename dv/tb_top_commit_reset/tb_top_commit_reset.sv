@@ -72,7 +72,7 @@ module tb_top_commit_reset;
 
   // Time in which a commit reaches the core side after the last shift cycle ahead of its END
   function automatic realtime commit_bound(int e);
-    return (24.0 * core_period_ps[e] + 16.0 * NetPeriodPs) * 1ps;
+    return (16.0 * core_period_ps[e] + 16.0 * NetPeriodPs) * 1ps;
   endfunction
 
   // Watched endpoints FIRST to LAST - 1 as a program list

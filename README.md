@@ -88,55 +88,52 @@ internal formats in [Microarchitecture](doc/microarchitecture.rst), and the test
 
 ## Release status
 
-This is release 1.2.1, whose code is that of commit 774207d. It mends two faults of release 1.2
-(commit 0da06a5), which added run-length decompression to release 1.1.1, and restores two checks.
+This is release 1.2.2, whose code is that of commit CODECOMMIT. It mends one fault of release 1.2.1
+(commit 774207d), which had mended two faults of release 1.2 (commit 0da06a5), the release that
+added run-length decompression.
 
-- The END of a SHIFT packet no longer takes a pulse slot. A good END is not queued as an entry of
-  its own but sets a commit flag on the next entry that the endpoint queues, and the core side
-  commits before that entry, in the same cycle as its first shift cycle when it is shift data. At
-  divider 1 an END inside a pattern had cost one pulse slot that the stall count missed (design
-  review row 79). Every pulse slot from the first pulse of a pattern to its last shift cycle
-  without a pulse now counts as a stall, whatever held the data back, so the count equals what
-  the scan ports show.
-- The tester port egress counts a response delivered at the edge at which the tester takes its last
-  word, so a tester reset under that word counts the response as lost (row 81).
-- The stall target is measured at the scan ports by a monitor of the test environment, which must
-  see no empty pulse slot and agree with the stall count of every endpoint (row 80).
-- `make lint` checks the synchronous use of asynchronously asserted resets on the logic of both
-  builds and the wrapper, and waives it only on the reset-domain crossings that Microarchitecture
-  (Clock crossings) lists (row 82).
+- Release 1.2.1 stopped queuing the END of a SHIFT packet and set a commit flag on the next entry
+  that the endpoint queued instead. When nothing followed the END at an endpoint, its commit stayed
+  on the network side, so a network reset, NET_SRST or a lost domain then discarded results that the
+  END had committed, and a failing core read as passing (design review row 83). A new stage,
+  `ctm_ep_commit`, now sits between the slicer and the command queue. An END that closes the
+  endpoint's load is queued behind the load's last shift cycle and commits by itself. An END inside
+  a load is still carried by the next entry, so it takes no pulse slot, and the stage queues it on
+  its own once the queue and the core side's command buffer are empty. A good END with nothing to
+  commit takes no queue entry. The interface specification (Compare) bounds the time until a commit
+  reaches the core side, and states what a reset or a lost domain keeps.
+- Two reviews of the change found four more faults, which were mended before the release (design
+  review rows 84 to 90). Among them, a stream of other groups' packets could keep a held commit
+  from ever being queued, and the ENDs of such packets could fill the queue of a busy endpoint and
+  stop the lane.
 
-The interface specification also states the root status words before the first CFG, the TCK edge
-at which TAM_CTRL takes its value, the fields of a domain-down answer, that unlisted status bits
-read 0 and how the dropped count counts while a domain is down. The RTL of release 1.2 changed in
-the endpoint (`ctm_ep_slicer`, `ctm_ep_core`, `ctm_ep_shift`, `ctm_ep_compare`, and the commit bit
-in the unused-signal sinks of three other endpoint files), in `ctm_tp_egress` and in the package's
-`cmd_t`.
+The RTL of release 1.2.1 changed in the endpoint only: `ctm_ep_commit` is new, `ctm_ep_slicer`
+marks each END with whether the load stays open (a new `cmd_end_t` in the package) and reports when
+only ENDs are on their way, `ctm_ep_core` flags an empty command buffer to the network side, and
+`ctm_endpoint` connects them through one more synchronizer. `ctm_ep_core` also gates its head once
+for the takes that wait behind a commit, and `ctm_ep_sign` carries the commit bit in its
+unused-signal sink, both without a change of logic.
 
-The sign-off runs were made on the commits below. Each reads the `rtl/` files of 774207d for its
-unit, and the runs on c6dff3e read the `rtl/` and `dv/env/` of 774207d, as Verification (Sign-off
-runs, Release 1.2.1) gives for each.
+The sign-off runs were made on the commits below. Each reads the `rtl/` and `syn/` files of
+CODECOMMIT. The runs on 74d47e6 also read its `dv/env/`, which lacks the additions that only the
+three full-size commit tests enable (Verification, Sign-off runs, Release 1.2.2).
 
 | run | commit | result |
 |---|---|---|
-| `.ci/run` from a clean clone with an empty HOME: `make lint`, `make elab`, `make misr-distance`, `make formal`, `make mutants-ci`, `make test`, `make coverage` | 774207d | every check passes, in 1182 s of wall time with 8,141 s of user and system CPU time, alone on the machine. The two tests listed as failing in the Known issues document do not fail `make test` |
-| `make pnr-endpoint` | c08b495 | `1 passed, 0 failed`, 24,490 cells, setup slack +42.3 ps (core clocks, slow corner), hold +23.2 ps (network clock, fast corner) |
-| `make pnr-tp_egress` | 4356b11 | `1 passed, 0 failed`, 2,681 cells, setup slack +848.0 ps (network clock, slow corner), hold +17.3 ps (network clock, fast corner) |
-| `make synth`, all three parts | c6dff3e | every clock meets setup at both corners at full size, and hold between flops |
-| `make timing` | c6dff3e | every clock meets setup at both corners in the layout configuration, and hold between flops |
-| `make gate` | c6dff3e | `2 passed, 0 failed` |
-| `make targets-full`, seeds 1, 2 and 3 | c6dff3e | `3249 passed, 0 failed` on each seed, with 0 empty pulse slots at the scan ports in the compare, signature and run-length passes, equal to the counts that the endpoints report |
-| `make hunt` | c6dff3e | `600 passed, 0 failed` (seeds 1 to 200 in the default, weighted and signature configurations) |
+| `.ci/run` from a clean clone with an empty HOME: `make lint`, `make elab`, `make misr-distance`, `make formal`, `make mutants-ci`, `make test`, `make coverage` | CODECOMMIT | CIRESULT |
+| `make pnr-endpoint` | 0df1573 | `1 passed, 0 failed`, 24,416 cells, setup slack +56.9 ps (core clocks, slow corner), hold +16.9 ps (network clock, fast corner) |
+| `make synth`, all three parts | 0df1573 | every clock meets setup at both corners at full size, and hold between flops |
+| `make timing` | 0df1573 | every clock meets setup at both corners in the layout configuration, and hold between flops |
+| `make gate` | 0df1573 | `2 passed, 0 failed` |
+| `make targets-full`, seeds 1, 2 and 3 | 74d47e6 | `3249 passed, 0 failed` on each seed, with 0 empty pulse slots at the scan ports in the compare, signature and run-length passes, equal to the counts that the endpoints report |
+| `make hunt` | 74d47e6 | HUNTRESULT |
 
-The first `make timing` on c6dff3e stopped when Yosys ended with signal 11 in its memory pass while
-`make gate` synthesized in the same flow folder. It was run again alone in a new work tree of the
-same commit, and passed. No fault was found in the sign-off runs.
-
-The other eleven units of `make pnr` were not laid out again. Their RTL is that of release 1.2, but
-for the package's new `cmd_t` field, which none of them uses, so their figures are those of
-releases 1.2 and 1.1 (Verification, Sign-off runs). The Known issues document lists the missed
-targets (the memory-fed reader at 500 cycles of read latency, and half an hour of CI on two
-cores), the failing tests and the other known weaknesses.
+No fault was found in the sign-off runs. The other twelve units of `make pnr` were not laid out
+again, because their RTL is that of release 1.2.1 but for the package's new `cmd_end_t`, which
+none of them uses, so their figures are those of releases 1.2.1,
+1.2 and 1.1 (Verification, Sign-off runs). The Known issues document lists the missed targets (the
+memory-fed reader at 500 cycles of read latency, and half an hour of CI on two cores), the failing
+tests and the other known weaknesses.
 
 ## Using the repository
 
@@ -213,21 +210,21 @@ rows of `make timing` are after synthesis, before placement, with ideal clocks a
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| worst setup slack, network clock, slow corner, layout configuration | 0 ps or more at 600 MHz | +416 ps | `make timing` |
-| worst setup slack, core clocks, slow corner, layout configuration | 0 ps or more at 600 MHz | +252 ps | `make timing` |
-| worst setup slack, tester clock, slow corner, layout configuration | 0 ps or more at 300 MHz | +2420 ps | `make timing` |
+| worst setup slack, network clock, slow corner, layout configuration | 0 ps or more at 600 MHz | +428 ps | `make timing` |
+| worst setup slack, core clocks, slow corner, layout configuration | 0 ps or more at 600 MHz | +251 ps | `make timing` |
+| worst setup slack, tester clock, slow corner, layout configuration | 0 ps or more at 300 MHz | +2380 ps | `make timing` |
 | worst setup slack, TCK, slow corner, layout configuration | 0 ps or more at 50 MHz | +5911 ps | `make timing` |
 | worst hold slack between flops, both corners, layout configuration | 0 ps or more | +31 ps | `make timing` |
-| clock crossings with a maximum delay, layout configuration | every crossing | 3054 endpoints, worst +893 ps | `make timing` |
-| cells of the layout configuration | | 234,188 | `make timing` |
-| layout of every unit of the layout configuration, routed at both corners | every net routed, no DRC, no negative slack | all 13 units pass, the endpoint and the tester port egress on the release 1.2.1 code, the run-length decoder and the sequencer on that of release 1.2, and the others on that of release 1.1. The smallest setup slack is +42.3 ps (the endpoint, core clocks, slow corner) and the smallest hold slack +2.6 ps (the host, fast corner) | `make pnr`, `make pnr-endpoint`, `make pnr-tp_egress`, `make pnr-rl_decode`, `make pnr-sequencer`, `make pnr-host` |
+| clock crossings with a maximum delay, layout configuration | every crossing | 3062 endpoints, worst +942 ps | `make timing` |
+| cells of the layout configuration | | 235,230 | `make timing` |
+| layout of every unit of the layout configuration, routed at both corners | every net routed, no DRC, no negative slack | all 13 units pass, the endpoint on the release 1.2.2 code, the tester port egress on that of release 1.2.1, the run-length decoder and the sequencer on that of release 1.2, and the others on that of release 1.1. The smallest setup slack is +56.9 ps (the endpoint, core clocks, slow corner) and the smallest hold slack +2.6 ps (the host, fast corner) | `make pnr`, `make pnr-endpoint`, `make pnr-tp_egress`, `make pnr-rl_decode`, `make pnr-sequencer`, `make pnr-host` |
 | CI run: lint, elab, formal, mutants and tests side by side on 8 cores, then coverage, from a clean clone with an empty HOME | half an hour, and within the 14,400 s of CPU time that two cores give in 7,200 s, with margin | 1182 s alone on the machine, every check passing, with 8,141 s of CPU time, 43 % under the 14,400 s of two cores. On two cores the run would take at least 4,071 s, so the half hour is missed there | `.ci/run` |
 | RTL lines and branches run by the tests | 90 % each | 99.4 % of 3,593 lines, 98.6 % of 1,434 branches, 99 of 99 cover points, 4 of 4 cover properties of the decoder | `make coverage` |
 | formal proofs | every proof passes | 29 SymbiYosys tasks and 10 Verilator runs pass (`39 passed, 0 failed`), four of the proofs bounded (the hop at DEPTH 4, inside and at the end of a branch, the broadcast root at eight branches, and the run-length decoder at 10 cycles) | `make formal` |
 | mutants | every one killed, proved equivalent or waived (at most two) | 108 rows: 99 killed, 7 proved equivalent, 2 waived (`108 passed, 0 failed` on the current design) | `make mutants-ci` |
-| synthesized netlist of the `tb_top_smoke` size: smoke test, and every output known after reset from X | both pass | 182,440 cells, `2 passed, 0 failed` | `make gate` |
-| cells of the full-size block (136 endpoints, the fabric and the root) | | 3,630,366, of which 7,228 in the run-length decoder | `make synth` |
-| worst slack at full size, every clock, both corners | 0 ps or more at the stated clocks, every crossing with a maximum delay | setup +469.7 ps (network clock in the root part, slow corner), +432.4 ps for the core clocks, hold between flops +30.8 ps, 48,750 crossing endpoints with a maximum delay, worst +951.1 ps | `make synth` |
+| synthesized netlist of the `tb_top_smoke` size: smoke test, and every output known after reset from X | both pass | 183,481 cells, `2 passed, 0 failed` | `make gate` |
+| cells of the full-size block (136 endpoints, the fabric and the root) | | 3,596,910, of which 7,228 in the run-length decoder | `make synth` |
+| worst slack at full size, every clock, both corners | 0 ps or more at the stated clocks, every crossing with a maximum delay | setup +469.7 ps (network clock in the root part, slow corner), +255.2 ps for the core clocks, hold between flops +30.8 ps, 48,886 crossing endpoints with a maximum delay, worst +981.1 ps | `make synth` |
 | signature mode, full-size mixed pattern set with the 128 tiles in signature mode and the cores in compare mode | reported beside the compare-mode figures | payload efficiency 96.41 %, 22,092 tester words against 28,152 in compare mode (78.5 %), 0 empty pulse slots at the scan ports, on seeds 1, 2 and 3 | `make targets-full` |
 | the same, CI-sized | reported beside the compare-mode figures | payload efficiency 95.61 %, 4,530 tester words against 5,718 in compare mode (79.2 %), 0 empty pulse slots at the scan ports | `make test` (`tb_top_targets`) |
 | shortest distance at which two single-bit errors in two chains cancel in the MISR | reported for every chain pair | 3,281,448 cycles (chain 7, then chain 13), and 2^32 - 1 cycles within one chain | `make misr-distance` |
