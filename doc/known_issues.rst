@@ -522,6 +522,11 @@ Weaknesses
        built up over several tester resets is checked only in ``tb_tp_port``. Responses that
        arrive whole after a tester reset are accepted, because the ports do not show which ones
        were still in the output queue.
+   * - skip condition of the commit stage
+     - ``skip_end`` of ``ctm_ep_commit`` requires both no uncommitted entry and no held commit,
+       although a commit is held only while an uncommitted entry is remembered, so the second term
+       adds nothing. The commit stage proof shows this, because a copy without the term passes it.
+       The term was left in, because the released layout was made with it.
    * - EP_LENGTH 0
      - the interface specification (Registers) gives EP_LENGTH a range of 1 to 65535, and 0 is its
        reset value. A pattern start with EP_LENGTH 0 opens a pattern of no shift cycles, so the

@@ -697,13 +697,19 @@ and a clock stop at the bound of an open load. Below the bound either outcome pa
 with the commit or without it, but the answer must be one of the two. The run reports how many of
 each it saw.
 
-Run with ``scripts/run_test.sh``, seed 1 and ``CTM_COVERAGE=0`` on the RTL of commit 6b3e8ca,
-the three tests closed with ``1210 passed, 0 failed``, ``1206 passed, 0 failed`` and ``1642 passed,
-0 failed``, in 92 s, 94 s and 119 s of wall time after a build of 885 s at two jobs on a shared
-machine. Seed 2 of all three and seeds 3 and 4 of ``tb_top_commit_bound`` closed with the same
-lines. Over seeds 1 to 4, ``tb_top_commit_bound`` saw 38 flushed commits kept and 21 dropped
-inside the bound. Every drop came from a flush at most 75 ns after the last pulse that it was timed
-from, about half of a bound of 147 ns.
+Run with ``scripts/run_test.sh``, seed 1 and ``CTM_COVERAGE=0`` on the RTL of commit 6b3e8ca, the
+first version of the commit stage, and with a bound of 24 core cycles, the three tests closed with
+``1210 passed, 0 failed``, ``1206 passed, 0 failed`` and ``1642 passed, 0 failed``, in 92 s, 94 s and
+119 s of wall time after a build of 885 s at two jobs on a shared machine. Seed 2 of all three and
+seeds 3 and 4 of ``tb_top_commit_bound`` closed with the same lines. Over seeds 1 to 4,
+``tb_top_commit_bound`` saw 38 flushed commits kept and 21 dropped inside the bound. Every drop
+came from a flush at most 75 ns after the last pulse that it was timed from, about half of a bound
+of 147 ns. With the changed environment, ``tb_top_smoke``, ``tb_top_shift``, ``tb_top_bcast``,
+``tb_top_resets``, ``tb_top_errors``, ``tb_top_held_reset`` and ``tb_top_hunt`` closed with their
+lines of `What was run`_ on seed 1 without coverage. On the RTL of the release and with the bound of
+16 core cycles that the interface specification now gives, seed 1 closed with the same three lines,
+in 99 s, 111 s and 116 s after a build of 531 s at six jobs, and ``tb_top_commit_bound`` saw 9
+commits kept and 4 dropped by flushes inside the bound.
 
 The same testbench and environment, run on the RTL of release 1.2.1 (commit 0a00908), closed with
 ``1194 passed, 16 failed``, ``1194 passed, 12 failed`` and ``1612 passed, 30 failed``. Each failure
@@ -2885,6 +2891,65 @@ Sign-off runs
 ``make pnr``, ``make synth``, ``make timing`` and ``make targets-full`` run outside CI, like
 ``make gate`` (Gate-level checks). The README's Results table gives their summary, and the figures of
 each unit, clock and seed are given here.
+
+Release 1.2.2
+~~~~~~~~~~~~~
+
+The sign-off runs of release 1.2.2 were made on this machine's 8 cores beside the helpers' unit
+simulations and proofs, and the layout beside some of them, so their times are longer than on a
+quiet machine. The code of the release is that of commit CODECOMMIT. Commit 0df1573 has its
+``rtl/`` and ``syn/`` files, and differs from it in documents, testbenches, the environment,
+proofs and mutant rows. Commit 74d47e6 also has those ``rtl/`` and ``syn/`` files. Its
+``dv/env/`` lacks the additions of the three full-size commit tests (the ``flip`` option of a
+SHIFT line, ``core_aligned`` clocks, the hold time of a network reset event and the model's
+``timed_commits``), which only those tests enable.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+     - wall time and peak memory
+   * - ``make pnr-endpoint PNR_CORES_endpoint=4``, commit 0df1573
+     - ``1 passed, 0 failed``. 24,416 cells, 8,147.0 um2 of core at 47.7 %, every net routed, no
+       router DRC. Setup +56.9 ps (core clocks) and +418.2 ps (network clock) at the slow corner,
+       +281.0 ps and +939.0 ps at the fast corner. Hold +57.9 ps and +31.1 ps at the slow corner,
+       +24.5 ps and +16.9 ps at the fast corner. 364 crossings, worst +797.0 ps at the slow
+       corner. The shortest clock-to-port delay of a network output is 20.1 ps against the 11 ps
+       that the constraints assume. It ran beside unit simulations, proofs and the three runs
+       below.
+     - 57 min (56.2 min in the flow's steps), 9.2 GB
+   * - ``make synth SYNTH_JOBS=2``, commit 0df1573
+     - every clock meets setup at both corners, hold between flops +30.8 ps. Flat parts: endpoint
+       24,828 cells, fabric 192,152, root 28,150, 3,596,910 cells at full size. Worst setup slack
+       +469.7 ps (network clock in the root, slow corner), +255.2 ps for the core clocks
+       (endpoint). The core path starts at the hard flush synchronizer of ``ctm_ep_core`` and
+       drives 139 loads through one unbuffered inverter, which the layout buffers. Crossings with a
+       maximum delay: 358 in the endpoint (worst +981.1 ps) and 198 in the root (worst
+       +1,326.0 ps), 48,886 at full size
+     - 11 min, 1.3 GB
+   * - ``make timing``, commit 0df1573
+     - 235,230 cells. Setup +427.6 ps (network clock), +250.7 ps (core clocks), +2,380.3 ps
+       (tester clock) and +5,910.9 ps (TCK) at the slow corner. Hold between flops +30.8 ps at the
+       fast corner. 3,062 crossing endpoints with a maximum delay, worst +942.3 ps
+     - run after ``make synth`` in the same work tree
+   * - ``make gate``, commit 0df1573
+     - ``2 passed, 0 failed`` on a netlist of 183,481 cells (``gate_smoke`` ``238 passed, 0
+       failed``, the reset check ``19 passed, 0 failed``)
+     - 14 min, 2.4 GB
+   * - ``SEED=1 make targets-full``, and seeds 2 and 3 beside it on the simulator of
+       ``tb_top_targets`` that seed 1 built, with ``tb_rl_figures`` built and run for each, commit
+       74d47e6
+     - ``tb_rl_figures`` ``26 passed, 0 failed`` and ``tb_top_targets`` ``3249 passed, 0
+       failed`` on each seed. Payload efficiency 97.51 %, broadcast write at most 76.0 network
+       cycles, serial writes 8597.1, 8583.1 and 8571.1 network cycles on seeds 1, 2 and 3. The
+       scan-port monitors saw 0 empty pulse slots over the 3,852 patterns of each of the compare,
+       signature and run-length passes, and every endpoint reported 0 stalls. The other figures
+       equal those of release 1.2.1
+     - 64 min for seed 1 with its build, 51 min for seeds 2 and 3, 6.0 GB for the build
+   * - ``make hunt HUNT_JOBS=3``, commit 74d47e6
+     - HUNTRESULT
+     - HUNTTIME
 
 Release 1.2.1
 ~~~~~~~~~~~~~

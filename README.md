@@ -240,6 +240,7 @@ rows of `make timing` are after synthesis, before placement, with ideal clocks a
 | the same, each read burst 500 cycles from its AR handshake to RLAST | 1 | 1.000, and 1.0000 on the reader alone | `make test` (`tb_mem_rate_burst`, `tb_axi_rate_burst`) |
 | words per network cycle into the response ring, write response 500 cycles after AW, unload data streaming | | 1.000 at the top level, 1.0000 on the writer alone, 0.8877 with one idle cycle after each 8-word response | `make test` (`tb_mem_ring_rate`, `tb_axi_host`) |
 | empty pulse slots at a packet END inside a pattern whose next packet is queued, divider 1 to 3, 16, 8 and 4 chains, SHIFT and RLSHIFT, both builds | 0 | 0, and every stall count equal to the empty slots at the scan ports | `make test` (`tb_top_end_stall`, `tb_top_end_stall_rl`, `tb_mem_end_stall`, `tb_mem_end_stall_rl`) |
+| results committed by a good END with nothing queued behind it, after a network reset, NET_SRST, a lost domain or a stopped clock past the bound of the interface specification (Compare), complete and open loads, both builds | kept every time | kept in every case, at full size in the pin-fed build and on the smallest memory-fed build, and at the endpoint; lost in every such case on the RTL of release 1.2.1 | `make test` (`tb_top_commit_reset`, `tb_top_commit_open`, `tb_top_commit_bound`, `tb_mem_commit_reset`, `tb_endpoint`) |
 | late unload pulses, 16 chains, 200 MHz core clock, return path free, dividers 1 to 4 | 0 | 0 in 200 at each divider | `make test` (`tb_endpoint`) |
 | first WRCK pulse after the last scan pulse, WRAP right behind shift data at divider 1 | after it | 6 to 7 core cycles after | `make test` (`tb_ep_core`) |
 | shortest phase on a `CLOCK_CELL2` clock pin across WIR updates, functional half periods 2 to 10 ns | half the functional period | 2025 ps, against a shortest half period of 2000 ps (2017 ps in the test-mode phase) | `make test` (`tb_wrapper`) |
