@@ -30,6 +30,7 @@ module tb_ep_core;
   logic                                     rsp_ready;
   logic                                     ack_toggle;
   logic                                     heartbeat;
+  logic                                     core_idle;
   logic                                     scan_en;
   logic                                     scan_clk;
   logic      [     CHANS-1:0]               scan_in;
@@ -133,6 +134,7 @@ module tb_ep_core;
       .rsp_ready_i  (rsp_ready),
       .ack_toggle_o (ack_toggle),
       .heartbeat_o  (heartbeat),
+      .idle_o       (core_idle),
       .scan_en_o    (scan_en),
       .scan_clk_o   (scan_clk),
       .scan_in_o    (scan_in),

@@ -37,6 +37,7 @@ module tb_ep_sign_stall;
   logic [       NUM_COMMON-1:0][COMMON_W-1:0] common;
   logic                                       ack_toggle;
   logic                                       heartbeat;
+  logic                                       core_idle;
   logic                                       wrck;
   logic                                       wrstn;
   logic                                       select_wir;
@@ -81,6 +82,7 @@ module tb_ep_sign_stall;
       .rsp_ready_i  (1'b1),
       .ack_toggle_o (ack_toggle),
       .heartbeat_o  (heartbeat),
+      .idle_o       (core_idle),
       .scan_en_o    (scan_en),
       .scan_clk_o   (scan_clk),
       .scan_in_o    (scan_in),
