@@ -30,7 +30,7 @@ requirements, the interface specification, the Microarchitecture document and th
 the cases through it, read the endpoint's RTL and checked two of them in a simulation of one
 endpoint. Rows 88 to 90 come from a second review of the changed design by another reviewer with the
 same documents, who also ran the checks of the change and simulated two endpoints on one broadcast
-lane.
+lane. Row 91 comes from ``make hunt`` in the sign-off of that change.
 The last column names the test or run that was written to cover the case.
 
 .. list-table::
@@ -911,3 +911,14 @@ The last column names the test or run that was written to cover the case.
      - The interface specification (Broadcast configuration) states the target with no commit held
        and gives the added time.
      - none
+   * - 91
+     - A STATUS behind a pattern whose later packets are held back, so that the pattern stalls
+       while the answer waits for the response queue. The stall count went on rising, so word 2 of
+       the answer changed while it was offered and not yet taken, which assertion
+       ``response_held`` of ``ctm_ep_core`` caught on seed 131 of the hunt's signature
+       configuration. The count had been read live since stalls were first counted behind a
+       command in the queue (row 79).
+     - serious
+     - The answer takes the stall count of the cycle in which it begins, and the interface
+       specification (STATUS) says that the counts are those at the STATUS's execution.
+     - ``make hunt`` (signature configuration, seed 131)

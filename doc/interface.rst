@@ -581,7 +581,9 @@ STATUS
      - endpoint mask, present only when ALL is clear
 
 Every selected endpoint answers with exactly one STATUS_RSP, and the root answers with one more when
-ROOT is set.
+ROOT is set. An endpoint's answer gives its results and counts as they stand when its core side
+executes the STATUS in queue order. A stall that is counted while the answer waits to be sent
+appears in the next answer.
 
 WRAP
 ~~~~

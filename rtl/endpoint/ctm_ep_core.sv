@@ -166,6 +166,7 @@ module ctm_ep_core
   // Status answer
   logic                             status_active_q;
   logic          [             2:0] status_word_q;
+  logic          [            15:0] status_stalls_q;
   word_t                            status_data;
   core_rsp_hdr_t                    status_header;
   sts_word0_t                       status_word0;
@@ -533,6 +534,16 @@ module ctm_ep_core
     end
   end
 
+  // Hold the stall count of an answer from the cycle that it begins. Stalls go on counting while
+  // the answer waits for the response queue, and its words must not change while they wait.
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      status_stalls_q <= '0;
+    end else if (!status_active_q) begin
+      status_stalls_q <= stalls;
+    end
+  end
+
   assign status_done = status_active_q && rsp_ready_i && !flush &&
                        (status_word_q == 3'(STATUS_WORDS));
 
@@ -556,7 +567,7 @@ module ctm_ep_core
     status_word1.first_pattern = first_pattern;
 
     status_word2               = '0;
-    status_word2.stalls        = stalls;
+    status_word2.stalls        = status_stalls_q;
     status_word2.failing_signs = failing_signs;
     status_word2.first_chan    = first_chan;
 
