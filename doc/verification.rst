@@ -934,7 +934,17 @@ Testbenches
        between two pulses of a pattern must be on the divider grid and counts exactly its empty
        slots. A pattern closed before its last cycle may count up to ``4 / divider`` more slots up
        to the command that closes it, and a status answer built inside a gap may count the slots
-       of that gap so far
+       of that gap so far. A response word that is offered and not taken must stay unchanged until
+       it is taken. In the phases ``status_in_stall`` a pattern of 16 chains at dividers 1 and 3
+       pulses its first 16 to 27 cycles and stalls because its later data is held back, and two
+       STATUS queries are answered while it stalls, with ``rsp_ready_i`` held low for 5 to 60
+       cycles at every word. A query executes no earlier than the edge that takes it from the queue
+       and no later than the first offer of its header, so the stall count of each answer must lie
+       between the empty slots that the pins show at those two edges, and the second answer must
+       report more stalls than the first. With the ``ctm_ep_core`` of commit 8b37a29, which reads
+       the count live, and Verilator's error limit raised so that the run goes on past
+       ``response_held``, all six phases fail on seeds 1 to 3 and the 89 others pass. Word 2
+       changes while it is held, and every count equals the slots at the take of word 2
    * - ``tb_ep_sign_stall``
      - unit
      - ``ctm_ep_core`` with a pattern of 20 shift cycles of 16 chains, every entry queued before its

@@ -75,6 +75,22 @@ module tb_ep_core;
   rsp_t                                     rsp_queue               [    $];
   bit                                       consumer_pause = 0;
   int                                       rsp_queue_peak = 0;
+  bit                                       word_hold_on = 0;
+  int                                       word_hold = 0;
+  bit                                       offered_held = 0;
+  rsp_t                                     offered_word;
+
+  // One status answer followed at the pins
+  int                                       answer_tag = -1;
+  int                                       answer_take_edge = -1;
+  int                                       answer_offer_edge = -1;
+  int                                       answer_words = 0;
+  int                                       answer_held = 0;
+  int                                       answer_shortest_hold = 0;
+  int                                       answer_stalls = -1;
+  int                                       answer_least = 0;
+  int                                       answer_most = 0;
+  int                                       answer_slots_at_take = 0;
 
   // Scan chains and clock controller
   chain_t                                   chains                  [CHANS];
@@ -252,7 +268,67 @@ module tb_ep_core;
       end else if (!consumer_pause && (rsp_queue.size() != 0) && ($urandom_range(3) != 0)) begin
         void'(rsp_queue.pop_front());
       end
-      rsp_ready <= !flush && (rsp_queue.size() < RSP_DEPTH);
+
+      // Hold each offered word for a drawn number of cycles
+      if (word_hold_on) begin
+        if (rsp_valid && rsp_ready) word_hold = $urandom_range(60, 5);
+        else if (rsp_valid && (word_hold > 0)) word_hold--;
+      end
+      rsp_ready <= !flush && (rsp_queue.size() < RSP_DEPTH) && (!word_hold_on || (word_hold == 0));
+    end
+  end
+
+  // Keep a word that is offered and not taken unchanged until it is taken
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      offered_held = 0;
+    end else begin
+      if (offered_held && !rsp_valid) begin
+        error($sformatf("response word %h withdrawn before it was taken", offered_word.data));
+      end else if (offered_held && (rsp !== offered_word)) begin
+        error($sformatf("response word changed from %h to %h while it was offered",
+                        offered_word.data, rsp.data));
+      end
+      offered_held = rsp_valid && !rsp_ready;
+      offered_word = rsp;
+    end
+  end
+
+  // Count the empty slots that the pins show up to a core edge
+  function automatic int stalls_at(int edge_at, int closed);
+    return closed + (gap_open() ? (edge_at - last_pulse_edge) / last_pulse_divider : 0);
+  endfunction
+
+  // Follow one status answer from the take of its query to its last word. The query executes no
+  // earlier than the edge that takes it from the queue and no later than the first offer of its
+  // header. A slot on the edge of execution may count either way, so the least count leaves out a
+  // slot on the take edge and the most count takes in one on the header edge.
+  always @(posedge clk) begin
+    if (rst_n && (answer_tag >= 0)) begin
+      if (cmd_valid && cmd_ready && (cmd.cmd == CMD_STATUS) &&
+          (int'(cmd.arg[7:0]) == answer_tag) && (answer_take_edge < 0)) begin
+        answer_take_edge = now();
+        answer_least = stalls_at(now() - 1, stall_min);
+      end
+      if (rsp_valid && (answer_take_edge >= 0) && (answer_words < 5)) begin
+        if (answer_offer_edge < 0) begin
+          answer_offer_edge = now();
+          answer_most = stalls_at(now(), stall_max);
+        end
+        if (rsp_ready) begin
+          if (answer_words == 3) begin
+            answer_stalls = int'(rsp.data[31:16]);
+            answer_slots_at_take = stalls_at(now(), stall_max);
+          end
+          if ((answer_words == 0) || (answer_held < answer_shortest_hold)) begin
+            answer_shortest_hold = answer_held;
+          end
+          answer_words++;
+          answer_held = 0;
+        end else begin
+          answer_held++;
+        end
+      end
     end
   end
 
@@ -1843,6 +1919,105 @@ module tb_ep_core;
     return model.sign_outcomes.exists(code) ? model.sign_outcomes[code] : 0;
   endfunction
 
+  // Status answers inside a stall
+
+  // Push the stream up to one query, hold back what follows and check the query's answer
+  task automatic answer_in_stall(int serial, int query_tag, output int stalls);
+    int waited;
+    answer_tag = query_tag;
+    answer_take_edge = -1;
+    answer_offer_edge = -1;
+    answer_words = 0;
+    answer_held = 0;
+    answer_stalls = -1;
+    word_hold = $urandom_range(60, 5);
+    word_hold_on = 1;
+    producing = 1;
+    wait (last_pushed_serial >= serial);
+    producing = 0;
+    for (waited = 0; (answer_words < 5) && (waited < 2000); waited++) @(posedge clk);
+    stalls = answer_stalls;
+    answer_tag = -1;
+    if (answer_words < 5) begin
+      error($sformatf("answer to query %0d has %0d of its 5 words after %0d cycles", query_tag,
+                      answer_words, waited));
+      return;
+    end
+
+    // Check the hold, the count against the pins and that the wait itself counted stalls
+    if (answer_shortest_hold < 5) begin
+      error($sformatf("a word of the answer was held for %0d cycles only", answer_shortest_hold));
+    end
+    if ((stalls < answer_least) || (stalls > answer_most)) begin
+      error($sformatf(
+            "stall count %0d, but the pins show %0d empty slots at the take and %0d at the header",
+            stalls, answer_least, answer_most));
+    end
+    if (answer_slots_at_take <= answer_most) error("no stall counted while the answer waited");
+    $display("[%0d] %s: query %0d taken at %0d, header offered at %0d, stall count %0d", now(),
+             test_name, query_tag, answer_take_edge, answer_offer_edge, stalls);
+    $display("[%0d] %s: pins show %0d to %0d empty slots there and %0d as word 2 was taken", now(),
+             test_name, answer_least, answer_most, answer_slots_at_take);
+  endtask
+
+  // A pattern stalls because its later data is held back, and two queries are answered while it
+  // stalls, each word held for 5 to 60 cycles
+  task automatic test_status_in_stall();
+    int dividers[2] = '{1, 3};
+    foreach (dividers[d]) begin
+      for (int round = 0; round < 3; round++) begin
+        int length;
+        int fed;
+        int first_serial;
+        int first_tag;
+        int first_stalls;
+        int second_serial;
+        int second_tag;
+        int second_stalls;
+        begin_test($sformatf("status_in_stall_div%0d_%0d", dividers[d], round));
+        set_chain_length(3);
+        build_warm_up();
+        model.cfg(REG_CLEAR, 0);
+        run_until_drained();
+
+        // Queue part of a pattern, a query that waits until the pattern stalls, a second query,
+        // and the rest of the pattern
+        length = 40 + $urandom_range(20);
+        fed = 16 + $urandom_range(12);
+        model.fail_rate = 3;
+        model.start(length, pattern_id++, dividers[d], 1, 16);
+        for (int i = 0; i < fed; i++) model.shift();
+        if (round != 1) model.end_packet(1);
+        first_tag = tag;
+        build_status();
+        model.stream[$].delay = (QUEUE_DEPTH + 4) * dividers[d] + $urandom_range(40);
+        first_serial = model.serial - 1;
+        second_tag = tag;
+        build_status();
+        second_serial = model.serial - 1;
+        for (int i = fed; i < length; i++) model.shift();
+        model.fail_rate = 8;
+        model.end_packet(1);
+        model.launch(1);
+        build_status();
+
+        // Answer both queries while the pattern stalls
+        answer_in_stall(first_serial, first_tag, first_stalls);
+        repeat (10 + $urandom_range(50)) @(posedge clk);
+        answer_in_stall(second_serial, second_tag, second_stalls);
+        if (second_stalls <= first_stalls) begin
+          error($sformatf("second stall count %0d not above the first, %0d", second_stalls,
+                          first_stalls));
+        end
+
+        // Release the rest of the pattern
+        word_hold_on = 0;
+        run_until_drained();
+        end_test();
+      end
+    end
+  endtask
+
   // Sequence
   initial begin
     for (int c = 0; c < CHANS; c++) chains[c] = chain_t'($urandom);
@@ -1890,6 +2065,7 @@ module tb_ep_core;
     test_sign_and_clear();
     test_sign_counts_saturate();
     test_random_signs();
+    test_status_in_stall();
 
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     $finish;
