@@ -7,8 +7,12 @@ PIN_F := rtl/ctm_top_pin.f
 MEM_F := rtl/ctm_top_mem.f
 WRAPPER_F := rtl/ctm_wrapper.f
 
-# Tests, and those listed as known issues whose failure does not fail the run
-TESTS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/tb_*/files.f dv/tb_*/build)))))
+# Tests, and those listed as known issues whose failure does not fail the run. The full-size
+# commit tests build a second full-size simulator, which does not fit the CPU time of CI, so they
+# run in make commit-full instead.
+FULL_TESTS := tb_top_commit_reset tb_top_commit_open tb_top_commit_bound
+ALL_TESTS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/tb_*/files.f dv/tb_*/build)))))
+TESTS := $(filter-out $(FULL_TESTS),$(ALL_TESTS))
 KNOWN_FAIL := $(shell sed -n 's/^:\(tb_[a-z0-9_]*\): .*/\1/p' doc/known_issues.rst 2>/dev/null)
 
 LINT_WAIVERS := rtl/lint_waivers.vlt
@@ -30,7 +34,8 @@ UNIT_TBS := $(sort $(notdir $(patsubst %/files.f,%,$(shell grep -L 'rtl/ctm_top_
 TB_LINT := verilator --lint-only -Wall --timing $(LINT_WAIVERS) $(TB_WAIVERS)
 
 .PHONY: all lint lint-pin lint-mem lint-wrapper lint-tb lint-tb-small lint-tb-targets lint-format test elab \
-  model rl-check mutants targets-full hunt coverage clean misr-distance $(addprefix test-,$(TESTS))
+  commit-full \
+  model rl-check mutants targets-full hunt coverage clean misr-distance $(addprefix test-,$(ALL_TESTS))
 
 all: lint test elab
 
@@ -118,7 +123,7 @@ elab:
 test:
 	KNOWN_FAIL="$(KNOWN_FAIL)" scripts/run_tests.sh $(TESTS)
 
-$(addprefix test-,$(TESTS)): test-%:
+$(addprefix test-,$(ALL_TESTS)): test-%:
 	scripts/run_test.sh $*
 
 # Shortest cancelling distance of two single-bit errors for every chain pair of the MISR
@@ -128,6 +133,10 @@ misr-distance:
 # RTL lines, branches and the test plan's cover points, from the data of the last make test
 coverage:
 	scripts/run_coverage.sh $(TESTS)
+
+# The full-size commit tests, outside CI, on one simulator built once
+commit-full:
+	scripts/run_tests.sh $(FULL_TESTS)
 
 # The full-size target measurement and run-length figures, outside CI
 targets-full:
