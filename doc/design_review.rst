@@ -847,7 +847,8 @@ The last column names the test or run that was written to cover the case.
        itself. An END inside a load is still carried by the next entry, and ``ctm_ep_commit``
        queues it on its own once the queue and the core side's buffer are empty. The interface
        specification (Compare) bounds the time until the commit reaches the core side.
-     - ``tb_top_commit_reset``, ``tb_mem_commit_reset``, ``tb_endpoint``, the ``ep_commit`` proof
+     - ``tb_top_commit_reset`` (``make commit-full``), ``tb_mem_commit_reset``, ``tb_endpoint``,
+       the ``ep_commit`` proof
    * - 84
      - A load of EP_LENGTH 3 whose first packet carries its start and two cycles. Both entries wait
        in the core side's buffer under the first-pulse hold, so the queue is empty, and a lone END

@@ -36,15 +36,16 @@ Targets not met
        each burst keeps its slot for its latency plus its 16 beats, so no reader with eight
        outstanding bursts can reach full rate at 500 cycles (design review row 27).
    * - ``.ci/run`` within half an hour, and within the CPU time of two cores with margin
-     - 1182 s from a clean clone with an empty HOME on this machine's 8 cores, alone on the
-       machine, every check passing, with 8,141 s of user and system CPU time (Verification, What
-       was run). The run of release 1.2 took 1980 s with 13,821 s of CPU time beside other sign-off
-       runs at a load of about 30.
-     - missed on two cores. The CPU time is 43 % under the 14,400 s that two cores give in the CI
-       limit of 7,200 s, but on two cores the run would take at least 4,071 s, not half an hour.
-       ``tb_top_targets`` alone takes about 1,170 s of wall time with its build. The full-size
-       simulator of the three ``tb_top_commit_*`` tests, which was not in that run, took 885 to
-       1,096 s to build at two jobs on a shared machine, and each of its runs 80 to 120 s.
+     - 1857 s from a clean clone with an empty HOME on this machine's 8 cores, every check
+       passing, with 14,012 s of user and system CPU time, beside ``make commit-full`` at low
+       priority (Verification, What was run). Release 1.2.1 took 1182 s with 8,141 s alone on the
+       machine. A run with the full-size commit tests in ``make test`` took 2317 s with 18,187 s of
+       CPU time alone on the machine, so they were moved to ``make commit-full``.
+     - missed on two cores. The CPU time is 3 % under the 14,400 s that two cores give in the CI
+       limit of 7,200 s, which is no margin, and on two cores the run would take at least 7,006 s,
+       not half an hour. The share that the run beside it took was not measured, and ``.ci/run``
+       was not repeated alone after the move. ``tb_top_targets`` took 1,816 s of wall time with its
+       build in this run.
 
 The other three targets of the interface specification (Performance) are met by
 ``make targets-full`` on seeds 1, 2 and 3 (README, Results). The stall margin of the cores rests on
@@ -315,7 +316,8 @@ Weaknesses
        ``rtl/top``.
    * - coverage of the full-size tests
      - ``tb_top_targets`` and ``tb_top_commit_reset`` are built without coverage (``no_coverage``
-       in their folders), so the coverage figure comes from the smaller tests alone.
+       in their folders), so the coverage figure comes from the smaller tests alone. The three
+       full-size commit tests run in ``make commit-full``, outside CI.
    * - unload at equal clocks
      - with the core clock as fast as the network clock, an unload of 16 chains at divider 1 fills a
        chunk in 10 network cycles against the 13 that the endpoint needs to send it, so some pulses
@@ -438,9 +440,9 @@ Weaknesses
      - only the signature run of ``tb_top_targets`` puts the 128 tiles in signature mode. Every tile
        there has the good response and every check must pass, so no full-size test puts noise on
        masked bits, a defect in a tile or a void or missed check on the 128 tiles.
-       ``tb_top_sign_bcast`` runs those cases on the four tiles of the CI fabric, because a further
-       full-size simulator beside those of ``tb_top_targets`` and ``tb_top_commit_reset`` does not
-       fit the CI time.
+       ``tb_top_sign_bcast`` runs those cases on the four tiles of the CI fabric, because a second
+       full-size simulator beside that of ``tb_top_targets`` does not fit the CI time. The
+       simulator of the full-size commit tests runs in ``make commit-full`` for the same reason.
    * - SIGN behind a response mode change
      - ``tb_top_sign_meet`` changes the response mode of the tiles while a SIGN waits behind 24
        shift cycles at divider 32, and relies on timing for the SIGN to be still queued when the

@@ -651,7 +651,8 @@ Commits across flushes
 ``tb_top_commit_reset``, ``tb_top_commit_open`` and ``tb_top_commit_bound`` check at full size that
 results committed by a good END survive a later network reset or loss of domain, by the rule and
 the time bound of the interface specification (Compare). They run one simulator, each with its own
-phase. Group 7 holds tiles 30, 31 and 41 and core 131 with 16 chains by 40 cells, and group 9
+phase. ``make commit-full`` runs them outside CI, because their full-size simulator beside that of
+``tb_top_targets`` took the CPU time of ``.ci/run`` past what two cores give in the CI limit. Group 7 holds tiles 30, 31 and 41 and core 131 with 16 chains by 40 cells, and group 9
 holds tile 50 and core 130 with 4 chains by 37 cells, both in compare mode at divider 1. The tiles
 run at 200 MHz, core 131 at 600 MHz and core 130 at 300 MHz, each on its own clock. The 130 idle
 endpoints run at 50 MHz with their edges together (``core_aligned`` of the environment's
@@ -1215,7 +1216,8 @@ Testbenches
      - committed results kept across a network reset by pin and by NET_SRST and across a stopped
        core clock, with the query of the stopped domain sent late and at once, 2000 network cycles
        after the last scan pulse of complete loads of two groups, and the abort of the pattern left
-       open (see `Commits across flushes`_)
+       open (see `Commits across flushes`_). It and the next two run in ``make commit-full``, not
+       in ``make test``
    * - ``tb_top_commit_open``
      - 8 x 17
      - the simulator of ``tb_top_commit_reset`` with ``+phases=2``: the same four flushes after a
@@ -2905,14 +2907,16 @@ each unit, clock and seed are given here.
 Release 1.2.2
 ~~~~~~~~~~~~~
 
-The sign-off runs of release 1.2.2 were made on this machine's 8 cores beside the helpers' unit
-simulations and proofs, and the layout beside some of them, so their times are longer than on a
-quiet machine. The code of the release is that of commit CODECOMMIT. Commit 0df1573 has its
-``rtl/`` and ``syn/`` files, and differs from it in documents, testbenches, the environment,
-proofs and mutant rows. Commit 74d47e6 also has those ``rtl/`` and ``syn/`` files. Its
-``dv/env/`` lacks the additions of the three full-size commit tests (the ``flip`` option of a
-SHIFT line, ``core_aligned`` clocks, the hold time of a network reset event and the model's
-``timed_commits``), which only those tests enable.
+The sign-off runs of release 1.2.2 were made on this machine's 8 cores beside unit simulations and
+proofs, and beside each other, so their times are longer than on a quiet machine. The code of the
+release is that of commit 05697cc.
+
+The first round ran on commits 0df1573 and 74d47e6. Their ``rtl/`` and ``syn/`` files are those of
+the release but for the stall count of a status answer in ``ctm_ep_core``. The ``dv/env/`` of
+74d47e6 lacks the additions of the three full-size commit tests (the ``flip`` option of a SHIFT
+line, ``core_aligned`` clocks, the hold time of a network reset event and the model's
+``timed_commits``), which only those tests enable. Its ``make hunt`` found the fault of design
+review row 91, so every run of the round was repeated on the mended RTL (below).
 
 .. list-table::
    :header-rows: 1
@@ -2958,8 +2962,67 @@ SHIFT line, ``core_aligned`` clocks, the hold time of a network reset event and 
        equal those of release 1.2.1
      - 64 min for seed 1 with its build, 51 min for seeds 2 and 3, 6.0 GB for the build
    * - ``make hunt HUNT_JOBS=3``, commit 74d47e6
-     - HUNTRESULT
-     - HUNTTIME
+     - ``599 passed, 1 failed``. Seed 131 of the signature configuration closed with ``2246
+       passed, 1 failed``, the failure being assertion ``response_held`` of ``ctm_ep_core`` at
+       endpoint 2: word 2 of a status answer changed from a stall count of 2612 to 2613 while the
+       response queue held it back (design review row 91). Every other run passed
+     - 3415 s
+
+.. list-table:: Sign-off runs of release 1.2.2 on the mended RTL
+   :header-rows: 1
+
+   * - run
+     - result
+     - wall time and peak memory
+   * - ``make pnr-endpoint PNR_CORES_endpoint=4``, commit f1d9f66
+     - ``1 passed, 0 failed``. 24,451 cells, 8,156.8 um2 of core at 47.8 %, every net routed, no
+       router DRC. Setup +93.4 ps (core clocks) and +376.9 ps (network clock) at the slow corner,
+       +300.4 ps and +900.8 ps at the fast corner. Hold +41.8 ps and +29.5 ps at the slow corner,
+       +25.0 ps and +15.2 ps at the fast corner. 364 crossings, worst +789.9 ps at the slow
+       corner. The shortest clock-to-port delay of a network output is 21.9 ps against the 11 ps
+       that the constraints assume. It ran beside the other runs of this table
+     - 63 min (61.0 min in the flow's steps), 9.0 GB
+   * - ``make synth SYNTH_JOBS=2``, commit f1d9f66
+     - every clock meets setup at both corners, hold between flops +30.8 ps. Flat parts: endpoint
+       25,002 cells, fabric 192,152, root 28,150, 3,620,574 cells at full size. Worst setup slack
+       +469.7 ps (network clock in the root, slow corner), +487.2 ps for the core clocks
+       (endpoint). Crossings with a maximum delay: 358 in the endpoint (worst +1,006.2 ps) and 198
+       in the root (worst +1,326.0 ps), 48,886 at full size
+     - run with ``make timing`` and ``make gate`` after it in one work tree
+   * - ``make timing``, commit f1d9f66
+     - 235,319 cells. Setup +455.5 ps (network clock), +242.7 ps (core clocks), +2,420.0 ps
+       (tester clock) and +5,910.9 ps (TCK) at the slow corner. Hold between flops +30.8 ps at the
+       fast corner. 3,062 crossing endpoints with a maximum delay, worst +941.4 ps
+     -
+   * - ``make gate``, commit f1d9f66
+     - ``2 passed, 0 failed`` on a netlist of 183,078 cells (``gate_smoke`` ``238 passed, 0
+       failed``, the reset check ``19 passed, 0 failed``)
+     - 16 min, 2.4 GB
+   * - ``SEED=1 make targets-full``, and seeds 2 and 3 beside it on the simulator of
+       ``tb_top_targets`` that seed 1 built, with ``tb_rl_figures`` built and run for each, commit
+       f1d9f66
+     - ``tb_rl_figures`` ``26 passed, 0 failed`` and ``tb_top_targets`` ``3249 passed, 0
+       failed`` on each seed. Payload efficiency 97.51 %, broadcast write at most 76.0 network
+       cycles, serial writes 8597.1, 8583.1 and 8571.1 network cycles on seeds 1, 2 and 3. The
+       scan-port monitors saw 0 empty pulse slots over the 3,852 patterns of each of the compare,
+       signature and run-length passes, and every endpoint reported 0 stalls. The other figures
+       equal those of release 1.2.1
+     - 116 min for seed 1 with its build, 101 and 100 min for seeds 2 and 3, beside ``make hunt``
+       and ``.ci/run``, 6.0 GB for the build
+   * - ``make hunt HUNT_JOBS=3``, commit f1d9f66
+     - ``600 passed, 0 failed``, seed 131 of the signature configuration included. Signature
+       checks over the 200 runs of each configuration, as passed, failed, void, missed and
+       undecided: default 8,781, 122, 8,175, 1,637 and 855, weighted 10,247, 153, 12,797, 2,628
+       and 2,775, signature 27,531, 294, 17,133, 4,453 and 1,562, the same as in release 1.2.1.
+       Every verdict matched the model
+     - 8817 s, beside the layout, ``make targets-full`` and a first ``.ci/run``
+
+The core clocks' setup slack before layout moves between runs of Yosys on nearly the same RTL,
+from +255.2 ps on 0df1573 to +487.2 ps on f1d9f66 in ``make synth``. On 0df1573 the worst path
+starts at the hard flush synchronizer of ``ctm_ep_core``, whose output drives 139 loads through one
+unbuffered INVx1 (656 ps). On f1d9f66 that net goes through a BUFx2 (350 ps) and its path has
++617.1 ps, and the worst core path (+487.2 ps) ends at the output port ``wrck_o``. The layout
+buffers such nets, and its figures are the ones above.
 
 Release 1.2.1
 ~~~~~~~~~~~~~
@@ -4540,7 +4603,26 @@ drops, and 139 command checks fail.
 What was run
 ------------
 
-``.ci/run`` passed from a clean clone with an empty HOME in 1182 s on commit 774207d, the code of
+``.ci/run`` passed from a clean clone with an empty HOME in 1857 s on commit 05697cc, the code of
+release 1.2.2, on the 8 cores of this machine beside ``make commit-full`` at priority 15. Its
+processes used 13,047 s of user and 965 s of system CPU time, 14,012 s in all, against the 14,400 s
+of CPU time that two cores give in the CI limit of 7,200 s. Its ``make test`` built and ran every
+testbench but the three full-size commit tests with seed 1 and random initial state, and every one
+passed but the two listed in Known issues (Failing tests), which do not fail the run. ``make formal``
+closed with ``42 passed, 0 failed``, ``make mutants-ci`` with ``113 passed, 0 failed`` (103
+killed, 8 proved equivalent, 2 waived), ``make misr-distance`` with ``242 passed, 0 failed`` and
+``make coverage`` with ``173 passed, 0 failed`` (99.4 % of 3,637 lines, 98.6 % of 1,448 branches,
+99 of 99 cover points and 4 of 4 cover properties of ``ctm_rl_decode``). ``tb_top_targets`` took
+1816 s of it, with its build.
+
+Before it, ``.ci/run`` on commit 827062a, which ran the three full-size commit tests in
+``make test``, passed in 2317 s alone on the machine with 18,187 s of CPU time, past the 14,400 s
+of two cores, so those tests were moved to ``make commit-full``. A first run on the same commit,
+beside ``make hunt`` and ``make targets-full`` at a load of about 30, failed on a time-out of the
+``ep_sign`` proof at its limit of 1800 s (Known issues, formal time limit), with every other check
+passing.
+
+Before them, ``.ci/run`` passed from a clean clone with an empty HOME in 1182 s on commit 774207d, the code of
 release 1.2.1, alone on the 8 cores of this machine. Its processes used 7,744 s of user and 397 s of
 system CPU time, 8,141 s in all, against the 14,400 s of CPU time that two cores give in the CI limit
 of 7,200 s. Its ``make test`` built and ran every testbench with seed 1 and random initial state,

@@ -88,9 +88,9 @@ internal formats in [Microarchitecture](doc/microarchitecture.rst), and the test
 
 ## Release status
 
-This is release 1.2.2, whose code is that of commit CODECOMMIT. It mends one fault of release 1.2.1
+This is release 1.2.2, whose code is that of commit 05697cc. It mends one fault of release 1.2.1
 (commit 774207d), which had mended two faults of release 1.2 (commit 0da06a5), the release that
-added run-length decompression.
+added run-length decompression, and one more fault that its sign-off found.
 
 - Release 1.2.1 stopped queuing the END of a SHIFT packet and set a commit flag on the next entry
   that the endpoint queued instead. When nothing followed the END at an endpoint, its commit stayed
@@ -106,41 +106,45 @@ added run-length decompression.
   review rows 84 to 90). Among them, a stream of other groups' packets could keep a held commit
   from ever being queued, and the ENDs of such packets could fill the queue of a busy endpoint and
   stop the lane.
+- `make hunt` in the sign-off found that a status answer offered its stall count live, so the word
+  changed while the response queue held it back inside a stalled pattern (row 91). The answer now
+  takes the count of the cycle in which it begins.
 
 The RTL of release 1.2.1 changed in the endpoint only: `ctm_ep_commit` is new, `ctm_ep_slicer`
 marks each END with whether the load stays open (a new `cmd_end_t` in the package) and reports when
-only ENDs are on their way, `ctm_ep_core` flags an empty command buffer to the network side, and
-`ctm_endpoint` connects them through one more synchronizer. `ctm_ep_core` also gates its head once
-for the takes that wait behind a commit, and `ctm_ep_sign` carries the commit bit in its
-unused-signal sink, both without a change of logic.
+only ENDs are on their way, `ctm_ep_core` flags an empty command buffer to the network side and
+holds the stall count of a status answer, and `ctm_endpoint` connects them through one more
+synchronizer. `ctm_ep_core` also gates its head once for the takes that wait behind a commit, and
+`ctm_ep_sign` carries the commit bit in its unused-signal sink, both without a change of logic.
 
-The sign-off runs were made on the commits below. Each reads the `rtl/` and `syn/` files of
-CODECOMMIT. The runs on 74d47e6 also read its `dv/env/`, which lacks the additions that only the
-three full-size commit tests enable (Verification, Sign-off runs, Release 1.2.2).
+The sign-off runs were made on the commits below, which have the `rtl/`, `syn/` and `dv/env/`
+files of 05697cc (Verification, Sign-off runs, Release 1.2.2).
 
 | run | commit | result |
 |---|---|---|
-| `.ci/run` from a clean clone with an empty HOME: `make lint`, `make elab`, `make misr-distance`, `make formal`, `make mutants-ci`, `make test`, `make coverage` | CODECOMMIT | CIRESULT |
-| `make pnr-endpoint` | 0df1573 | `1 passed, 0 failed`, 24,416 cells, setup slack +56.9 ps (core clocks, slow corner), hold +16.9 ps (network clock, fast corner) |
-| `make synth`, all three parts | 0df1573 | every clock meets setup at both corners at full size, and hold between flops |
-| `make timing` | 0df1573 | every clock meets setup at both corners in the layout configuration, and hold between flops |
-| `make gate` | 0df1573 | `2 passed, 0 failed` |
-| `make targets-full`, seeds 1, 2 and 3 | 74d47e6 | `3249 passed, 0 failed` on each seed, with 0 empty pulse slots at the scan ports in the compare, signature and run-length passes, equal to the counts that the endpoints report |
-| `make hunt` | 74d47e6 | HUNTRESULT |
+| `.ci/run` from a clean clone with an empty HOME: `make lint`, `make elab`, `make misr-distance`, `make formal`, `make mutants-ci`, `make test`, `make coverage` | 05697cc | every check passes, in 1857 s of wall time with 14,012 s of user and system CPU time, beside `make commit-full` at low priority. The two tests listed as failing in the Known issues document do not fail `make test` |
+| `make pnr-endpoint` | f1d9f66 | `1 passed, 0 failed`, 24,451 cells, setup slack +93.4 ps (core clocks, slow corner), hold +15.2 ps (network clock, fast corner) |
+| `make synth`, all three parts | f1d9f66 | every clock meets setup at both corners at full size, and hold between flops |
+| `make timing` | f1d9f66 | every clock meets setup at both corners in the layout configuration, and hold between flops |
+| `make gate` | f1d9f66 | `2 passed, 0 failed` |
+| `make targets-full`, seeds 1, 2 and 3 | f1d9f66 | `3249 passed, 0 failed` on each seed, with 0 empty pulse slots at the scan ports in the compare, signature and run-length passes, equal to the counts that the endpoints report |
+| `make hunt` | f1d9f66 | `600 passed, 0 failed` (seeds 1 to 200 in the default, weighted and signature configurations) |
 
-No fault was found in the sign-off runs. The other twelve units of `make pnr` were not laid out
-again, because their RTL is that of release 1.2.1 but for the package's new `cmd_end_t`, which
-none of them uses, so their figures are those of releases 1.2.1,
-1.2 and 1.1 (Verification, Sign-off runs). The Known issues document lists the missed targets (the
-memory-fed reader at 500 cycles of read latency, and half an hour of CI on two cores), the failing
-tests and the other known weaknesses.
+The first sign-off runs, on commits 0df1573 and 74d47e6, had the `rtl/` of the release but for the
+stall count of a status answer. Their `make hunt` found that fault on one seed, and every run above
+was repeated after the mend. The other twelve units of `make pnr` were not laid out again, because
+their RTL is that of release 1.2.1 but for the package's new `cmd_end_t`, which none of them uses,
+so their figures are those of releases 1.2.1, 1.2 and 1.1 (Verification, Sign-off runs). The Known
+issues document lists the missed targets (the memory-fed reader at 500 cycles of read latency, and
+half an hour of CI on two cores), the failing tests and the other known weaknesses.
 
 ## Using the repository
 
 | command | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds and on the wrapper, with the waivers and reasons in `rtl/lint_waivers.vlt` and the Makefile, a Verilator pass of each with `SYNTHESIS` defined that checks the synchronous use of asynchronously asserted resets (SYNCASYNCNET), waived only on the listed reset-domain crossings, Verilator `-Wall` on the testbenches with the waivers in `dv/lint_waivers.vlt`, `tb_top_targets` at full size and `gate_smoke` against a stand-in for its netlist, and a check that every file of `rtl/` is as `verible-verilog-format` writes it with its default options |
-| `make test` | every testbench in `dv/tb_*`, closing with `N passed, N failed`. A test listed under Failing tests in the Known issues document is reported and does not fail the run |
+| `make test` | every testbench in `dv/tb_*` but the three full-size commit tests, closing with `N passed, N failed`. A test listed under Failing tests in the Known issues document is reported and does not fail the run |
+| `make commit-full` | the full-size commit tests `tb_top_commit_reset`, `tb_top_commit_open` and `tb_top_commit_bound`, outside CI, on one simulator built once |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets (the memory-fed build with two hops per branch) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy, with the equivalence proofs of `dv/mutants/proofs` for the survivors marked proved |
 | `make targets-full` | `tb_rl_figures` with `+full` (the tester words of the full-length pattern sets with and without run-length coding), then `tb_top_targets` with `+full`: the mixed pattern set at full size, again with the tiles in signature mode, the serial writes, and the stall-target mix with run-length coding, on the seed in `SEED` (1 by default) |
@@ -210,21 +214,21 @@ rows of `make timing` are after synthesis, before placement, with ideal clocks a
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| worst setup slack, network clock, slow corner, layout configuration | 0 ps or more at 600 MHz | +428 ps | `make timing` |
-| worst setup slack, core clocks, slow corner, layout configuration | 0 ps or more at 600 MHz | +251 ps | `make timing` |
-| worst setup slack, tester clock, slow corner, layout configuration | 0 ps or more at 300 MHz | +2380 ps | `make timing` |
+| worst setup slack, network clock, slow corner, layout configuration | 0 ps or more at 600 MHz | +456 ps | `make timing` |
+| worst setup slack, core clocks, slow corner, layout configuration | 0 ps or more at 600 MHz | +243 ps | `make timing` |
+| worst setup slack, tester clock, slow corner, layout configuration | 0 ps or more at 300 MHz | +2420 ps | `make timing` |
 | worst setup slack, TCK, slow corner, layout configuration | 0 ps or more at 50 MHz | +5911 ps | `make timing` |
 | worst hold slack between flops, both corners, layout configuration | 0 ps or more | +31 ps | `make timing` |
-| clock crossings with a maximum delay, layout configuration | every crossing | 3062 endpoints, worst +942 ps | `make timing` |
-| cells of the layout configuration | | 235,230 | `make timing` |
-| layout of every unit of the layout configuration, routed at both corners | every net routed, no DRC, no negative slack | all 13 units pass, the endpoint on the release 1.2.2 code, the tester port egress on that of release 1.2.1, the run-length decoder and the sequencer on that of release 1.2, and the others on that of release 1.1. The smallest setup slack is +56.9 ps (the endpoint, core clocks, slow corner) and the smallest hold slack +2.6 ps (the host, fast corner) | `make pnr`, `make pnr-endpoint`, `make pnr-tp_egress`, `make pnr-rl_decode`, `make pnr-sequencer`, `make pnr-host` |
-| CI run: lint, elab, formal, mutants and tests side by side on 8 cores, then coverage, from a clean clone with an empty HOME | half an hour, and within the 14,400 s of CPU time that two cores give in 7,200 s, with margin | 1182 s alone on the machine, every check passing, with 8,141 s of CPU time, 43 % under the 14,400 s of two cores. On two cores the run would take at least 4,071 s, so the half hour is missed there | `.ci/run` |
-| RTL lines and branches run by the tests | 90 % each | 99.4 % of 3,593 lines, 98.6 % of 1,434 branches, 99 of 99 cover points, 4 of 4 cover properties of the decoder | `make coverage` |
-| formal proofs | every proof passes | 29 SymbiYosys tasks and 10 Verilator runs pass (`39 passed, 0 failed`), four of the proofs bounded (the hop at DEPTH 4, inside and at the end of a branch, the broadcast root at eight branches, and the run-length decoder at 10 cycles) | `make formal` |
-| mutants | every one killed, proved equivalent or waived (at most two) | 108 rows: 99 killed, 7 proved equivalent, 2 waived (`108 passed, 0 failed` on the current design) | `make mutants-ci` |
-| synthesized netlist of the `tb_top_smoke` size: smoke test, and every output known after reset from X | both pass | 183,481 cells, `2 passed, 0 failed` | `make gate` |
-| cells of the full-size block (136 endpoints, the fabric and the root) | | 3,596,910, of which 7,228 in the run-length decoder | `make synth` |
-| worst slack at full size, every clock, both corners | 0 ps or more at the stated clocks, every crossing with a maximum delay | setup +469.7 ps (network clock in the root part, slow corner), +255.2 ps for the core clocks, hold between flops +30.8 ps, 48,886 crossing endpoints with a maximum delay, worst +981.1 ps | `make synth` |
+| clock crossings with a maximum delay, layout configuration | every crossing | 3062 endpoints, worst +941 ps | `make timing` |
+| cells of the layout configuration | | 235,319 | `make timing` |
+| layout of every unit of the layout configuration, routed at both corners | every net routed, no DRC, no negative slack | all 13 units pass, the endpoint on the release 1.2.2 code, the tester port egress on that of release 1.2.1, the run-length decoder and the sequencer on that of release 1.2, and the others on that of release 1.1. The smallest setup slack is +93.4 ps (the endpoint, core clocks, slow corner) and the smallest hold slack +2.6 ps (the host, fast corner) | `make pnr`, `make pnr-endpoint`, `make pnr-tp_egress`, `make pnr-rl_decode`, `make pnr-sequencer`, `make pnr-host` |
+| CI run: lint, elab, formal, mutants and tests side by side on 8 cores, then coverage, from a clean clone with an empty HOME | half an hour, and within the 14,400 s of CPU time that two cores give in 7,200 s, with margin | 1857 s beside `make commit-full` at low priority, every check passing, with 14,012 s of CPU time, 3 % under the 14,400 s of two cores, so the margin is missed; on two cores the run would take at least 7,006 s, so the half hour is missed there | `.ci/run` |
+| RTL lines and branches run by the tests | 90 % each | 99.4 % of 3,637 lines, 98.6 % of 1,448 branches, 99 of 99 cover points, 4 of 4 cover properties of the decoder | `make coverage` |
+| formal proofs | every proof passes | 31 SymbiYosys tasks and 11 Verilator runs pass (`42 passed, 0 failed`), four of the proofs bounded (the hop at DEPTH 4, inside and at the end of a branch, the broadcast root at eight branches, and the run-length decoder at 10 cycles) | `make formal` |
+| mutants | every one killed, proved equivalent or waived (at most two) | 113 rows: 103 killed, 8 proved equivalent, 2 waived (`113 passed, 0 failed` on the current design) | `make mutants-ci` |
+| synthesized netlist of the `tb_top_smoke` size: smoke test, and every output known after reset from X | both pass | 183,078 cells, `2 passed, 0 failed` | `make gate` |
+| cells of the full-size block (136 endpoints, the fabric and the root) | | 3,620,574, of which 7,228 in the run-length decoder | `make synth` |
+| worst slack at full size, every clock, both corners | 0 ps or more at the stated clocks, every crossing with a maximum delay | setup +469.7 ps (network clock in the root part, slow corner), +487.2 ps for the core clocks, hold between flops +30.8 ps, 48,886 crossing endpoints with a maximum delay, worst +1006.2 ps in the endpoint and +1326.0 ps in the root | `make synth` |
 | signature mode, full-size mixed pattern set with the 128 tiles in signature mode and the cores in compare mode | reported beside the compare-mode figures | payload efficiency 96.41 %, 22,092 tester words against 28,152 in compare mode (78.5 %), 0 empty pulse slots at the scan ports, on seeds 1, 2 and 3 | `make targets-full` |
 | the same, CI-sized | reported beside the compare-mode figures | payload efficiency 95.61 %, 4,530 tester words against 5,718 in compare mode (79.2 %), 0 empty pulse slots at the scan ports | `make test` (`tb_top_targets`) |
 | shortest distance at which two single-bit errors in two chains cancel in the MISR | reported for every chain pair | 3,281,448 cycles (chain 7, then chain 13), and 2^32 - 1 cycles within one chain | `make misr-distance` |
@@ -240,7 +244,7 @@ rows of `make timing` are after synthesis, before placement, with ideal clocks a
 | the same, each read burst 500 cycles from its AR handshake to RLAST | 1 | 1.000, and 1.0000 on the reader alone | `make test` (`tb_mem_rate_burst`, `tb_axi_rate_burst`) |
 | words per network cycle into the response ring, write response 500 cycles after AW, unload data streaming | | 1.000 at the top level, 1.0000 on the writer alone, 0.8877 with one idle cycle after each 8-word response | `make test` (`tb_mem_ring_rate`, `tb_axi_host`) |
 | empty pulse slots at a packet END inside a pattern whose next packet is queued, divider 1 to 3, 16, 8 and 4 chains, SHIFT and RLSHIFT, both builds | 0 | 0, and every stall count equal to the empty slots at the scan ports | `make test` (`tb_top_end_stall`, `tb_top_end_stall_rl`, `tb_mem_end_stall`, `tb_mem_end_stall_rl`) |
-| results committed by a good END with nothing queued behind it, after a network reset, NET_SRST, a lost domain or a stopped clock past the bound of the interface specification (Compare), complete and open loads, both builds | kept every time | kept in every case, at full size in the pin-fed build and on the smallest memory-fed build, and at the endpoint; lost in every such case on the RTL of release 1.2.1 | `make test` (`tb_top_commit_reset`, `tb_top_commit_open`, `tb_top_commit_bound`, `tb_mem_commit_reset`, `tb_endpoint`) |
+| results committed by a good END with nothing queued behind it, after a network reset, NET_SRST, a lost domain or a stopped clock past the bound of the interface specification (Compare), complete and open loads, both builds | kept every time | kept in every case, at full size in the pin-fed build and on the smallest memory-fed build, and at the endpoint; lost in every such case on the RTL of release 1.2.1 | `make commit-full` (`tb_top_commit_reset`, `tb_top_commit_open`, `tb_top_commit_bound`), `make test` (`tb_mem_commit_reset`, `tb_endpoint`) |
 | late unload pulses, 16 chains, 200 MHz core clock, return path free, dividers 1 to 4 | 0 | 0 in 200 at each divider | `make test` (`tb_endpoint`) |
 | first WRCK pulse after the last scan pulse, WRAP right behind shift data at divider 1 | after it | 6 to 7 core cycles after | `make test` (`tb_ep_core`) |
 | shortest phase on a `CLOCK_CELL2` clock pin across WIR updates, functional half periods 2 to 10 ns | half the functional period | 2025 ps, against a shortest half period of 2000 ps (2017 ps in the test-mode phase) | `make test` (`tb_wrapper`) |
