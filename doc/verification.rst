@@ -3016,6 +3016,11 @@ review row 91, so every run of the round was repeated on the mended RTL (below).
        and 2,775, signature 27,531, 294, 17,133, 4,453 and 1,562, the same as in release 1.2.1.
        Every verdict matched the model
      - 8817 s, beside the layout, ``make targets-full`` and a first ``.ci/run``
+   * - ``make commit-full`` at priority 15 with two build jobs, commit 05697cc
+     - ``3 passed, 0 failed``: ``tb_top_commit_reset`` ``1210 passed, 0 failed``,
+       ``tb_top_commit_open`` ``1206 passed, 0 failed`` and ``tb_top_commit_bound`` ``1642 passed,
+       0 failed``, with 9 commits kept and 4 dropped by flushes inside the bound
+     - 2502 s with the build, beside ``.ci/run``, 5.9 GB
 
 The core clocks' setup slack before layout moves between runs of Yosys on nearly the same RTL,
 from +255.2 ps on 0df1573 to +487.2 ps on f1d9f66 in ``make synth``. On 0df1573 the worst path

@@ -129,6 +129,7 @@ files of 05697cc (Verification, Sign-off runs, Release 1.2.2).
 | `make gate` | f1d9f66 | `2 passed, 0 failed` |
 | `make targets-full`, seeds 1, 2 and 3 | f1d9f66 | `3249 passed, 0 failed` on each seed, with 0 empty pulse slots at the scan ports in the compare, signature and run-length passes, equal to the counts that the endpoints report |
 | `make hunt` | f1d9f66 | `600 passed, 0 failed` (seeds 1 to 200 in the default, weighted and signature configurations) |
+| `make commit-full` | 05697cc | `3 passed, 0 failed` (`tb_top_commit_reset`, `tb_top_commit_open` and `tb_top_commit_bound`), beside `.ci/run` |
 
 The first sign-off runs, on commits 0df1573 and 74d47e6, had the `rtl/` of the release but for the
 stall count of a status answer. Their `make hunt` found that fault on one seed, and every run above
